@@ -53,6 +53,9 @@ package pb_pkg;
   localparam int STREAM_GEN_W = 2;
   localparam int BLOCKS_AHEAD = 4;
   localparam int AGING_LIMIT = 64;
+  localparam int STREAM_FIFO_DEPTH = 16;
+  localparam int ISIDE_QUEUE_DEPTH = 4;
+  localparam int INDEX_CORE_QUEUE_DEPTH = 8;
 
   // Logs
   localparam int LOG_WAYS_MAX = 2;
@@ -69,7 +72,7 @@ package pb_pkg;
   // Request identifiers and credits
   localparam int FETCH_ID_W = 5;
   localparam int DATA_ID_W = 5;
-  localparam int REQ_ID_W = 8;
+  localparam int REQ_ID_W = 9;
   localparam int FETCH_CREDITS = 8;
   localparam int DATA_CREDITS = 8;
   localparam int SNOOP_CREDITS = 4;
@@ -82,6 +85,8 @@ package pb_pkg;
   localparam int LOW_QUEUE_DEPTH = 4;
   localparam int INDEX_QUEUE_DEPTH = 4;
   localparam int WALK_QUEUE_DEPTH = 2;
+  localparam int EXT_SNOOP_QUEUE_DEPTH = 2;
+  localparam int MSHR_WAITERS = 4;
   localparam int LANE_DEPTH = 8;
 
   // APB
@@ -221,6 +226,7 @@ package pb_pkg;
 
   typedef struct packed {
     pb_snoop_tag_t tag;
+    pb_snoop_kind_e kind;
     logic has_data;
     logic beat;
     pb_beat_data_t data;
@@ -350,7 +356,7 @@ package pb_pkg;
 
   // Prefetch and log read IDs carry the stream generation
   typedef struct packed {
-    logic [REQ_ID_W-SVB_W-STREAM_GEN_W-1:0] pad;
+    logic [STREAM_W-1:0] stream;
     logic [STREAM_GEN_W-1:0] gen;
     logic [SVB_W-1:0] entry;
   } pb_prefetch_id_t;
@@ -411,6 +417,7 @@ package pb_pkg;
   typedef struct packed {
     pb_core_t core;
     pb_tracker_t tracker;
+    pb_snoop_kind_e kind;
     logic has_data;
     pb_line_t line;
   } pb_bank_snoop_rsp_t;
