@@ -1,0 +1,952 @@
+Microarchitecture
+=================
+
+The block is built around its banks. Each bank owns one slice of the address
+space and holds the tags, data, fabric MSHRs and coherence trackers for it, so
+two requests to one line always meet in one tag pipeline. Four core ports sit
+in front of the banks, each with an SVB, a stream engine and a log writer. A
+crossbar carries requests to the banks and response lanes back. One fabric
+interface with a shared writeback buffer connects the banks to the mesh, and a
+maintenance engine and the register block serve the whole cluster. The
+behaviour seen at the ports is specified in *Interface*. This document
+describes how the units produce it and the rules each unit must keep.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 30 10 38
+
+   * - Unit
+     - Module
+     - Instances
+     - Role
+   * - Top level
+     - ``pb_l2_top``
+     - 1
+     - Ports of the block, instances below
+   * - Bank
+     - ``pb_bank``
+     - ``NUM_BANKS``
+     - Wraps the units of one bank
+   * - Bank arbiter
+     - ``pb_bank_arb``
+     - per bank
+     - Input queues, priority, aging, issue conditions
+   * - Tag pipeline
+     - ``pb_tag_pipe``
+     - per bank
+     - Tag lookup, SECDED, RRIP, way masks, index pointer, presence vectors
+   * - Data pipeline
+     - ``pb_data_pipe``
+     - per bank
+     - Data RAM access every two cycles, SECDED correction, poison
+   * - MSHRs
+     - ``pb_mshr``
+     - per bank
+     - Eight fabric MSHRs, merge and promotion, fill buffers, victims
+   * - Coherence engine
+     - ``pb_coh``
+     - per bank
+     - Snoop trackers, back-invalidation, L1-D MESI, external snoops
+   * - Core port
+     - ``pb_core_port``
+     - ``NUM_CORES``
+     - Pin channels of one core, credits, SVB lookup, ordered output queue
+   * - Crossbar
+     - ``pb_xbar``
+     - 1
+     - Requests, index updates and promotions to banks, lanes back to ports
+   * - Streamed value buffer
+     - ``pb_svb``
+     - ``NUM_CORES``
+     - 32 blocks, fully associative, true LRU, lookup on every fetch
+   * - Stream engine
+     - ``pb_stream_engine``
+     - ``NUM_CORES``
+     - Four streams, log reads, pointer check, rate matching, pause
+   * - Log writer
+     - ``pb_log_writer``
+     - ``NUM_CORES``
+     - Twelve-entry packing, log addressing and wrap, index update queue
+   * - Fabric interface
+     - ``pb_fabric_if``
+     - 1
+     - Fabric channels, routing by transaction ID, stray ID guard
+   * - Writeback buffer
+     - ``pb_wb_buffer``
+     - 1
+     - 32 lines waiting for the fabric, snoop answers from the buffer
+   * - Maintenance engine
+     - ``pb_maint``
+     - 1
+     - Tag initialization walk, set/way flush, log way resizing
+   * - Registers
+     - ``pb_regs``
+     - 1
+     - APB slave, configuration, counters, error log, interrupt
+
+The common cells are ``pb_fifo``, ``pb_rr_arb``, ``pb_lru``,
+``pb_secded_enc`` and ``pb_secded_dec``, and the RAM wrappers ``pb_ram_1p``
+and ``pb_ram_1r1w``, which build arrays of up to 4,096 bits from flops and map
+larger ones onto the platform's RAM macros. ``pb_pkg`` holds the parameters,
+field types and the messages that cross a unit boundary.
+
+Storage
+-------
+
+The address interleave and the placement of log lines are given in
+*Interface*. Both builds come from the same parameters, and all widths
+derive from ``NUM_BANKS`` and ``SETS_PER_BANK``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - Array
+     - Full build
+     - Reduced build
+   * - Banks x sets x ways
+     - 8 x 512 x 16
+     - 2 x 256 x 16
+   * - Data RAM per bank, one port
+     - 2 x (8,192 x 288 bits)
+     - 2 x (4,096 x 288 bits)
+   * - Tag RAM per bank, one read and one write port
+     - 512 x 1,136 bits
+     - 256 x 1,184 bits
+   * - SVB data per core, one read and one write port
+     - 32 x 512 bits
+     - 32 x 512 bits
+   * - Writeback buffer, one read and one write port
+     - 32 x 512 bits
+     - 32 x 512 bits
+   * - MSHRs
+     - 64 (8 per bank)
+     - 16 (8 per bank)
+   * - Log lines at two log ways
+     - 8,192 (98,304 entries)
+     - 1,024 (12,288 entries)
+
+The data row of a line is ``{set, way}`` (``DATA_ROW_W`` bits). Each line is
+held as two 288-bit halves, one per beat, in two RAMs. A half is 256 data bits
+and four 8-bit SECDED codes, one per 64-bit granule. A granule that is written
+poisoned is stored with the reserved poison code of ``pb_secded_enc``, so the
+poison survives in the array and reads back as poison. The SVB keeps the eight
+poison bits of each entry in flops beside its tag, and the writeback buffer
+keeps them beside each line.
+
+Tag entry
+~~~~~~~~~
+
+A set row holds the 16 entries of the set and is read and written whole,
+because the macros have no write mask. Each entry carries a SECDED code.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 12 12 50
+
+   * - Field
+     - Full
+     - Reduced
+     - Meaning
+   * - Tag
+     - 28
+     - 31
+     - Line address bits above the set
+   * - Fabric state
+     - 2
+     - 2
+     - I, S, E or M toward the fabric. I marks the entry invalid
+   * - L1-D sharers
+     - 4
+     - 4
+     - One bit per core
+   * - L1-D owner flag
+     - 1
+     - 1
+     - The single sharer holds the line in E or M
+   * - L1-I presence
+     - 4
+     - 4
+     - One bit per core, conservative
+   * - SVB presence
+     - 4
+     - 4
+     - One bit per core, conservative
+   * - Index pointer
+     - 18
+     - 18
+     - ``pb_idx_ptr_t``
+   * - RRIP value
+     - 2
+     - 2
+     - Re-reference prediction, 0 near to 3 distant
+   * - SECDED
+     - 8
+     - 8
+     - Check bits over the 63 (66) bits above
+   * - Total
+     - 71
+     - 74
+     -
+
+The L1-I and SVB bits are set when the bank returns a fetch or a prefetch to
+that core and cleared only by an instruction-side invalidation or the loss of
+the line. Because the SVB bit stays set after an SVB hit moves the block into
+the L1-I, it also covers L1-I copies that arrived through the SVB. Tag entries
+of a log way are kept invalid, so no lookup hits them.
+
+Replacement
+~~~~~~~~~~~
+
+A miss chooses its victim in the decision stage by RRIP. The eligible ways are
+those allowed by the requesting core's way mask, minus the log ways, the
+pending-log way, ways reserved by another MSHR in the set and ways whose line
+has an active tracker. If the mask leaves no way, all non-log ways except the
+pending one are used and ``ERR_WAY_MASK`` is reported. An invalid eligible way
+is taken first. Otherwise the lowest-numbered eligible way with the highest
+RRIP value is taken, and the values of the eligible ways are raised by the
+amount that brings the victim to 3. A fill is inserted at 2, and a hit by a
+fetch, data request or prefetch sets the value to 0. If no way is eligible,
+the request waits at the head of its queue.
+
+Pipelines
+---------
+
+Tag and data pipeline
+~~~~~~~~~~~~~~~~~~~~~
+
+The tag pipeline accepts one operation per cycle, and each operation is a
+read-modify-write of its set row.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Stage
+     - Work
+   * - A
+     - Arbitration among requests whose lane room is reserved (and, for data
+       operations, whose data slot is free), tag RAM read issued
+   * - T1
+     - Row out, pending-row bypass, SECDED check in parallel with the tag
+       compare on the raw row
+   * - T2
+     - Decision: hit or miss, MSHR and tracker match, victim, new row, MSHR
+       or tracker allocation
+   * - T3
+     - Row write, data command, lane entry
+
+A row that an operation further ahead is still going to write is forwarded to
+the operation in T1, and this is the only bypass. The MSHR and tracker match in
+T2 compares against registered state, and an allocation registers at the end
+of T2, so the operation one cycle behind already sees it. Two operations on one
+line in consecutive cycles therefore never both allocate, and a prefetch right
+behind a write sees the write's tracker.
+
+The data RAMs start one line access every two cycles (the data slot), beat 0
+half in the first cycle and beat 1 half in the second. An operation that needs
+the data array issues only when its T3 falls on a slot start. Tag-only
+operations (index updates, coherence completions without data, snoops that
+move no data, directory updates, walker steps) use the other cycles.
+
+When T1 finds a correctable tag error, the pipeline stalls for one cycle, T2
+decides on the corrected row and T3 writes it back. The operation is not
+replayed through arbitration. If the next read of that row after the rewrite
+shows a correctable error again, it is reported as ``ERR_TAG_HARD``.
+
+Fetch paths
+~~~~~~~~~~~
+
+Cycle 0 is the cycle in which the request is valid at the core pins.
+
+.. list-table:: L2 hit
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Cycle
+     - Work
+   * - 1
+     - SVB lookup
+   * - 2
+     - Crossbar into the bank fetch queue
+   * - 3
+     - A
+   * - 4
+     - T1
+   * - 5
+     - T2
+   * - 6
+     - T3, data RAM beat-0 half read
+   * - 7
+     - Beat-1 half read, beat-0 correction
+   * - 8
+     - Beat 0 into the fetch lane
+   * - 9
+     - Response crossbar
+   * - 10
+     - Beat 0 on the pins, beat 1 follows in cycle 11
+
+A data-slot misalignment can add one cycle in A. The nominal ten cycles leave
+four cycles of margin against the target for stages that timing may need.
+
+.. list-table:: SVB hit
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Cycle
+     - Work
+   * - 1
+     - SVB lookup
+   * - 2
+     - SVB RAM read
+   * - 3
+     - Ordered output queue and output register
+   * - 4
+     - Beat 0 on the pins, beat 1 follows in cycle 5
+
+Data requests skip the SVB lookup and follow the bank path.
+
+Bank queues and arbitration
+---------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 14 50
+
+   * - Queue
+     - Depth
+     - Notes
+   * - Fetch, per core (``FETCH_QUEUE_DEPTH``)
+     - 4
+     - Demand class
+   * - Data, per core (``DATA_QUEUE_DEPTH``)
+     - 4
+     - Demand class, WriteBack line held beside it
+   * - Low, per core (``LOW_QUEUE_DEPTH``)
+     - 4
+     - Prefetches, log reads and log writes in arrival order
+   * - Index update (``INDEX_QUEUE_DEPTH``)
+     - 4
+     - Drops new updates when full
+   * - Walker (``WALK_QUEUE_DEPTH``)
+     - 2
+     - Maintenance engine operations
+   * - External snoop
+     - 2
+     - From the fabric interface
+   * - Lane, per core and lane (``LANE_DEPTH``)
+     - 8 beats
+     - Fetch, prefetch and data lanes
+
+Fills, replays of merged requests and coherence completions come from the
+MSHRs and trackers and have no queue. Priority, highest first:
+
+1. fills, replays, coherence completions and external snoops, round robin;
+2. demand, round robin over the fetch and data queues of all cores, joined by
+   any low or walker queue whose head has waited ``AGING_LIMIT`` = 64 cycles
+   and by a low queue that holds a promoted prefetch;
+3. low queues and the walker queue, round robin;
+4. index updates.
+
+An aged head stays in the demand round robin until it is served, so it gets
+service without pre-empting demand. A promotion (``pb_promote_t``) for a
+prefetch still in a low queue marks it, and the queue joins the demand class
+until that prefetch issues. For a prefetch already in an MSHR, the MSHR is
+promoted instead.
+
+An operation issues only if room is reserved in the lane FIFO that it will
+write and, for a data operation, only into a data slot. A request whose line is
+busy (an MSHR or tracker holds it as read line or victim line, including a
+writeback not yet completed) either joins the MSHR, for a read with fewer than
+four waiters, or goes back to wait at the head of its queue. A waiting head
+holds only the queue it heads.
+
+Flow control and deadlock avoidance
+-----------------------------------
+
+These reservations keep each dependency pointed toward something that
+finishes without help:
+
+* Responses toward a core are never stalled. The core port takes one beat per
+  cycle from each lane class, and a bank issues only with lane room reserved,
+  so a decided operation always has a place for its result.
+* Each bank has ``MSHRS_PER_BANK`` = 8 MSHRs. At most ``MSHR_PREFETCH_MAX``
+  = 4 hold prefetches and at most ``MSHR_MAINT_MAX`` = 2 hold maintenance
+  work, so demand (Cbo operations included) always has two entries it can
+  reach. A prefetch miss that finds four prefetch MSHRs live is dropped rather
+  than left to block its low queue.
+* Each bank has ``CORE_TRACKERS`` = 4 trackers for core-side operations and one
+  more, ``EXT_TRACKER``, reserved for external snoops. An external snoop never
+  waits for an MSHR. It can wait for an active tracker on the same line, which
+  depends only on core answers.
+* Cores answer snoops and return snoop credits without waiting for their
+  requests, and the block takes snoop answers without backpressure.
+* Read data and completions are always accepted by the banks. Each MSHR has a
+  two-beat fill buffer, and a completion only frees state.
+* Writeback buffer entries are freed by completions, which the home gives
+  without waiting for the block.
+* Log lines are pinned, so log reads and writes need no MSHR and no tracker.
+  Retire reports and index updates are dropped when their queues are full, so
+  streaming cannot hold up a core.
+
+MSHRs
+-----
+
+Each MSHR carries one fabric read, one writeback, or a read with the writeback
+of its victim. Its transaction IDs are ``{bank, MSHR, 0}`` for the read or
+maintenance request and ``{bank, MSHR, 1}`` for the writeback or evict.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Kind
+     - Use
+   * - Demand
+     - Fetch, ReadShared, ReadUnique or Upgrade miss. Any free entry
+   * - Prefetch
+     - Stream prefetch miss with memory fills enabled. At most four live
+   * - Maintenance
+     - Writeback of a line flushed by the walker. At most two live
+   * - CMO
+     - Cbo operation. Holds the line from its local step until the fabric
+       completes the maintenance request, and owns the WriteClean or
+       WriteBack that precedes it
+
+An MSHR holds the line address, the set and the way reserved for the fill, the
+victim's line address and whether it is modified, the fabric state granted,
+the fill buffer, and up to four waiters. The first requester and the waiters
+are answered in order when the fill is written, and the waiters replay at
+class 1 priority. A read to a line with an MSHR in flight joins its waiter
+list. A demand request that joins a prefetch MSHR, or a promotion that names
+it, makes it a demand MSHR. If its request has not been sent, it goes out with
+``prefetch`` clear, and its demand waiters replay first.
+
+The victim is chosen at once. While the read is outstanding, a tracker
+back-invalidates the victim's L1 and SVB copies, and a modified victim is
+pushed into the writeback buffer (``pb_wb_push_t``). A clean victim is pushed
+as an Evict. The MSHR owns that writeback until the fabric completes it, and
+its line match covers the victim line until then. A request to the victim line
+therefore waits instead of reading stale memory. The fill writes the tag and
+data arrays once the victim has left, answers the first requester from the
+fill buffer, and asks the fabric interface to send CompAck.
+
+A CMO entry first runs its local step through a tracker (snoops to the L1-Ds
+and instruction side as the operation requires). It then pushes a WriteClean
+or WriteBack if modified data was found, waits for its completion, sends the
+maintenance request and waits for that completion before the core is answered.
+Core requests to the line wait throughout, and external snoops are answered
+from the present state.
+
+With memory fills disabled, a prefetch that misses is answered with a drop and
+allocates nothing. A prefetch that finds an L1-D owner is dropped, and a
+prefetch whose line has an MSHR waits behind it like any request.
+
+Coherence engine
+----------------
+
+The tags are the directory. A tracker holds one operation while it sends
+snoops to the cores, collects their answers and any modified data, and then
+completes the operation through the tag pipeline at class 1. Trackers serve
+writes (ReadUnique and Upgrade with other copies), downgrades (a fetch or
+ReadShared that meets an L1-D owner), victim back-invalidations, the local
+step of Cbo operations, walker flushes and, in the reserved tracker, external
+snoops.
+
+A tracker counts the answers it expects per core. An operation can send one
+core both an InvalidateI (on the fetch lane) and an L1-D snoop (on the data
+lane) with the same tag, and only the L1-D answer may carry data. Snoops enter
+a lane in T3 order, after the data of all earlier operations to that core, so
+a snoop never overtakes data that its bank sent earlier.
+
+An external snoop that meets the line in the writeback buffer is answered with
+``SNRSP_WB_BUF`` and the entry's ``wb_txn``. For a SnoopUnique it also sets
+``cancel_wb``, and the writeback buffer turns a WriteBack that it has not yet
+sent into an Evict. A WriteBack already sent is left to the home rule.
+
+Core port and crossbar
+----------------------
+
+Each core port has an eight-entry input buffer per credited channel, sized by
+``FETCH_CREDITS`` and ``DATA_CREDITS``, and returns a credit when an entry
+leaves. Fetches are looked up in the SVB in the cycle after they arrive. The
+crossbar routes core requests by ``pb_addr_bank``, log operations by
+``pb_log_bank`` and index updates by the bank of the logged line.
+
+The three lanes of each bank toward a core are drained by the port as follows:
+
+* Fetch lane (``LB_FETCH_DATA``, ``LB_INVALIDATE_I``): into the ordered output
+  queue, together with SVB-hit data. An InvalidateI kills any matching SVB
+  entry as it enters the queue and leaves on the snoop pins in queue order.
+  The queue holds four entries.
+* Prefetch lane (``LB_PREFETCH_DATA``, ``LB_PREFETCH_DROP``, ``LB_LOG_DATA``,
+  ``LB_LOG_ACK``): into the SVB, the stream engine and the log writer. It
+  needs no order against invalidations, because an invalidation that reaches
+  a pending entry first leaves it killed and its late data is dropped.
+* Data lane (``LB_DATA``, ``LB_ACK``, ``LB_SNOOP_SHARED``,
+  ``LB_SNOOP_INV_D``): onto the data response pins and the snoop pins, in lane
+  order.
+
+When an InvalidateI and an L1-D snoop are ready for the snoop pins in the same
+cycle, one of them waits, and a snoop waits for a snoop credit. Snoop answers
+are gathered into whole lines (``pb_bank_snoop_rsp_t``) and sent to the bank
+named in the tag.
+
+Streamed value buffer
+---------------------
+
+Each SVB entry holds a line address, its stream number and generation, the
+eight poison bits and a state. A fetch looks up all entries that are valid,
+pending or claimed. Replacement is true LRU over entries that are invalid or
+valid, an invalid entry first. Pending, claimed and killed entries are never
+chosen.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 40 14 32
+
+   * - From
+     - Event
+     - To
+     - Ending counted
+   * - Invalid
+     - Stream issues a prefetch into the entry
+     - Pending
+     -
+   * - Valid
+     - LRU replacement for a new prefetch
+     - Pending
+     - Discarded (old block)
+   * - Pending
+     - Prefetch data arrives
+     - Valid
+     -
+   * - Pending
+     - Drop arrives
+     - Invalid
+     - Dropped
+   * - Pending
+     - Fetch hits, promotion sent to the bank
+     - Claimed
+     -
+   * - Pending
+     - InvalidateI passes
+     - Killed
+     - Invalidated
+   * - Claimed
+     - Data arrives and is sent to the core
+     - Invalid
+     - Consumed
+   * - Claimed
+     - Drop arrives, fetch sent to the bank as demand
+     - Invalid
+     - Dropped
+   * - Claimed
+     - InvalidateI passes, fetch sent to the bank as demand
+     - Killed
+     - Invalidated
+   * - Killed
+     - Data or drop arrives and is discarded
+     - Invalid
+     -
+   * - Valid
+     - Fetch hits
+     - Invalid
+     - Consumed
+   * - Valid
+     - InvalidateI passes
+     - Invalid
+     - Invalidated
+
+A streamed block therefore ends once, as consumed, discarded, invalidated
+or dropped. A prefetch that the bank drops never becomes a streamed block.
+
+Stream engine
+-------------
+
+Each core has ``STREAMS`` = 4 streams. A stream holds its log pointer, the
+bounds of the share it follows, the expected lap bit, a 16-entry address FIFO,
+its count of blocks ahead and a ``STREAM_GEN_W``-bit generation number.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - State
+     - Behaviour
+   * - Idle
+     - Nothing to do. The state after reset
+   * - Check
+     - The log line at the pointer has been requested. The stream goes on
+       only if the entry at the slot equals the miss address and
+       ``log_bad`` is clear. The line's lap bit becomes the expected lap
+   * - Streaming
+     - Issues the FIFO head while fewer than ``BLOCKS_AHEAD`` = 4 blocks are
+       issued and not yet ended. Reads the next log line of the share once
+       four or fewer entries remain, wrapping at the end of the share and
+       toggling the expected lap
+   * - Paused
+     - The last issued entry had a clear hit bit. Returns to streaming when
+       that block is consumed
+   * - Waiting
+     - The FIFO is empty and the next log line has not arrived
+   * - Ended
+     - A check failed or the share has no further readable line. Issues
+       nothing until the stream is replaced
+
+When streaming is enabled for the core, a demand fetch that missed the SVB and
+returned a valid pointer replaces the least recently active stream. The new
+stream finds the share that holds the pointer's line, and ends at once if
+there is none or if the line is not yet readable. Shares must not overlap. If
+they do, the share of the lowest-numbered core is used. Each log line after the
+first must have ``log_bad`` clear, the share's core number and the expected
+lap bit, or the stream ends. An entry whose line is already in the SVB in any
+state but killed is skipped without being issued.
+
+Replacing a stream increments its generation and clears its count of blocks
+ahead. Prefetch IDs (``pb_prefetch_id_t``) carry the SVB entry and the
+generation, and the SVB entry records the stream. A log read ID carries the
+generation and the stream number in the ``entry`` field. An ending, or log
+data, whose generation differs from the stream's current one does not touch
+the stream. Otherwise each ending lowers the count of blocks ahead by one, so
+the allowance cannot leak. A stream becomes most recently active when it is
+allocated and when one of its blocks is consumed.
+
+Log writer
+----------
+
+The log writer packs a core's retire reports into one of two twelve-entry line
+buffers while the other is being written. A full line goes to log line
+``BASE + write pointer`` as ``RQ_LOG_WRITE`` through the low queue of its
+bank, with the core number in bits [493:492] and the lap bit in bit 494. The
+pointer wraps at ``LINES``, and the lap bit toggles on each wrap. When both
+buffers are busy, new reports are dropped and counted. Reset and a change of
+the share restart the writer at pointer 0 with lap bit 0.
+
+A line becomes readable when the bank acknowledges its write
+(``LB_LOG_ACK``), and stays readable until the writer starts packing into it
+again. Until the writer first wraps, lines past the newest acknowledged one are
+not readable. All stream engines see these limits for all shares.
+
+For each entry it packs, the writer sends an index update ``{line address,
+pointer}`` into its eight-entry queue, which drops new updates when full. The
+crossbar moves each update to the bank of the logged line, where the
+four-entry index queue drops it again when full. In the tag pipeline an update
+rewrites the pointer on a tag hit and is dropped on a miss.
+
+Logging stops for a core whose share is empty or ends past the log capacity,
+and ``ERR_LOG_SHARE`` is reported.
+
+Maintenance engine and log resizing
+-----------------------------------
+
+The maintenance engine sends walker operations (``pb_walk_req_t``) to the
+walker queue of each bank and collects their answers (``pb_walk_rsp_t``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Operation
+     - Effect on one set
+   * - ``WALK_INIT``
+     - Writes the row with all entries invalid, its vectors and pointer clear
+       and RRIP at 3. Run over all sets after reset
+   * - ``WALK_FLUSH``
+     - Back-invalidates, writes back or evicts and invalidates the lines in
+       the non-log ways
+   * - ``WALK_FLUSH_WAY``
+     - The same for one way
+   * - ``WALK_CLEAR_WAY``
+     - Defined in the package, used by no sequence in this document
+
+An answer is ``WALK_DONE``, ``WALK_RETRY`` when the way is reserved for a fill
+(the engine sends the operation again later), or ``WALK_ERROR`` when the row
+has an uncorrectable error.
+
+To grow the logs, the engine sets ``log_pending``, which makes way
+``15 - log_ways`` the pending-log way and removes it from all allocation,
+including the empty-mask fallback. It then flushes that way in all sets of
+all banks, and only then raises ``log_ways`` and clears ``log_pending``. To
+shrink the logs, ``log_ways`` is lowered at once. The way's tag entries are
+already invalid, so it simply becomes allocatable. A log read or write that
+reaches a bank for a way that is no longer a log way is answered without
+effect. The read comes back with ``log_bad`` set and the write with its
+acknowledgment. Software reprograms the shares after a resize completes.
+
+Errors
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 20 56
+
+   * - Error
+     - Kind reported
+     - Action
+   * - Tag, correctable
+     - ``ERR_TAG_SINGLE``
+     - Pipeline stalls a cycle, decides on the corrected row and rewrites it
+   * - Tag, correctable again after the rewrite
+     - ``ERR_TAG_HARD``
+     - As above
+   * - Tag, uncorrectable
+     - ``ERR_TAG_DOUBLE``
+     - The way is treated as invalid and rewritten invalid
+   * - Data, correctable
+     - ``ERR_DATA_SINGLE``
+     - Corrected in the response, the array keeps the error
+   * - Data, uncorrectable
+     - ``ERR_DATA_DOUBLE``
+     - Granule returned as poison and carried into writebacks
+   * - Poisoned fill
+     - ``ERR_POISON_FILL``
+     - Stored as poison, returned as poison
+   * - Log line, uncorrectable
+     - ``ERR_LOG_DOUBLE``
+     - ``log_bad`` set, the stream ends silently
+   * - Read data or completion for no live ID
+     - ``ERR_FABRIC_ID``
+     - Taken and dropped, CompAck sent for read data
+   * - Unexpected snoop answer
+     - ``ERR_CORE_ANSWER``
+     - Dropped
+   * - Empty or oversized log share
+     - ``ERR_LOG_SHARE``
+     - Logging stopped for the core
+   * - No way left by the way mask
+     - ``ERR_WAY_MASK``
+     - All non-log ways except the pending one are used
+
+Each bank reports one record per cycle on ``o_err`` (``pb_err_rec_t``), and
+``pb_regs`` keeps the first record, counts the rest and drives the interrupt.
+
+Bank boundary
+-------------
+
+``pb_bank`` takes the parameter ``BANK_ID``. The bank testbench drives these
+ports. Arrays are indexed by core ``c`` and lane ``l`` (``pb_lane_e``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 6 22 32
+
+   * - Signal
+     - Dir
+     - Type
+     - Meaning
+   * - ``i_clk``, ``i_rst_n``
+     - in
+     - 1 each
+     - Clock and reset
+   * - ``i_cfg``
+     - in
+     - ``pb_cfg_t``
+     - Configuration from the registers
+   * - ``i_fetch_valid[c]``, ``o_fetch_ready[c]``, ``i_fetch_req[c]``
+     - in, out, in
+     - ``pb_bank_req_t``
+     - Fetch queue input
+   * - ``i_data_valid[c]``, ``o_data_ready[c]``, ``i_data_req[c]``,
+       ``i_data_line[c]``
+     - in, out, in, in
+     - ``pb_bank_req_t``, ``pb_line_t``
+     - Data queue input, with the line of a WriteBack
+   * - ``i_low_valid[c]``, ``o_low_ready[c]``, ``i_low_req[c]``,
+       ``i_low_line[c]``
+     - in, out, in, in
+     - ``pb_bank_req_t``, ``pb_line_t``
+     - Low queue input, with the line of a log write
+   * - ``i_index_valid``, ``i_index_req``
+     - in
+     - ``pb_bank_req_t``
+     - Index update, no ready, dropped and counted when the queue is full
+   * - ``i_promote_valid``, ``i_promote``
+     - in
+     - ``pb_promote_t``
+     - A claimed SVB entry raises its prefetch to demand
+   * - ``o_lane_valid[c][l]``, ``o_lane_beat[c][l]``, ``i_lane_ready[c][l]``
+     - out, out, in
+     - ``pb_lane_beat_t``
+     - Response lanes, the two beats of a line contiguous
+   * - ``i_snoop_rsp_valid[c]``, ``i_snoop_rsp[c]``
+     - in
+     - ``pb_bank_snoop_rsp_t``
+     - Snoop answer as a whole line, never stalled
+   * - ``o_fab_req_valid``, ``i_fab_req_ready``, ``o_fab_req``
+     - out, in, out
+     - ``pb_fab_req_t``
+     - Reads and maintenance requests
+   * - ``o_wb_valid``, ``i_wb_ready``, ``o_wb``
+     - out, in, out
+     - ``pb_wb_push_t``
+     - WriteBack, WriteClean or Evict with its line into the writeback
+       buffer, which sends request and data
+   * - ``i_fab_data_valid``, ``i_fab_data``
+     - in
+     - ``pb_fab_data_in_t``
+     - Read data, always accepted
+   * - ``i_fab_comp_valid``, ``i_fab_comp``
+     - in
+     - ``pb_fab_comp_t``
+     - Completions, always accepted
+   * - ``i_ext_snoop_valid``, ``o_ext_snoop_ready``, ``i_ext_snoop``
+     - in, out, in
+     - ``pb_fab_snoop_t``
+     - External snoop
+   * - ``o_ext_snoop_rsp_valid``, ``i_ext_snoop_rsp_ready``,
+       ``o_ext_snoop_rsp``
+     - out, in, out
+     - ``pb_ext_snoop_rsp_t``
+     - External snoop answer
+   * - ``o_comp_ack_valid``, ``i_comp_ack_ready``, ``o_comp_ack``
+     - out, in, out
+     - ``pb_fab_id_t``
+     - CompAck to send
+   * - ``i_walk_valid``, ``o_walk_ready``, ``i_walk``
+     - in, out, in
+     - ``pb_walk_req_t``
+     - Walker operation
+   * - ``o_walk_rsp_valid``, ``o_walk_rsp``
+     - out
+     - ``pb_walk_rsp_t``
+     - Walker answer
+   * - ``o_events``
+     - out
+     - ``pb_bank_events_t``
+     - Event pulses for the counters
+   * - ``o_err_valid``, ``o_err``
+     - out
+     - ``pb_err_rec_t``
+     - Error record
+
+Bank messages
+~~~~~~~~~~~~~
+
+.. list-table:: ``pb_bank_req_t`` (86 bits)
+   :header-rows: 1
+   :widths: 16 10 74
+
+   * - Field
+     - Width
+     - Meaning
+   * - ``core``
+     - 2
+     - Requesting core
+   * - ``op``
+     - 4
+     - ``pb_req_op_e``
+   * - ``id``
+     - 8
+     - Fetch or data ID zero-extended, ``pb_prefetch_id_t`` for a prefetch or
+       log read, zero for a log write or index update
+   * - ``addr``
+     - 40
+     - Line address, unused by log operations
+   * - ``demand``
+     - 1
+     - Fetch: a demand miss, so the index pointer is returned. Prefetch:
+       claimed before it was sent
+   * - ``log_line``
+     - 13
+     - Log line of a log read or write
+   * - ``idx_ptr``
+     - 18
+     - New pointer of an index update
+
+``pb_req_op_e`` values are ``RQ_FETCH`` (0), ``RQ_READ_SHARED`` (1),
+``RQ_READ_UNIQUE`` (2), ``RQ_UPGRADE`` (3), ``RQ_WRITEBACK`` (4),
+``RQ_CBO_CLEAN`` (5), ``RQ_CBO_FLUSH`` (6), ``RQ_CBO_INVAL`` (7),
+``RQ_PREFETCH`` (8), ``RQ_LOG_READ`` (9), ``RQ_LOG_WRITE`` (10) and
+``RQ_INDEX_UPDATE`` (11). ``pb_prefetch_id_t`` holds ``pad`` (1), ``gen``
+(2) and ``entry`` (5).
+
+.. list-table:: ``pb_lane_beat_t`` (338 bits)
+   :header-rows: 1
+   :widths: 16 10 74
+
+   * - Field
+     - Width
+     - Meaning
+   * - ``kind``
+     - 4
+     - ``pb_lane_kind_e``
+   * - ``id``
+     - 8
+     - ID of the request answered
+   * - ``addr``
+     - 40
+     - Line address
+   * - ``tracker``
+     - 3
+     - Tracker of a snoop, forms the snoop tag with the bank number
+   * - ``grant``
+     - 2
+     - ``pb_grant_e`` of ``LB_DATA`` and ``LB_ACK``
+   * - ``idx_ptr``
+     - 18
+     - Index pointer returned with ``LB_FETCH_DATA`` of a demand fetch
+   * - ``log_bad``
+     - 1
+     - ``LB_LOG_DATA`` has an uncorrectable error or names no log way
+   * - ``beat``
+     - 1
+     - Beat number
+   * - ``last``
+     - 1
+     - Last beat of the message, set on one-transfer messages
+   * - ``data``
+     - 256
+     - Beat data
+   * - ``poison``
+     - 4
+     - Beat poison
+
+``pb_lane_kind_e`` values are ``LB_FETCH_DATA`` (0), ``LB_INVALIDATE_I``
+(1), ``LB_PREFETCH_DATA`` (2), ``LB_PREFETCH_DROP`` (3), ``LB_LOG_DATA`` (4),
+``LB_LOG_ACK`` (5), ``LB_DATA`` (6), ``LB_ACK`` (7), ``LB_SNOOP_SHARED`` (8)
+and ``LB_SNOOP_INV_D`` (9). The lanes are ``LANE_FETCH`` (0),
+``LANE_PREFETCH`` (1) and ``LANE_DATA`` (2).
+
+.. list-table:: Other bank messages
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Structure
+     - Fields
+   * - ``pb_promote_t``
+     - ``core`` (2), ``addr`` (40)
+   * - ``pb_bank_snoop_rsp_t``
+     - ``core`` (2), ``tracker`` (3), ``has_data`` (1), ``line``
+       (``pb_line_t``, 512 data and 8 poison bits)
+   * - ``pb_wb_push_t``
+     - ``txn`` (``pb_txn_id_t``, 7, reduced 5), ``op``
+       (``pb_fab_req_op_e``), ``addr`` (40), ``line`` (``pb_line_t``)
+   * - ``pb_ext_snoop_rsp_t``
+     - ``id`` (8), ``src`` (``SNRSP_NO_DATA`` 0, ``SNRSP_DATA`` 1,
+       ``SNRSP_WB_BUF`` 2), ``wb_txn`` (``pb_txn_id_t``), ``kept_shared``
+       (1), ``cancel_wb`` (1), ``line`` (``pb_line_t``)
+   * - ``pb_walk_req_t``
+     - ``op`` (``pb_walk_op_e``, 3), ``set``, ``way`` (4)
+   * - ``pb_walk_rsp_t``
+     - ``status`` (``WALK_DONE`` 0, ``WALK_RETRY`` 1, ``WALK_ERROR`` 2),
+       ``set``, ``way``
+   * - ``pb_err_rec_t``
+     - ``kind`` (``pb_err_kind_e``, 4), ``bank``, ``core`` (2), ``set``,
+       ``way`` (4), ``addr`` (40)
+   * - ``pb_cfg_t``
+     - ``stream_en`` (4), ``log_en`` (4), ``mem_fill_en`` (1), ``log_ways``
+       (2), ``log_pending`` (1), ``way_mask`` (4 x 16), ``log_share`` (4 x
+       ``pb_log_share_t``, which holds ``base`` (13) and ``lines`` (14))
+   * - ``pb_bank_events_t``
+     - One pulse each: ``access``, ``hit``, ``miss``, ``fill``,
+       ``writeback``, ``ext_snoop``, ``back_invalidate``, ``index_update``,
+       ``index_drop``, ``prefetch_drop``, ``prefetch_aged``,
+       ``tag_corrected``, ``data_corrected``, ``uncorrectable``
+
+The walker operation codes are ``WALK_INIT`` (0), ``WALK_FLUSH`` (1),
+``WALK_FLUSH_WAY`` (2) and ``WALK_CLEAR_WAY`` (3). A ``log_ways`` value of 3
+is reserved.
