@@ -1,0 +1,2 @@
+rtl/common/pb_rr_arb.sv
+dv/common/tb_pb_rr_arb.sv
