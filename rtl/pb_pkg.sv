@@ -89,6 +89,9 @@ package pb_pkg;
   localparam int MSHR_WAITERS = 4;
   localparam int LANE_DEPTH = 8;
 
+  // Top-level error sources besides the banks
+  localparam int NUM_TOP_ERR = 2;
+
   // APB
   localparam int APB_ADDR_W = 12;
   localparam int APB_DATA_W = 32;
@@ -488,6 +491,8 @@ package pb_pkg;
     pb_way_t way;
   } pb_maint_cmd_t;
 
+  // Busy rises within a few cycles of an accepted command and holds until
+  // the end; done and error are one-cycle pulses at the end.
   typedef struct packed {
     logic init_done;
     logic busy;
