@@ -1,0 +1,3 @@
+// Maintenance engine testbench, reduced build
++define+PB_CFG_SMALL
+-f dv/maint/tb_pb_maint.f
