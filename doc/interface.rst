@@ -1010,10 +1010,14 @@ a line) for these rules:
 * A WriteBack or WriteClean from a cluster that the home no longer records as
   the owner completes without writing memory.
 * The home orders a cache maintenance request against other requests to the
-  line, and completes it only when all copies outside the cluster has been
+  line, and completes it only when all copies outside the cluster have been
   cleaned or removed as the operation requires.
 * The home accepts snoop responses, CompAcks and data out without waiting for
   a request of the block to be accepted or answered.
+* The home does not complete a WriteBack, WriteClean or Evict of a line while
+  a snoop of that line to the block is unanswered. The writeback buffer answers
+  such a snoop from the entry, and the entry's ID may be reused once it is
+  completed.
 * A read data beat carries ``state`` for the operation made, with
   ``FST_UNIQUE`` or ``FST_UNIQUE_DIRTY`` for a ReadUnique.
 * After a CleanInvalid or MakeInvalid from the block, the home records the
