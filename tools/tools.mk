@@ -1,0 +1,17 @@
+# Team tool commands
+
+TEAM_TOOLS := gatesyn laypnr poppy eqcheck
+
+# Second simulator for make test
+# Its own messages end a run too, because the runner only knows the generic ones.
+TEST_SIMULATORS := \
+  --simulator 'poppy=poppy sim --cache {build} --build-threads 2 --timescale 1ns/1ps -f {filelist} --top {top} --seed {seed} +pb_ram_seed={seed} +pb_test={name}' \
+  --fail-pattern '^(ERROR|FATAL):'
+
+# Synthesis lint for make elab
+# The macro models are read as trusted sources and the macros kept as black boxes, as synthesis sees them.
+ELAB_MACROS = $(addprefix --ours ,$(MACRO_SOURCES)) $(addprefix --blackbox ,$(MACROS))
+
+# Run one elaboration: $(1) top, $(2) NAME=VALUE overrides, $(3) file list
+elab_command = gatesyn lint --threads 2 --rules chip --no-latches $(ELAB_MACROS) \
+  --top $(1) $$(for override in $(2); do printf -- '-G %s ' "$$override"; done) -f $(3)
