@@ -1,0 +1,237 @@
+// Core port fetch requests
+
+module pb_port_fetch
+  import pb_pkg::*;
+#(
+    parameter int CORE_ID = 0
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_open,
+    input logic i_start,
+
+    // Core pins
+    input  logic          i_fetch_valid,
+    input  pb_fetch_req_t i_fetch_req,
+    output logic          o_fetch_credit,
+
+    // SVB lookup
+    input  logic          i_svb_room,
+    output logic          o_lookup_valid,
+    output pb_fetch_req_t o_lookup,
+    input  logic          i_svb_hit,
+    input  logic          i_svb_claim,
+    input  logic          i_svb_retry_valid,
+    input  pb_fetch_req_t i_svb_retry,
+    output logic          o_svb_retry_ready,
+
+    // Toward the crossbar
+    output logic         o_xbar_valid,
+    output pb_bank_req_t o_xbar_req,
+    input  logic         i_xbar_ready,
+    output logic         o_promote_valid,
+    output pb_promote_t  o_promote,
+    input  logic         i_promote_ready,
+
+    // Fetch taken at the pins
+    output logic o_accepted
+);
+
+  localparam int REQ_W = $bits(pb_fetch_req_t);
+  localparam int PROMOTE_W = $bits(pb_promote_t);
+  localparam int PROMOTE_DEPTH = 2;
+  localparam int BUFFER_COUNT_W = $clog2(FETCH_CREDITS + 1);
+  localparam int PROMOTE_COUNT_W = $clog2(PROMOTE_DEPTH + 1);
+
+  // Bank request of a fetch
+  function automatic pb_bank_req_t bank_fetch(pb_fetch_req_t req);
+    pb_bank_req_t bank_req;
+    bank_req        = '0;
+    bank_req.core   = pb_core_t'(CORE_ID);
+    bank_req.op     = RQ_FETCH;
+    bank_req.id     = REQ_ID_W'(req.id);
+    bank_req.addr   = req.addr;
+    bank_req.demand = !req.next_line;
+    return bank_req;
+  endfunction
+
+  // Input register
+  logic                                in_valid_r;
+  pb_fetch_req_t                       in_req_r;
+
+  // Input buffer
+  logic                                buffer_push;
+  logic                                buffer_pop;
+  logic                                buffer_full;
+  logic                                buffer_empty;
+  logic          [          REQ_W-1:0] buffer_head;
+  logic          [ BUFFER_COUNT_W-1:0] buffer_count;
+
+  // Lookup stage
+  logic                                cand_valid;
+  pb_fetch_req_t                       cand;
+  logic                                out_free;
+  logic                                lookup_go;
+  logic                                retry_go;
+  logic                                miss;
+  logic                                claim;
+
+  // Output register toward the crossbar
+  logic                                out_valid_r;
+  logic                                out_valid_nxt;
+  pb_bank_req_t                        out_req_r;
+
+  // Promotions
+  logic                                promote_full;
+  logic                                promote_empty;
+  logic          [      PROMOTE_W-1:0] promote_head;
+  logic          [PROMOTE_COUNT_W-1:0] promote_count;
+  pb_promote_t                         promote_new;
+
+  // Capture the pins
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_valid_r <= 1'b0;
+    end else begin
+      in_valid_r <= i_open && i_fetch_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_fetch_valid) begin
+      in_req_r <= i_fetch_req;
+    end
+  end
+
+  // Hold what the lookup stage cannot take yet
+  pb_fifo #(
+      .WIDTH(REQ_W),
+      .DEPTH(FETCH_CREDITS)
+  ) u_buffer (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (buffer_push),
+      .i_wdata(in_req_r),
+      .o_full (buffer_full),
+      .i_pop  (buffer_pop),
+      .o_rdata(buffer_head),
+      .o_empty(buffer_empty),
+      .o_count(buffer_count)
+  );
+
+  // Pick the oldest fetch
+  assign cand_valid = !buffer_empty || in_valid_r;
+  assign cand = buffer_empty ? in_req_r : pb_fetch_req_t'(buffer_head);
+
+  // Look it up when its answer has a place whatever the SVB says
+  assign out_free = !out_valid_r || i_xbar_ready;
+  assign retry_go = i_svb_retry_valid && out_free;
+  assign lookup_go = cand_valid && out_free && !i_svb_retry_valid && i_svb_room && !promote_full;
+  assign miss = lookup_go && !i_svb_hit && !i_svb_claim;
+  assign claim = lookup_go && i_svb_claim;
+
+  assign buffer_pop = lookup_go && !buffer_empty;
+  assign buffer_push = in_valid_r && !(lookup_go && buffer_empty);
+
+  assign o_lookup_valid = lookup_go;
+  assign o_lookup = cand;
+  assign o_svb_retry_ready = out_free;
+
+  // Load the output register with a retry or a miss
+  assign out_valid_nxt = (out_valid_r && !i_xbar_ready) || retry_go || miss;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_valid_r <= 1'b0;
+    end else begin
+      out_valid_r <= out_valid_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (retry_go) begin
+      out_req_r <= bank_fetch(i_svb_retry);
+    end else if (miss) begin
+      out_req_r <= bank_fetch(cand);
+    end
+  end
+
+  assign o_xbar_valid = out_valid_r;
+  assign o_xbar_req   = out_req_r;
+
+  // Promote the prefetch of a claimed entry
+  always_comb begin
+    promote_new      = '0;
+    promote_new.core = pb_core_t'(CORE_ID);
+    promote_new.addr = cand.addr;
+  end
+
+  pb_fifo #(
+      .WIDTH(PROMOTE_W),
+      .DEPTH(PROMOTE_DEPTH)
+  ) u_promote (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (claim),
+      .i_wdata(promote_new),
+      .o_full (promote_full),
+      .i_pop  (o_promote_valid && i_promote_ready),
+      .o_rdata(promote_head),
+      .o_empty(promote_empty),
+      .o_count(promote_count)
+  );
+
+  assign o_promote_valid = !promote_empty;
+  assign o_promote = pb_promote_t'(promote_head);
+
+  // Return a credit as a fetch leaves the buffer
+  pb_port_credit #(
+      .CREDITS(FETCH_CREDITS)
+  ) u_credit (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_start (i_start),
+      .i_return(lookup_go),
+      .o_credit(o_fetch_credit)
+  );
+
+  assign o_accepted = in_valid_r;
+
+  logic unused_counts;
+  assign unused_counts = ^{buffer_count, promote_count};
+
+`ifndef SYNTHESIS
+  // Credits keep the buffer from overflowing
+  a_buffer_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) buffer_push |-> !buffer_full)
+  else $error("pb_port_fetch: fetch %0d arrived with the buffer full", in_req_r.id);
+
+  // The SVB answers only a lookup, and with one verdict
+  a_svb_answer_with_lookup :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_svb_hit || i_svb_claim) |-> o_lookup_valid && !(i_svb_hit && i_svb_claim))
+  else
+    $error(
+        "pb_port_fetch: SVB hit %0b claim %0b for lookup %0b",
+        i_svb_hit,
+        i_svb_claim,
+        o_lookup_valid
+    );
+
+  // Crossbar and promotion handshakes hold their payload
+  a_xbar_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_xbar_valid && !i_xbar_ready |=> o_xbar_valid && $stable(
+      o_xbar_req
+  ))
+  else $error("pb_port_fetch: crossbar request dropped or changed before it was taken");
+
+  a_retry_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_svb_retry_valid && !o_svb_retry_ready |=> i_svb_retry_valid && $stable(
+      i_svb_retry
+  ))
+  else $error("pb_port_fetch: SVB retry dropped or changed before it was taken");
+`endif
+
+endmodule
