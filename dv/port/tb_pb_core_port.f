@@ -1,0 +1,3 @@
+-f dv/macros/macros.f
+-f rtl/top/port.f
+dv/port/tb_pb_core_port.sv
