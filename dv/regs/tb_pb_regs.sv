@@ -3,7 +3,6 @@
 module tb_pb_regs;
   import pb_pkg::*;
 
-  localparam int NUM_TOP_ERR = 2;
   localparam int CORE_EVENTS = 15;
   localparam int BANK_EVENTS = 14;
   localparam int MAP_BANKS = 8;
@@ -63,9 +62,7 @@ module tb_pb_regs;
 
   tb_pb_regs_apb apb (.clk(clk));
 
-  pb_regs #(
-      .NUM_TOP_ERR(NUM_TOP_ERR)
-  ) u_dut (
+  pb_regs u_dut (
       .i_clk(clk),
       .i_rst_n(rst_n),
       .i_psel(apb.psel),

@@ -3,9 +3,7 @@
 module pb_regs
   import pb_pkg::*;
   import pb_regs_map_pkg::*;
-#(
-    parameter int NUM_TOP_ERR = 2
-) (
+(
     input logic i_clk,
     input logic i_rst_n,
 
@@ -616,7 +614,6 @@ module pb_regs
 
   // Error log
   pb_regs_errlog #(
-      .NUM_TOP_ERR(NUM_TOP_ERR),
       .NUM_CFG_ERR(NUM_CFG_ERR)
   ) u_errlog (
       .i_clk(i_clk),

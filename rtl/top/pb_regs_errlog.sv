@@ -4,7 +4,6 @@ module pb_regs_errlog
   import pb_pkg::*;
   import pb_regs_map_pkg::*;
 #(
-    parameter int NUM_TOP_ERR = 2,
     parameter int NUM_CFG_ERR = 2 * NUM_CORES,
     localparam int KIND_W = $bits(pb_err_kind_e),
     localparam int KINDS = 1 << KIND_W

@@ -1,0 +1,327 @@
+#!/usr/bin/env python3
+# Regression runner
+
+import argparse
+import concurrent.futures
+import dataclasses
+import glob
+import os
+import re
+import shlex
+import shutil
+import signal
+import subprocess
+import sys
+import threading
+import time
+
+DEFAULT_LISTS = "dv/*/tests.txt"
+KNOWN_ISSUE = "known-issue"
+FAIL_PATTERNS = [r"^\s*FAIL\b", r"%Error", r"%Fatal", r"Assertion failed"]
+
+
+@dataclasses.dataclass
+class Test:
+    name: str
+    top: str
+    filelist: str
+    seed: int
+    known_issue: bool
+    origin: str
+
+
+@dataclasses.dataclass
+class Outcome:
+    test: str
+    simulator: str
+    passed: bool
+    reason: str
+    seconds: float
+
+
+def parse_arguments():
+    parser = argparse.ArgumentParser(description="Build and run the listed testbenches.")
+    parser.add_argument("tests", nargs="*", help="run only these tests")
+    parser.add_argument("--list", action="append", dest="lists", metavar="FILE",
+                        help=f"test list to read (default: {DEFAULT_LISTS})")
+    parser.add_argument("--jobs", type=int, default=4, help="runs in parallel")
+    parser.add_argument("--timeout", type=float, default=600.0,
+                        help="wall-clock limit in seconds for one test in one simulator")
+    parser.add_argument("--build-dir", default="build/test")
+    parser.add_argument("--verilator", default="verilator", help="Verilator command")
+    parser.add_argument("--verilator-jobs", type=int, default=2)
+    parser.add_argument("--simulator", action="append", default=[], metavar="LABEL=COMMAND",
+                        help="another simulator; COMMAND may use {name} {top} {filelist} {seed} {build}")
+    parser.add_argument("--fail-pattern", action="append", default=[], metavar="REGEX",
+                        help="a log line matching this fails the run")
+    return parser.parse_args()
+
+
+def read_lists(paths):
+    tests = []
+    errors = []
+    for path in paths:
+        with open(path, encoding="utf-8") as handle:
+            for number, line in enumerate(handle, 1):
+                origin = f"{path}:{number}"
+                words = line.split("#", 1)[0].split()
+                if not words:
+                    continue
+
+                # Check the fields of one line
+                if len(words) not in (4, 5) or (len(words) == 5 and words[4] != KNOWN_ISSUE):
+                    errors.append((origin, f"cannot parse '{line.strip()}'"))
+                    continue
+                try:
+                    seed = int(words[3], 0)
+                except ValueError:
+                    errors.append((origin, f"seed '{words[3]}' is not a number"))
+                    continue
+                tests.append(Test(words[0], words[1], words[2], seed, len(words) == 5, origin))
+    return tests, errors
+
+
+def read_log(path):
+    with open(path, encoding="utf-8", errors="replace") as handle:
+        return handle.read().splitlines()[1:]
+
+
+def first_failure(path, patterns):
+    for line in read_log(path):
+        if any(pattern.search(line) for pattern in patterns):
+            return f"log line '{line.strip()}'"
+    return None
+
+
+def last_line(path):
+    lines = [line.strip() for line in read_log(path) if line.strip()]
+    return f"last line '{lines[-1]}'" if lines else None
+
+
+def check_log(path, test, patterns):
+    failure = first_failure(path, patterns)
+    if failure:
+        return failure
+    lines = read_log(path)
+    accepted = {f"PASS {test.name}", f"PASS {test.top}"}
+    if not any(line.strip() in accepted for line in lines):
+        return f"no line 'PASS {test.name}'"
+    return None
+
+
+class Runner:
+    def __init__(self, arguments, patterns):
+        self.arguments = arguments
+        self.patterns = patterns
+        self.processes = set()
+        self.model_locks = {}
+        self.lock = threading.Lock()
+
+    def call(self, command, log_path, deadline):
+        # Run one command in its own process group so a time-out can end all of it
+        remaining = deadline - time.monotonic()
+        if remaining <= 0:
+            return "timeout"
+        with open(log_path, "w", encoding="utf-8") as log:
+            log.write("$ " + shlex.join(command) + "\n")
+            log.flush()
+            try:
+                process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT,
+                                           stdin=subprocess.DEVNULL, start_new_session=True)
+            except FileNotFoundError:
+                log.write(f"command not found: {command[0]}\n")
+                return f"command not found: {command[0]}"
+            except PermissionError:
+                return f"cannot execute {command[0]}"
+            with self.lock:
+                self.processes.add(process)
+            try:
+                return process.wait(timeout=remaining)
+            except subprocess.TimeoutExpired:
+                os.killpg(process.pid, signal.SIGKILL)
+                process.wait()
+                log.write(f"\nkilled after {self.arguments.timeout:.0f} s\n")
+                return "timeout"
+            finally:
+                with self.lock:
+                    self.processes.discard(process)
+
+    def stop_all(self):
+        with self.lock:
+            for process in self.processes:
+                try:
+                    os.killpg(process.pid, signal.SIGKILL)
+                except ProcessLookupError:
+                    pass
+
+    def result(self, status, log_path, what):
+        if status == "timeout":
+            return f"{what} timed out after {self.arguments.timeout:.0f} s, see {log_path}"
+        if isinstance(status, str):
+            return status
+        if status != 0:
+            line = first_failure(log_path, self.patterns) or last_line(log_path)
+            detail = f", {line}" if line else ""
+            return f"{what} exit code {status}{detail}, see {log_path}"
+        return None
+
+    def model_lock(self, model_dir):
+        with self.lock:
+            return self.model_locks.setdefault(model_dir, threading.Lock())
+
+    def run_verilator(self, test, directory):
+        # Share one model among the tests of a top and file list
+        stem = re.sub(r"[^A-Za-z0-9_.]+", "_", test.filelist)
+        model_dir = os.path.join(self.arguments.build_dir, "verilator", f"{test.top}.{stem}")
+        os.makedirs(model_dir, exist_ok=True)
+
+        # Build, reusing the model when sources and options are unchanged
+        build = [
+            self.arguments.verilator, "--binary", "--timing", "--assert",
+            "-j", str(self.arguments.verilator_jobs),
+            "--timescale", "1ns/1ps",
+            "--x-assign", "unique", "--x-initial", "unique",
+            "--skip-identical",
+            "-MAKEFLAGS", "OPT_FAST=-O2", "-MAKEFLAGS", "OPT_GLOBAL=-O2",
+            "--top-module", test.top, "-f", test.filelist,
+            "-Mdir", model_dir, "-o", "sim",
+        ]
+        build_log = os.path.join(directory, "verilator_build.log")
+        with self.model_lock(model_dir):
+            # Restart the clock, because waiting for another test's build is not this test's time
+            deadline = time.monotonic() + self.arguments.timeout
+            failure = self.result(self.call(build, build_log, deadline), build_log, "build")
+
+            # Drop a model whose build failed, so that no half-built objects are reused
+            if failure:
+                shutil.rmtree(model_dir, ignore_errors=True)
+                return failure
+
+        # Run from a random initial state drawn from the seed
+        run = [
+            os.path.join(model_dir, "sim"),
+            f"+verilator+seed+{test.seed}", "+verilator+rand+reset+2",
+            f"+pb_ram_seed={test.seed}", f"+pb_test={test.name}",
+        ]
+        run_log = os.path.join(directory, "verilator.log")
+        failure = self.result(self.call(run, run_log, deadline), run_log, "simulation")
+        return failure or self.check(run_log, test)
+
+    def run_template(self, test, directory, template, label, deadline):
+        work = os.path.join(directory, label)
+        os.makedirs(work, exist_ok=True)
+        fields = {"name": test.name, "top": test.top, "filelist": test.filelist,
+                  "seed": test.seed, "build": work}
+        command = [word.format(**fields) for word in shlex.split(template)]
+        log_path = os.path.join(directory, f"{label}.log")
+        failure = self.result(self.call(command, log_path, deadline), log_path, "simulation")
+        return failure or self.check(log_path, test)
+
+    def check(self, log_path, test):
+        reason = check_log(log_path, test, self.patterns)
+        return f"{reason}, see {log_path}" if reason else None
+
+    def run(self, test, label, template):
+        start = time.monotonic()
+        deadline = start + self.arguments.timeout
+        directory = os.path.join(self.arguments.build_dir, test.name)
+        os.makedirs(directory, exist_ok=True)
+        try:
+            if not os.path.isfile(test.filelist):
+                failure = f"file list {test.filelist} not found ({test.origin})"
+            elif template is None:
+                failure = self.run_verilator(test, directory)
+            else:
+                failure = self.run_template(test, directory, template, label, deadline)
+        except (OSError, KeyError, ValueError) as error:
+            failure = f"runner error: {error!r}"
+        return Outcome(test.name, label, failure is None, failure or "", time.monotonic() - start)
+
+
+def main():
+    arguments = parse_arguments()
+    patterns = [re.compile(text) for text in FAIL_PATTERNS + arguments.fail_pattern]
+
+    # Collect the simulators
+    simulators = [("verilator", None)]
+    for entry in arguments.simulator:
+        label, separator, template = entry.partition("=")
+        if not separator or not label or not template.strip():
+            print(f"--simulator '{entry}' is not LABEL=COMMAND", flush=True)
+            return 2
+        simulators.append((label, template))
+
+    # Read the test lists
+    lists = arguments.lists or sorted(glob.glob(DEFAULT_LISTS))
+    missing = [path for path in lists if not os.path.isfile(path)]
+    if missing:
+        print(f"test list not found: {' '.join(missing)}", flush=True)
+        return 1
+    tests, errors = read_lists(lists)
+    names = [test.name for test in tests]
+    for test in tests:
+        if names.count(test.name) > 1:
+            errors.append((test.origin, f"test name {test.name} is listed more than once"))
+    tests = [test for test in tests if names.count(test.name) == 1]
+    if arguments.tests:
+        unknown = sorted(set(arguments.tests) - set(names))
+        for name in unknown:
+            errors.append(("command line", f"no test named {name}"))
+        tests = [test for test in tests if test.name in arguments.tests]
+    if not tests and not errors:
+        print(f"no tests listed in {' '.join(lists) or DEFAULT_LISTS}", flush=True)
+        return 1
+
+    # Start every test in every simulator
+    runner = Runner(arguments, patterns)
+    print(f"running {len(tests)} tests in {len(simulators)} simulators, "
+          f"{arguments.jobs} at a time", flush=True)
+    results = {test.name: [] for test in tests}
+    done = 0
+    total = len(tests) * len(simulators)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, arguments.jobs)) as pool:
+        futures = [pool.submit(runner.run, test, label, template)
+                   for test in tests for label, template in simulators]
+        try:
+            for future in concurrent.futures.as_completed(futures):
+                outcome = future.result()
+                results[outcome.test].append(outcome)
+                done += 1
+                verdict = "PASS" if outcome.passed else "FAIL"
+                line = f"[{done}/{total}] {verdict} {outcome.test} in {outcome.simulator} " \
+                       f"({outcome.seconds:.1f} s)"
+                if not outcome.passed:
+                    line += f": {outcome.reason}"
+                print(line, flush=True)
+        except KeyboardInterrupt:
+            runner.stop_all()
+            for future in futures:
+                future.cancel()
+            print("interrupted", flush=True)
+            return 130
+
+    # Sum up, with known issues ahead of the count
+    passed = 0
+    failed = []
+    known = []
+    for test in tests:
+        outcomes = results[test.name]
+        reasons = [f"{outcome.simulator}: {outcome.reason}" for outcome in outcomes
+                   if not outcome.passed]
+        if test.known_issue:
+            known.append((test.name, "; ".join(reasons) or "passes in every simulator"))
+        elif reasons:
+            failed.append((test.name, "; ".join(reasons)))
+        else:
+            passed += 1
+    failed += errors
+    for name, reason in known:
+        print(f"known issue (not counted): {name}: {reason}")
+    for name, reason in failed:
+        print(f"failed: {name}: {reason}")
+    print(f"{passed} passed, {len(failed)} failed", flush=True)
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,32 @@
+# Phobos-L2 layout, two-bank build
+
+export PLATFORM = asap7
+export DESIGN_NAME = pb_l2_top
+export DESIGN_NICKNAME = pb_l2_small
+
+PROJECT_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
+
+# Netlist and constraints
+export SYNTH_NETLIST_FILES ?= $(PROJECT_DIR)/build/synth/small/pb_l2_top.v
+export SDC_FILE = $(PROJECT_DIR)/syn/pb_l2.sdc
+
+# RAM macros
+RAM_MACROS = fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 fakeram7_64x256 fakeram7_128x64 \
+  fakeram7_256x32 fakeram7_256x34 fakeram7_256x256 fakeram7_2048x39 \
+  fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export MACRO_PLACE_HALO = 2 2
+
+# The macros have no cell GDS, so their empty views are accepted at the merge.
+export GDS_ALLOW_EMPTY = fake.*
+
+# Slow and fast corners, with the macros in both
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.60

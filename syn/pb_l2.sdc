@@ -1,0 +1,19 @@
+# Phobos-L2 timing constraints
+
+# Clock at 450 MHz, in picoseconds
+set clock_period 2222
+set clock_port i_clk
+create_clock -name core_clock -period $clock_period [get_ports $clock_port]
+
+# Port budgets as shares of the period
+set input_max_share 0.40
+set input_min_delay 50
+set output_max_share 0.40
+set output_min_delay -20
+
+# Constrain every port but the clock, reset included
+set data_inputs [all_inputs -no_clocks]
+set_input_delay -clock core_clock -max [expr {$clock_period * $input_max_share}] $data_inputs
+set_input_delay -clock core_clock -min $input_min_delay $data_inputs
+set_output_delay -clock core_clock -max [expr {$clock_period * $output_max_share}] [all_outputs]
+set_output_delay -clock core_clock -min $output_min_delay [all_outputs]
