@@ -150,7 +150,7 @@ Core ports
      - Snoop response transfer present
    * - ``i_snoop_rsp[NUM_CORES]``
      - in
-     - ``pb_snoop_rsp_t`` (268, reduced 266)
+     - ``pb_snoop_rsp_t`` (270, reduced 268)
      - Snoop response, with data when the L1-D line was modified
    * - ``i_retire_valid[NUM_CORES]``
      - in
@@ -395,7 +395,8 @@ Core port messages
    * -
      - ``tag``
      - 6 (reduced 4)
-     - Opaque tag, returned unchanged in the response
+     - ``{bank, tracker}`` of the operation, returned unchanged in the
+       response
    * -
      - ``addr``
      - 40
@@ -404,6 +405,10 @@ Core port messages
      - ``tag``
      - 6 (reduced 4)
      - Tag of the snoop answered
+   * -
+     - ``kind``
+     - 2
+     - Kind of the snoop answered, as it was sent
    * -
      - ``has_data``
      - 1
@@ -872,8 +877,8 @@ InvalidateI passes through the port, and the core's answer covers both.
 
 One operation can send a core both an InvalidateI and an L1-D snoop for the
 same line with the same ``tag``. The core answers each of them once, in any
-order, and only the L1-D answer can carry data. The two answers are told
-apart by count and by ``has_data``, not by kind.
+order, and only the L1-D answer can carry data. Each answer repeats the
+``kind`` of the snoop it answers.
 
 Retire log
 ~~~~~~~~~~

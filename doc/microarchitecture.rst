@@ -607,9 +607,9 @@ lap bit, or the stream ends. An entry whose line is already in the SVB in any
 state but killed is skipped without being issued.
 
 Replacing a stream increments its generation and clears its count of blocks
-ahead. Prefetch IDs (``pb_prefetch_id_t``) carry the SVB entry and the
-generation, and the SVB entry records the stream. A log read ID carries the
-generation and the stream number in the ``entry`` field. An ending, or log
+ahead. Prefetch and log read IDs (``pb_prefetch_id_t``) carry the stream,
+its generation and, for a prefetch, the SVB entry. The SVB entry records the
+stream and generation too. An ending, or log
 data, whose generation differs from the stream's current one does not touch
 the stream. Otherwise each ending lowers the count of blocks ahead by one, so
 the allowance cannot leak. A stream becomes most recently active when it is
@@ -826,7 +826,7 @@ ports. Arrays are indexed by core ``c`` and lane ``l`` (``pb_lane_e``).
 Bank messages
 ~~~~~~~~~~~~~
 
-.. list-table:: ``pb_bank_req_t`` (86 bits)
+.. list-table:: ``pb_bank_req_t`` (87 bits)
    :header-rows: 1
    :widths: 16 10 74
 
@@ -840,7 +840,7 @@ Bank messages
      - 4
      - ``pb_req_op_e``
    * - ``id``
-     - 8
+     - 9
      - Fetch or data ID zero-extended, ``pb_prefetch_id_t`` for a prefetch or
        log read, zero for a log write or index update
    * - ``addr``
@@ -861,10 +861,10 @@ Bank messages
 ``RQ_READ_UNIQUE`` (2), ``RQ_UPGRADE`` (3), ``RQ_WRITEBACK`` (4),
 ``RQ_CBO_CLEAN`` (5), ``RQ_CBO_FLUSH`` (6), ``RQ_CBO_INVAL`` (7),
 ``RQ_PREFETCH`` (8), ``RQ_LOG_READ`` (9), ``RQ_LOG_WRITE`` (10) and
-``RQ_INDEX_UPDATE`` (11). ``pb_prefetch_id_t`` holds ``pad`` (1), ``gen``
+``RQ_INDEX_UPDATE`` (11). ``pb_prefetch_id_t`` holds ``stream`` (2), ``gen``
 (2) and ``entry`` (5).
 
-.. list-table:: ``pb_lane_beat_t`` (338 bits)
+.. list-table:: ``pb_lane_beat_t`` (339 bits)
    :header-rows: 1
    :widths: 16 10 74
 
@@ -875,7 +875,7 @@ Bank messages
      - 4
      - ``pb_lane_kind_e``
    * - ``id``
-     - 8
+     - 9
      - ID of the request answered
    * - ``addr``
      - 40
@@ -920,7 +920,7 @@ and ``LB_SNOOP_INV_D`` (9). The lanes are ``LANE_FETCH`` (0),
    * - ``pb_promote_t``
      - ``core`` (2), ``addr`` (40)
    * - ``pb_bank_snoop_rsp_t``
-     - ``core`` (2), ``tracker`` (3), ``has_data`` (1), ``line``
+     - ``core`` (2), ``tracker`` (3), ``kind`` (2), ``has_data`` (1), ``line``
        (``pb_line_t``, 512 data and 8 poison bits)
    * - ``pb_wb_push_t``
      - ``txn`` (``pb_txn_id_t``, 7, reduced 5), ``op``
