@@ -62,7 +62,11 @@ module pb_ram_1p
     logic [            WIDE_W-1:0] rdata_row;
 
     // Split the address into macro row and word
-    assign addr_wide  = (MACRO_ADDR_W + ROW_W)'(i_addr);
+    always_comb begin
+      addr_wide = '0;
+      addr_wide[ADDR_W-1:0] = i_addr;
+    end
+
     assign row        = addr_wide[MACRO_ADDR_W+:ROW_W];
     assign macro_addr = addr_wide[MACRO_ADDR_W-1:0];
     assign wdata_wide = WIDE_W'(i_wdata);

@@ -68,8 +68,13 @@ module pb_ram_1r1w
     logic [            WIDE_W-1:0] rd_data_row;
 
     // Split the addresses into macro row and word
-    assign rd_addr_wide  = (MACRO_ADDR_W + ROW_W)'(i_rd_addr);
-    assign wr_addr_wide  = (MACRO_ADDR_W + ROW_W)'(i_wr_addr);
+    always_comb begin
+      rd_addr_wide = '0;
+      wr_addr_wide = '0;
+      rd_addr_wide[ADDR_W-1:0] = i_rd_addr;
+      wr_addr_wide[ADDR_W-1:0] = i_wr_addr;
+    end
+
     assign rd_row        = rd_addr_wide[MACRO_ADDR_W+:ROW_W];
     assign wr_row        = wr_addr_wide[MACRO_ADDR_W+:ROW_W];
     assign rd_macro_addr = rd_addr_wide[MACRO_ADDR_W-1:0];
