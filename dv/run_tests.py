@@ -15,7 +15,7 @@ import sys
 import threading
 import time
 
-DEFAULT_LISTS = "dv/*/tests.txt"
+DEFAULT_LISTS = "dv/**/tests.txt"
 KNOWN_ISSUE = "known-issue"
 FAIL_PATTERNS = [r"^\s*FAIL\b", r"%Error", r"%Fatal", r"Assertion failed"]
 
@@ -252,7 +252,7 @@ def main():
         simulators.append((label, template))
 
     # Read the test lists
-    lists = arguments.lists or sorted(glob.glob(DEFAULT_LISTS))
+    lists = arguments.lists or sorted(glob.glob(DEFAULT_LISTS, recursive=True))
     missing = [path for path in lists if not os.path.isfile(path)]
     if missing:
         print(f"test list not found: {' '.join(missing)}", flush=True)
