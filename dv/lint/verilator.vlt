@@ -1,7 +1,7 @@
 // Lint waivers for Verilator
 `verilator_config
 
-// There is no single top until pb_l2_top exists, so every cell in the file list is linted as its own top.
+// pb_lru stays a top of its own until the streamed value buffer instantiates it, so lint checks every top in the list.
 lint_off -rule MULTITOP
 
 // The package serves every unit and both builds, so no one build or cell uses all of its parameters.
