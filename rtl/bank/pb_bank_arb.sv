@@ -1,0 +1,546 @@
+// Bank input queues and arbiter
+
+module pb_bank_arb
+  import pb_pkg::*;
+  import pb_bank_pkg::*;
+#(
+    parameter int WAIT_CYCLES = 16
+) (
+    input  logic             i_clk,
+    input  logic             i_rst_n,
+    input  logic             i_fetch_valid    [NUM_CORES],
+    output logic             o_fetch_ready    [NUM_CORES],
+    input  pb_bank_req_t     i_fetch_req      [NUM_CORES],
+    input  logic             i_data_valid     [NUM_CORES],
+    output logic             o_data_ready     [NUM_CORES],
+    input  pb_bank_req_t     i_data_req       [NUM_CORES],
+    input  pb_line_t         i_data_line      [NUM_CORES],
+    input  logic             i_low_valid      [NUM_CORES],
+    output logic             o_low_ready      [NUM_CORES],
+    input  pb_bank_req_t     i_low_req        [NUM_CORES],
+    input  pb_line_t         i_low_line       [NUM_CORES],
+    input  logic             i_index_valid,
+    input  pb_bank_req_t     i_index_req,
+    input  logic             i_promote_valid,
+    input  pb_promote_t      i_promote,
+    input  logic             i_walk_valid,
+    output logic             o_walk_ready,
+    input  pb_walk_req_t     i_walk,
+    input  logic             i_ext_snoop_valid,
+    output logic             o_ext_snoop_ready,
+    input  pb_fab_snoop_t    i_ext_snoop,
+    input  logic             i_mshr_req_valid,
+    input  pb_bk_mshr_req_t  i_mshr_req,
+    output logic             o_mshr_req_take,
+    input  logic             i_coh_req_valid,
+    input  pb_bk_coh_req_t   i_coh_req,
+    output logic             o_coh_req_take,
+    input  pb_lane_room_t    i_lane_room      [NUM_CORES][NUM_LANES],
+    output logic             o_resv_valid,
+    output pb_bk_lane_resv_t o_resv,
+    input  logic             i_stall,
+    input  logic             i_slot_busy,
+    output logic             o_issue_valid,
+    output pb_bk_op_t        o_issue,
+    output pb_line_t         o_issue_line,
+    input  logic             i_fb_valid,
+    input  pb_bk_fb_t        i_fb,
+    input  logic             i_wake,
+    output pb_bank_events_t  o_events
+);
+
+  // Source numbering: three queues per core, then the bank sources
+  localparam int CORE_QUEUES = 3 * NUM_CORES;
+  localparam int SRC_INDEX_Q = CORE_QUEUES;
+  localparam int SRC_WALK_Q = CORE_QUEUES + 1;
+  localparam int SRC_SNOOP_Q = CORE_QUEUES + 2;
+  localparam int SRC_MSHR_Q = CORE_QUEUES + 3;
+  localparam int SRC_COH_Q = CORE_QUEUES + 4;
+  localparam int SOURCES = CORE_QUEUES + 5;
+  localparam int URGENT_N = 3;
+  localparam int DEMAND_N = 3 * NUM_CORES + 1;
+  localparam int WALK_AGE_W = $clog2(AGING_LIMIT + 1);
+  localparam int LOW_N = NUM_CORES + 1;
+
+  typedef logic [SOURCES-1:0] src_vec_t;
+
+  // Core queue heads
+  logic                                 queue_push     [CORE_QUEUES];
+  pb_bank_req_t                         queue_req      [CORE_QUEUES];
+  pb_line_t                             queue_line     [CORE_QUEUES];
+  logic                                 queue_full     [CORE_QUEUES];
+  logic                                 head_valid     [CORE_QUEUES];
+  pb_bank_req_t                         head_req       [CORE_QUEUES];
+  pb_line_t                             head_line      [CORE_QUEUES];
+  logic                                 head_aged      [CORE_QUEUES];
+  logic                                 head_promoted  [CORE_QUEUES];
+  logic                                 low_hurry      [  NUM_CORES];
+
+  // Bank queue heads
+  logic                                 index_full;
+  logic                                 index_valid;
+  pb_bank_req_t                         index_head;
+  logic                                 index_aged;
+  logic                                 index_promoted;
+  pb_line_t                             index_line;
+  logic                                 walk_full;
+  logic                                 walk_valid;
+  logic          [      WALK_AGE_W-1:0] walk_age_r;
+  logic                                 walk_aged;
+  pb_walk_req_t                         walk_head;
+  logic                                 snoop_full;
+  logic                                 snoop_valid;
+  pb_fab_snoop_t                        snoop_head;
+
+  // Candidates and grants
+  pb_bk_op_t                            cand_op        [    SOURCES];
+  src_vec_t                             cand_ready;
+  src_vec_t                             issue_onehot;
+  src_vec_t                             done_vec;
+  src_vec_t                             retry_vec;
+  logic          [        URGENT_N-1:0] urgent_req;
+  logic          [        URGENT_N-1:0] urgent_grant;
+  logic                                 urgent_any;
+  logic          [        DEMAND_N-1:0] demand_req;
+  logic          [        DEMAND_N-1:0] demand_grant;
+  logic                                 demand_any;
+  logic          [           LOW_N-1:0] low_req;
+  logic          [           LOW_N-1:0] low_grant;
+  logic                                 low_any;
+  logic                                 issue;
+  logic                                 index_drop;
+  logic                                 prefetch_aged;
+
+  logic          [$clog2(URGENT_N)-1:0] urgent_idx;
+  logic          [$clog2(DEMAND_N)-1:0] demand_idx;
+  logic          [   $clog2(LOW_N)-1:0] low_idx;
+
+  // Build an op from a core request
+  function automatic pb_bk_op_t req_op(pb_bank_req_t req, pb_bk_src_e kind, pb_core_t core,
+                                       logic hurry);
+    pb_bk_op_t op;
+    op = '0;
+    op.op = pb_bk_op_e'({1'b0, req.op});
+    op.src.kind = kind;
+    op.src.core = core;
+    op.core = (kind == SRC_INDEX) ? req.core : core;
+    op.id = req.id;
+    op.addr = req.addr;
+    op.demand = req.demand;
+    op.hurry = hurry;
+    op.log_line = req.log_line;
+    op.idx_ptr = req.idx_ptr;
+    if (req.op inside {RQ_LOG_READ, RQ_LOG_WRITE}) begin
+      op.set = pb_log_set(req.log_line);
+      op.way = pb_log_way(req.log_line);
+    end else begin
+      op.set = pb_addr_set(req.addr);
+    end
+    op.lane = pb_bk_resp_lane(op.op);
+    op.resv_beats = pb_bk_resp_beats(op.op);
+    op.data_slot = pb_bk_needs_slot(op.op);
+    return op;
+  endfunction
+
+  // Instantiate the core queues
+  for (genvar queue = 0; queue < CORE_QUEUES; queue++) begin : g_queue
+    localparam int KIND = queue / NUM_CORES;
+    localparam int CORE = queue % NUM_CORES;
+    localparam int QUEUE_DEPTH = (KIND == 0) ? FETCH_QUEUE_DEPTH :
+        (KIND == 1) ? DATA_QUEUE_DEPTH : LOW_QUEUE_DEPTH;
+
+    if (KIND == 0) begin : g_fetch
+      assign queue_push[queue] = i_fetch_valid[CORE] && o_fetch_ready[CORE];
+      assign queue_req[queue] = i_fetch_req[CORE];
+      assign queue_line[queue] = '0;
+      assign o_fetch_ready[CORE] = i_rst_n && !queue_full[queue];
+    end else if (KIND == 1) begin : g_data
+      assign queue_push[queue]  = i_data_valid[CORE] && o_data_ready[CORE];
+      assign queue_req[queue]   = i_data_req[CORE];
+      assign queue_line[queue]  = i_data_line[CORE];
+      assign o_data_ready[CORE] = i_rst_n && !queue_full[queue];
+    end else begin : g_low
+      assign queue_push[queue] = i_low_valid[CORE] && o_low_ready[CORE];
+      assign queue_req[queue]  = i_low_req[CORE];
+      assign queue_line[queue] = i_low_line[CORE];
+      assign o_low_ready[CORE] = i_rst_n && !queue_full[queue];
+    end
+
+    pb_bank_req_queue #(
+        .DEPTH      (QUEUE_DEPTH),
+        .HAS_LINE   (KIND != 0),
+        .WAIT_CYCLES(WAIT_CYCLES)
+    ) u_queue (
+        .i_clk          (i_clk),
+        .i_rst_n        (i_rst_n),
+        .i_push         (queue_push[queue]),
+        .i_req          (queue_req[queue]),
+        .i_line         (queue_line[queue]),
+        .o_full         (queue_full[queue]),
+        .o_head_valid   (head_valid[queue]),
+        .o_head         (head_req[queue]),
+        .o_head_line    (head_line[queue]),
+        .o_head_aged    (head_aged[queue]),
+        .o_promoted     (head_promoted[queue]),
+        .i_issue        (issue_onehot[queue]),
+        .i_done         (done_vec[queue]),
+        .i_retry        (retry_vec[queue]),
+        .i_wake         (i_wake),
+        .i_promote_valid(i_promote_valid && (KIND == 2) && i_promote.core == pb_core_t'(CORE)),
+        .i_promote_addr (i_promote.addr)
+    );
+  end
+
+  // Let an aged or promoted low queue join the demand class
+  for (genvar core = 0; core < NUM_CORES; core++) begin : g_hurry
+    assign low_hurry[core] = head_aged[2*NUM_CORES+core] || head_promoted[2*NUM_CORES+core];
+  end
+
+  // Index updates drop when their queue is full
+  assign index_drop = i_index_valid && (index_full || !i_rst_n);
+
+  pb_bank_req_queue #(
+      .DEPTH      (INDEX_QUEUE_DEPTH),
+      .HAS_LINE   (1'b0),
+      .WAIT_CYCLES(WAIT_CYCLES)
+  ) u_index_queue (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_push         (i_index_valid && !index_drop),
+      .i_req          (i_index_req),
+      .i_line         ('0),
+      .o_full         (index_full),
+      .o_head_valid   (index_valid),
+      .o_head         (index_head),
+      .o_head_line    (index_line),
+      .o_head_aged    (index_aged),
+      .o_promoted     (index_promoted),
+      .i_issue        (issue_onehot[SRC_INDEX_Q]),
+      .i_done         (done_vec[SRC_INDEX_Q]),
+      .i_retry        (retry_vec[SRC_INDEX_Q]),
+      .i_wake         (i_wake),
+      .i_promote_valid(1'b0),
+      .i_promote_addr ('0)
+  );
+
+  // Walker queue
+  assign o_walk_ready = i_rst_n && !walk_full;
+
+  pb_bank_queue #(
+      .WIDTH      ($bits(pb_walk_req_t)),
+      .DEPTH      (WALK_QUEUE_DEPTH),
+      .WAIT_CYCLES(WAIT_CYCLES)
+  ) u_walk_queue (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push      (i_walk_valid && o_walk_ready),
+      .i_data      (i_walk),
+      .o_full      (walk_full),
+      .o_head_valid(walk_valid),
+      .o_head      (walk_head),
+      .i_issue     (issue_onehot[SRC_WALK_Q]),
+      .i_done      (done_vec[SRC_WALK_Q]),
+      .i_retry     (retry_vec[SRC_WALK_Q]),
+      .i_wake      (i_wake)
+  );
+
+  // Count how long the walker head has been ready
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      walk_age_r <= '0;
+    end else if (done_vec[SRC_WALK_Q]) begin
+      walk_age_r <= '0;
+    end else if (walk_valid && !walk_aged) begin
+      walk_age_r <= walk_age_r + 1'b1;
+    end
+  end
+
+  assign walk_aged = (int'(walk_age_r) >= AGING_LIMIT);
+
+  // External snoop queue
+  assign o_ext_snoop_ready = i_rst_n && !snoop_full;
+
+  pb_bank_queue #(
+      .WIDTH      ($bits(pb_fab_snoop_t)),
+      .DEPTH      (EXT_SNOOP_QUEUE_DEPTH),
+      .WAIT_CYCLES(WAIT_CYCLES)
+  ) u_snoop_queue (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push      (i_ext_snoop_valid && o_ext_snoop_ready),
+      .i_data      (i_ext_snoop),
+      .o_full      (snoop_full),
+      .o_head_valid(snoop_valid),
+      .o_head      (snoop_head),
+      .i_issue     (issue_onehot[SRC_SNOOP_Q]),
+      .i_done      (done_vec[SRC_SNOOP_Q]),
+      .i_retry     (retry_vec[SRC_SNOOP_Q]),
+      .i_wake      (i_wake)
+  );
+
+  // Build every candidate op
+  always_comb begin
+    for (int queue = 0; queue < CORE_QUEUES; queue++) begin
+      cand_op[queue] = req_op(
+        head_req[queue],
+        pb_bk_src_e'(queue / NUM_CORES),
+        pb_core_t'(queue % NUM_CORES),
+        (queue >= 2 * NUM_CORES) && low_hurry[queue%NUM_CORES]
+      );
+    end
+
+    cand_op[SRC_INDEX_Q] = req_op(index_head, SRC_INDEX, '0, 1'b0);
+
+    cand_op[SRC_WALK_Q] = '0;
+    cand_op[SRC_WALK_Q].src.kind = SRC_WALK;
+    cand_op[SRC_WALK_Q].set = walk_head.set;
+    cand_op[SRC_WALK_Q].way = walk_head.way;
+    if (walk_head.op == WALK_INIT) begin
+      cand_op[SRC_WALK_Q].op = BOP_WALK_INIT;
+    end else if (walk_head.op == WALK_CLEAR_WAY) begin
+      cand_op[SRC_WALK_Q].op = BOP_WALK_CLEAR;
+    end else begin
+      cand_op[SRC_WALK_Q].op = BOP_WALK_FLUSH;
+    end
+    cand_op[SRC_WALK_Q].data_slot = pb_bk_needs_slot(cand_op[SRC_WALK_Q].op);
+
+    cand_op[SRC_SNOOP_Q] = '0;
+    cand_op[SRC_SNOOP_Q].op = (snoop_head.op == FSNP_UNIQUE) ? BOP_SNOOP_UNIQUE : BOP_SNOOP_SHARED;
+    cand_op[SRC_SNOOP_Q].src.kind = SRC_SNOOP;
+    cand_op[SRC_SNOOP_Q].id = REQ_ID_W'(snoop_head.id);
+    cand_op[SRC_SNOOP_Q].addr = snoop_head.addr;
+    cand_op[SRC_SNOOP_Q].set = pb_addr_set(snoop_head.addr);
+    cand_op[SRC_SNOOP_Q].data_slot = 1'b1;
+
+    cand_op[SRC_MSHR_Q] = '0;
+    cand_op[SRC_MSHR_Q].src.kind = SRC_MSHR;
+    cand_op[SRC_MSHR_Q].src.core = i_mshr_req.waiter.core;
+    cand_op[SRC_MSHR_Q].core = i_mshr_req.waiter.core;
+    cand_op[SRC_MSHR_Q].id = i_mshr_req.waiter.id;
+    cand_op[SRC_MSHR_Q].addr = i_mshr_req.addr;
+    cand_op[SRC_MSHR_Q].set = i_mshr_req.set;
+    cand_op[SRC_MSHR_Q].way = i_mshr_req.way;
+    cand_op[SRC_MSHR_Q].demand = i_mshr_req.waiter.demand;
+    cand_op[SRC_MSHR_Q].hurry = i_mshr_req.waiter.hurry;
+    cand_op[SRC_MSHR_Q].req_op = i_mshr_req.waiter.op;
+    cand_op[SRC_MSHR_Q].fab_state = i_mshr_req.fab_state;
+    cand_op[SRC_MSHR_Q].answer = i_mshr_req.answer;
+    cand_op[SRC_MSHR_Q].mshr = i_mshr_req.mshr;
+    cand_op[SRC_MSHR_Q].lane = pb_bk_resp_lane(i_mshr_req.waiter.op);
+    if (i_mshr_req.kind == MREQ_FILL) begin
+      cand_op[SRC_MSHR_Q].op = BOP_FILL;
+      cand_op[SRC_MSHR_Q].resv_beats = i_mshr_req.answer ? pb_bk_resp_beats(i_mshr_req.waiter.op) :
+          '0;
+    end else if (i_mshr_req.kind == MREQ_REPLAY) begin
+      cand_op[SRC_MSHR_Q].op = i_mshr_req.waiter.op;
+      cand_op[SRC_MSHR_Q].replay = 1'b1;
+      cand_op[SRC_MSHR_Q].resv_beats = pb_bk_resp_beats(i_mshr_req.waiter.op);
+    end else begin
+      cand_op[SRC_MSHR_Q].op = BOP_CMO_DONE;
+      cand_op[SRC_MSHR_Q].lane = LANE_DATA;
+      cand_op[SRC_MSHR_Q].resv_beats = pb_bk_resp_beats(BOP_CMO_DONE);
+    end
+    cand_op[SRC_MSHR_Q].data_slot = pb_bk_needs_slot(cand_op[SRC_MSHR_Q].op);
+
+    cand_op[SRC_COH_Q] = '0;
+    cand_op[SRC_COH_Q].op = BOP_COH_DONE;
+    cand_op[SRC_COH_Q].src.kind = SRC_COH;
+    cand_op[SRC_COH_Q].src.core = i_coh_req.op.core;
+    cand_op[SRC_COH_Q].core = i_coh_req.op.core;
+    cand_op[SRC_COH_Q].id = i_coh_req.op.id;
+    cand_op[SRC_COH_Q].addr = i_coh_req.addr;
+    cand_op[SRC_COH_Q].set = i_coh_req.set;
+    cand_op[SRC_COH_Q].way = i_coh_req.way;
+    cand_op[SRC_COH_Q].demand = i_coh_req.op.demand;
+    cand_op[SRC_COH_Q].req_op = i_coh_req.op.op;
+    cand_op[SRC_COH_Q].tracker = i_coh_req.tracker;
+    cand_op[SRC_COH_Q].mshr = i_coh_req.op.mshr;
+    cand_op[SRC_COH_Q].lane = pb_bk_resp_lane(i_coh_req.op.op);
+    cand_op[SRC_COH_Q].resv_beats = (i_coh_req.kind == TK_REQUEST) ?
+        pb_bk_resp_beats(i_coh_req.op.op) : '0;
+    cand_op[SRC_COH_Q].data_slot = i_coh_req.data_slot;
+  end
+
+  // Check lane room and the data slot of every candidate
+  always_comb begin
+    src_vec_t present;
+    for (int queue = 0; queue < CORE_QUEUES; queue++) begin
+      present[queue] = head_valid[queue];
+    end
+    present[SRC_INDEX_Q] = index_valid;
+    present[SRC_WALK_Q]  = walk_valid;
+    present[SRC_SNOOP_Q] = snoop_valid;
+    present[SRC_MSHR_Q]  = i_mshr_req_valid;
+    present[SRC_COH_Q]   = i_coh_req_valid;
+    for (int source = 0; source < SOURCES; source++) begin
+      cand_ready[source] = present[source] &&
+          (int'(i_lane_room[cand_op[source].core][cand_op[source].lane]) >=
+           int'(cand_op[source].resv_beats)) && !(cand_op[source].data_slot && i_slot_busy);
+    end
+  end
+
+  // Sort the candidates into the four classes
+  always_comb begin
+    urgent_req[0] = cand_ready[SRC_MSHR_Q];
+    urgent_req[1] = cand_ready[SRC_COH_Q];
+    urgent_req[2] = cand_ready[SRC_SNOOP_Q];
+    for (int core = 0; core < NUM_CORES; core++) begin
+      demand_req[core] = cand_ready[core];
+      demand_req[NUM_CORES+core] = cand_ready[NUM_CORES+core];
+      demand_req[2*NUM_CORES+core] = cand_ready[2*NUM_CORES+core] && low_hurry[core];
+      low_req[core] = cand_ready[2*NUM_CORES+core] && !low_hurry[core];
+    end
+    demand_req[3*NUM_CORES] = cand_ready[SRC_WALK_Q] && walk_aged;
+    low_req[NUM_CORES] = cand_ready[SRC_WALK_Q] && !walk_aged;
+  end
+
+  pb_rr_arb #(
+      .N(URGENT_N)
+  ) u_urgent_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (urgent_req),
+      .i_advance  (issue && urgent_any),
+      .o_grant    (urgent_grant),
+      .o_grant_idx(urgent_idx),
+      .o_any      (urgent_any)
+  );
+
+  pb_rr_arb #(
+      .N(DEMAND_N)
+  ) u_demand_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (demand_req),
+      .i_advance  (issue && !urgent_any && demand_any),
+      .o_grant    (demand_grant),
+      .o_grant_idx(demand_idx),
+      .o_any      (demand_any)
+  );
+
+  pb_rr_arb #(
+      .N(LOW_N)
+  ) u_low_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (low_req),
+      .i_advance  (issue && !urgent_any && !demand_any && low_any),
+      .o_grant    (low_grant),
+      .o_grant_idx(low_idx),
+      .o_any      (low_any)
+  );
+
+  // Pick the winner by class
+  assign issue = !i_stall && (|cand_ready);
+
+  always_comb begin
+    issue_onehot = '0;
+    if (issue) begin
+      if (urgent_any) begin
+        issue_onehot[SRC_MSHR_Q]  = urgent_grant[0];
+        issue_onehot[SRC_COH_Q]   = urgent_grant[1];
+        issue_onehot[SRC_SNOOP_Q] = urgent_grant[2];
+      end else if (demand_any) begin
+        for (int queue = 0; queue < CORE_QUEUES; queue++) begin
+          issue_onehot[queue] = demand_grant[queue];
+        end
+        issue_onehot[SRC_WALK_Q] = demand_grant[3*NUM_CORES];
+      end else if (low_any) begin
+        for (int core = 0; core < NUM_CORES; core++) begin
+          issue_onehot[2*NUM_CORES+core] = low_grant[core];
+        end
+        issue_onehot[SRC_WALK_Q] = low_grant[NUM_CORES];
+      end else begin
+        issue_onehot[SRC_INDEX_Q] = cand_ready[SRC_INDEX_Q];
+      end
+    end
+  end
+
+  // Drive the issued op and its line
+  always_comb begin
+    o_issue = '0;
+    o_issue_line = '0;
+    for (int source = 0; source < SOURCES; source++) begin
+      if (issue_onehot[source]) begin
+        o_issue = o_issue | cand_op[source];
+      end
+    end
+    for (int queue = NUM_CORES; queue < CORE_QUEUES; queue++) begin
+      if (issue_onehot[queue]) begin
+        o_issue_line = o_issue_line | head_line[queue];
+      end
+    end
+  end
+
+  assign o_issue_valid = issue;
+  assign o_mshr_req_take = issue_onehot[SRC_MSHR_Q];
+  assign o_coh_req_take = issue_onehot[SRC_COH_Q];
+
+  // Reserve room for the answer
+  assign o_resv_valid = issue && (o_issue.resv_beats != '0);
+  assign o_resv.core = o_issue.core;
+  assign o_resv.lane = o_issue.lane;
+  assign o_resv.beats = o_issue.resv_beats;
+
+  // Route the T2 outcome to its queue
+  always_comb begin
+    src_vec_t match;
+    match = '0;
+    for (int queue = 0; queue < CORE_QUEUES; queue++) begin
+      match[queue] = (i_fb.src.kind == pb_bk_src_e'(queue / NUM_CORES)) &&
+          (i_fb.src.core == pb_core_t'(queue % NUM_CORES));
+    end
+    match[SRC_INDEX_Q] = (i_fb.src.kind == SRC_INDEX);
+    match[SRC_WALK_Q] = (i_fb.src.kind == SRC_WALK);
+    match[SRC_SNOOP_Q] = (i_fb.src.kind == SRC_SNOOP);
+    done_vec = (i_fb_valid && !i_fb.retry) ? match : '0;
+    retry_vec = (i_fb_valid && i_fb.retry) ? match : '0;
+  end
+
+  // Count aged prefetch service
+  always_comb begin
+    prefetch_aged = 1'b0;
+    for (int core = 0; core < NUM_CORES; core++) begin
+      if (issue_onehot[2*NUM_CORES+core] && head_aged[2*NUM_CORES+core]) begin
+        prefetch_aged = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    o_events = '0;
+    o_events.index_drop = index_drop;
+    o_events.prefetch_aged = prefetch_aged;
+  end
+
+  // Unused inputs and outputs of shared cells
+  logic unused_inputs;
+  assign unused_inputs = ^{index_line, index_aged, index_promoted, urgent_idx, demand_idx, low_idx,
+                           i_fb.op, i_fb.mshr, i_fb.tracker};
+
+`ifndef SYNTHESIS
+  // One winner at most
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(issue_onehot))
+  else $error("pb_bank_arb: more than one source issued");
+
+  // Issue only with room and a free data slot
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_issue_valid |-> int'(i_lane_room[o_issue.core][o_issue.lane]) >= int'(o_issue.resv_beats))
+  else $error("pb_bank_arb: issue without lane room");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_issue_valid && o_issue.data_slot |-> !i_slot_busy)
+  else $error("pb_bank_arb: slot op issued behind another slot op");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_stall |-> !o_issue_valid)
+  else $error("pb_bank_arb: issue during a stall");
+
+  // Demand is never passed over for a lower class
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_issue_valid && demand_any |-> !(issue_onehot[SRC_WALK_Q] && !walk_aged) &&
+      !issue_onehot[SRC_INDEX_Q] &&
+      !(o_issue.src.kind == SRC_LOW && !o_issue.hurry))
+  else $error("pb_bank_arb: a low or index op passed a ready demand op");
+`endif
+
+endmodule
