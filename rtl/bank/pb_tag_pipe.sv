@@ -1,0 +1,523 @@
+// Bank tag pipeline
+
+module pb_tag_pipe
+  import pb_pkg::*;
+  import pb_bank_pkg::*;
+#(
+    parameter int BANK_ID = 0
+) (
+    input  logic              i_clk,
+    input  logic              i_rst_n,
+    input  pb_cfg_t           i_cfg,
+    input  logic              i_issue_valid,
+    input  pb_bk_op_t         i_issue,
+    input  pb_line_t          i_issue_line,
+    output logic              o_stall,
+    output logic              o_slot_busy,
+    output logic              o_fb_valid,
+    output pb_bk_fb_t         o_fb,
+    output pb_bk_look_t       o_look,
+    input  pb_bk_mshr_look_t  i_mshr_look,
+    input  pb_bk_trk_look_t   i_trk_look,
+    output logic              o_mshr_alloc_valid,
+    output pb_bk_mshr_alloc_t o_mshr_alloc,
+    output logic              o_mshr_merge_valid,
+    output pb_bk_mshr_merge_t o_mshr_merge,
+    output logic              o_mshr_wb_done_valid,
+    output pb_bk_wb_done_t    o_mshr_wb_done,
+    output logic              o_trk_alloc_valid,
+    output pb_bk_trk_alloc_t  o_trk_alloc,
+    output pb_tracker_t       o_trk_info_idx,
+    input  pb_bk_trk_info_t   i_trk_info,
+    output logic              o_lane_push_valid,
+    output pb_bk_lane_push_t  o_lane_push,
+    output logic              o_snoop_push_valid,
+    output pb_bk_snoop_push_t o_snoop_push,
+    input  pb_lane_room_t     i_lane_room         [NUM_CORES][NUM_LANES],
+    output logic              o_dcmd_valid,
+    output pb_bk_dcmd_t       o_dcmd,
+    output pb_line_t          o_dcmd_line,
+    input  pb_out_room_t      i_wb_room,
+    input  pb_out_room_t      i_snp_room,
+    output logic              o_walk_rsp_valid,
+    output pb_walk_rsp_t      o_walk_rsp,
+    output pb_bank_events_t   o_events,
+    output logic              o_err_valid,
+    output pb_err_rec_t       o_err
+);
+
+  localparam pb_bank_t BANK = pb_bank_t'(BANK_ID);
+
+  // T1 registers
+  logic t1_valid_r;
+  pb_bk_op_t t1_op_r;
+  pb_line_t t1_line_r;
+
+  // T2 registers
+  logic t2_valid_r;
+  pb_bk_op_t t2_op_r;
+  pb_line_t t2_line_r;
+  pb_tag_row_t t2_row_r;
+  pb_way_mask_t t2_hit_r;
+  pb_way_mask_t t2_double_r;
+  logic t2_single_r;
+  logic t2_hard_r;
+
+  // T3 registers
+  logic t3_valid_r;
+  logic t3_write_r;
+  pb_set_t t3_set_r;
+  pb_tag_row_t t3_row_r;
+  logic t3_fixed_r;
+  pb_line_t t3_line_r;
+  logic t3_lane_push_valid_r;
+  pb_bk_lane_push_t t3_lane_push_r;
+  logic t3_snoop_push_valid_r;
+  pb_bk_snoop_push_t t3_snoop_push_r;
+  logic t3_dcmd_valid_r;
+  pb_bk_dcmd_t t3_dcmd_r;
+  logic t3_walk_rsp_valid_r;
+  pb_walk_rsp_t t3_walk_rsp_r;
+
+  // Row written in the previous cycle, which a read of that cycle missed
+  logic last_valid_r;
+  pb_set_t last_set_r;
+  pb_tag_row_t last_row_r;
+
+  // Set rewritten after a correction
+  logic hard_valid_r;
+  pb_set_t hard_set_r;
+  logic t2_fixed_r;
+
+  // Tag RAM
+  logic ram_rd_en;
+  pb_set_t ram_rd_set;
+  logic [TAG_ROW_W-1:0] ram_rd_bits;
+  pb_tag_code_row_t ram_rd_row;
+  pb_tag_code_row_t ram_wr_row;
+
+  // T1 row and checks
+  pb_tag_row_t t1_raw;
+  pb_tag_row_t t1_fixed;
+  pb_way_mask_t t1_single;
+  pb_way_mask_t t1_double;
+  pb_way_mask_t t1_hit;
+  logic t1_from_ram;
+  logic t1_checked;
+  pb_tag_t t1_tag;
+
+  // T2 decision
+  logic ecc_fix;
+  logic interlock;
+  logic decide;
+  pb_way_mask_t fixed_hit;
+  pb_tag_row_t t2_row_eff;
+  pb_tag_row_t t2_row_new;
+  logic wb_ok;
+  logic snp_ok;
+  logic dec_lane_push_valid;
+  pb_bk_lane_push_t dec_lane_push;
+  logic dec_snoop_push_valid;
+  pb_bk_snoop_push_t dec_snoop_push;
+  logic dec_dcmd_valid;
+  pb_bk_dcmd_t dec_dcmd;
+  logic dec_walk_rsp_valid;
+  pb_walk_rsp_t dec_walk_rsp;
+  pb_bank_events_t dec_events;
+  logic dec_mask_error;
+
+  // Errors and events
+  pb_bank_events_t events_nxt;
+  logic err_valid_nxt;
+  pb_err_rec_t err_nxt;
+  pb_way_t double_way;
+
+  // Configuration fields for other units
+  logic unused_cfg;
+  assign unused_cfg = ^{i_cfg.stream_en, i_cfg.log_en, i_cfg.log_share};
+
+  function automatic logic carries_line(pb_bk_op_e op);
+    return op inside {BOP_WRITEBACK, BOP_LOG_WRITE};
+  endfunction
+
+  // Stall A and T1 for a correction or a same-set op ahead
+  assign ecc_fix = t2_valid_r && t2_single_r;
+  assign interlock = t1_valid_r && t2_valid_r && !pb_bk_tagless(
+      t1_op_r.op
+  ) && !pb_bk_tagless(
+      t2_op_r.op
+  ) && (t1_op_r.set == t2_op_r.set);
+  assign o_stall = ecc_fix || interlock;
+  assign o_slot_busy = t1_valid_r && t1_op_r.data_slot;
+  assign decide = t2_valid_r && !ecc_fix;
+
+  // Read the row of the op in A, or again for a held op in T1
+  assign ram_rd_en = o_stall ? t1_valid_r : i_issue_valid;
+  assign ram_rd_set = o_stall ? t1_op_r.set : i_issue.set;
+
+  // Encode the row written in T3
+  for (genvar way = 0; way < NUM_WAYS; way++) begin : g_encode
+    pb_secded_enc #(
+        .DATA_W(TAG_ENTRY_W)
+    ) u_enc (
+        .i_data  (t3_row_r[way]),
+        .i_poison(1'b0),
+        .o_check (ram_wr_row[way].check)
+    );
+    assign ram_wr_row[way].entry = t3_row_r[way];
+  end
+
+  pb_ram_1r1w #(
+      .DEPTH(SETS_PER_BANK),
+      .WIDTH(TAG_ROW_W)
+  ) u_tag_ram (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_rd_en  (ram_rd_en),
+      .i_rd_addr(ram_rd_set),
+      .o_rd_data(ram_rd_bits),
+      .i_wr_en  (t3_valid_r && t3_write_r),
+      .i_wr_addr(t3_set_r),
+      .i_wr_data(TAG_ROW_W'(ram_wr_row))
+  );
+
+  assign ram_rd_row = pb_tag_code_row_t'(ram_rd_bits);
+
+  // Check every way of the row read from the RAM
+  for (genvar way = 0; way < NUM_WAYS; way++) begin : g_decode
+    pb_tag_entry_t corrected;
+    logic single;
+    logic double;
+    logic [TAG_CHECK_W-1:0] syndrome;
+    logic poison;
+
+    pb_secded_dec #(
+        .DATA_W(TAG_ENTRY_W)
+    ) u_dec (
+        .i_data    (ram_rd_row[way].entry),
+        .i_check   (ram_rd_row[way].check),
+        .o_data    (corrected),
+        .o_syndrome(syndrome),
+        .o_single  (single),
+        .o_double  (double),
+        .o_poison  (poison)
+    );
+
+    logic unused_decode;
+    assign unused_decode = ^{syndrome, poison};
+
+    // Take the pending row over the RAM when one is waiting
+    always_comb begin
+      if (!t1_from_ram) begin
+        t1_raw[way] = (t3_valid_r && t3_write_r && t3_set_r == t1_op_r.set) ? t3_row_r[way] :
+            last_row_r[way];
+        t1_fixed[way] = t1_raw[way];
+        t1_single[way] = 1'b0;
+        t1_double[way] = 1'b0;
+      end else begin
+        t1_raw[way] = ram_rd_row[way].entry;
+        t1_fixed[way] = corrected;
+        t1_single[way] = single && t1_checked;
+        t1_double[way] = double && t1_checked;
+      end
+    end
+
+    // Compare the raw tag
+    assign t1_hit[way] = (t1_raw[way].state != TS_I) && (t1_raw[way].tag == t1_tag);
+  end
+
+  assign t1_tag = pb_addr_tag(t1_op_r.addr);
+  assign t1_from_ram = !((t3_valid_r && t3_write_r && t3_set_r == t1_op_r.set) ||
+                         (last_valid_r && last_set_r == t1_op_r.set));
+  assign t1_checked = !pb_bk_tagless(t1_op_r.op) && (t1_op_r.op != BOP_WALK_INIT);
+
+  // Compare again on the corrected row during the correction cycle
+  always_comb begin
+    for (int way = 0; way < NUM_WAYS; way++) begin
+      fixed_hit[way] = (t2_row_r[way].state != TS_I) &&
+          (t2_row_r[way].tag == pb_addr_tag(t2_op_r.addr));
+    end
+  end
+
+  // Treat uncorrectable ways as invalid
+  always_comb begin
+    for (int way = 0; way < NUM_WAYS; way++) begin
+      t2_row_eff[way] = t2_row_r[way];
+      if (t2_double_r[way]) begin
+        t2_row_eff[way] = '0;
+        t2_row_eff[way].state = TS_I;
+        t2_row_eff[way].rrip = RRIP_DISTANT;
+      end
+    end
+  end
+
+  // Check the output room, which already counts the command in T3
+  assign wb_ok  = (i_wb_room != '0);
+  assign snp_ok = (i_snp_room != '0);
+
+  // Look up the T2 line in the MSHRs and trackers
+  always_comb begin
+    o_look = '0;
+    o_look.addr = t2_op_r.addr;
+    o_look.set = t2_op_r.set;
+    o_look.skip_mshr_valid = (t2_op_r.src.kind == SRC_MSHR);
+    o_look.skip_mshr = t2_op_r.mshr;
+    o_look.skip_tracker_valid = (t2_op_r.op == BOP_COH_DONE);
+    o_look.skip_tracker = t2_op_r.tracker;
+  end
+
+  assign o_trk_info_idx = t2_op_r.tracker;
+
+  pb_tag_decide #(
+      .BANK_ID(BANK_ID)
+  ) u_decide (
+      .i_valid           (decide),
+      .i_op              (t2_op_r),
+      .i_row             (t2_row_eff),
+      .i_hit             (t2_hit_r & ~t2_double_r),
+      .i_way_mask        (i_cfg.way_mask[t2_op_r.core]),
+      .i_log_ways        (i_cfg.log_ways),
+      .i_log_pending     (i_cfg.log_pending),
+      .i_mem_fill_en     (i_cfg.mem_fill_en),
+      .i_mshr            (i_mshr_look),
+      .i_trk             (i_trk_look),
+      .i_info            (i_trk_info),
+      .i_lane_room       (i_lane_room),
+      .i_wb_ok           (wb_ok),
+      .i_snp_ok          (snp_ok),
+      .o_row             (t2_row_new),
+      .o_fb_valid        (o_fb_valid),
+      .o_fb              (o_fb),
+      .o_mshr_alloc_valid(o_mshr_alloc_valid),
+      .o_mshr_alloc      (o_mshr_alloc),
+      .o_mshr_merge_valid(o_mshr_merge_valid),
+      .o_mshr_merge      (o_mshr_merge),
+      .o_wb_done_valid   (o_mshr_wb_done_valid),
+      .o_wb_done         (o_mshr_wb_done),
+      .o_trk_alloc_valid (o_trk_alloc_valid),
+      .o_trk_alloc       (o_trk_alloc),
+      .o_lane_push_valid (dec_lane_push_valid),
+      .o_lane_push       (dec_lane_push),
+      .o_snoop_push_valid(dec_snoop_push_valid),
+      .o_snoop_push      (dec_snoop_push),
+      .o_dcmd_valid      (dec_dcmd_valid),
+      .o_dcmd            (dec_dcmd),
+      .o_walk_rsp_valid  (dec_walk_rsp_valid),
+      .o_walk_rsp        (dec_walk_rsp),
+      .o_events          (dec_events),
+      .o_mask_error      (dec_mask_error)
+  );
+
+  // Advance T1
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      t1_valid_r <= 1'b0;
+    end else if (!o_stall) begin
+      t1_valid_r <= i_issue_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!o_stall && i_issue_valid) begin
+      t1_op_r <= i_issue;
+      if (carries_line(i_issue.op)) begin
+        t1_line_r <= i_issue_line;
+      end
+    end
+  end
+
+  // Advance T2, or correct its row in place
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      t2_valid_r  <= 1'b0;
+      t2_single_r <= 1'b0;
+      t2_fixed_r  <= 1'b0;
+    end else if (ecc_fix) begin
+      t2_single_r <= 1'b0;
+      t2_fixed_r  <= 1'b1;
+    end else begin
+      t2_valid_r  <= t1_valid_r && !interlock;
+      t2_single_r <= t1_valid_r && !interlock && (t1_single != '0);
+      t2_fixed_r  <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (ecc_fix) begin
+      t2_hit_r <= fixed_hit;
+    end else if (t1_valid_r && !interlock) begin
+      t2_op_r <= t1_op_r;
+      t2_line_r <= t1_line_r;
+      t2_row_r <= t1_fixed;
+      t2_hit_r <= t1_hit;
+      t2_double_r <= t1_double;
+      t2_hard_r <= hard_valid_r && (hard_set_r == t1_op_r.set) && (t1_single != '0);
+    end
+  end
+
+  // Register the decision for T3
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      t3_valid_r <= 1'b0;
+      t3_write_r <= 1'b0;
+      t3_lane_push_valid_r <= 1'b0;
+      t3_snoop_push_valid_r <= 1'b0;
+      t3_dcmd_valid_r <= 1'b0;
+      t3_walk_rsp_valid_r <= 1'b0;
+      t3_fixed_r <= 1'b0;
+    end else begin
+      t3_valid_r <= decide;
+      t3_write_r <= decide && !pb_bk_tagless(t2_op_r.op);
+      t3_lane_push_valid_r <= dec_lane_push_valid;
+      t3_snoop_push_valid_r <= dec_snoop_push_valid;
+      t3_dcmd_valid_r <= dec_dcmd_valid;
+      t3_walk_rsp_valid_r <= dec_walk_rsp_valid;
+      t3_fixed_r <= decide && t2_fixed_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (decide) begin
+      t3_set_r <= t2_op_r.set;
+      t3_row_r <= t2_row_new;
+      t3_line_r <= t2_line_r;
+      t3_lane_push_r <= dec_lane_push;
+      t3_snoop_push_r <= dec_snoop_push;
+      t3_dcmd_r <= dec_dcmd;
+      t3_walk_rsp_r <= dec_walk_rsp;
+      if (t2_op_r.op == BOP_WALK_FLUSH && t2_double_r[t2_op_r.way]) begin
+        t3_walk_rsp_r.status <= WALK_ERROR;
+      end
+    end
+  end
+
+  // Keep the row written this cycle for the read that missed it
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      last_valid_r <= 1'b0;
+    end else begin
+      last_valid_r <= t3_valid_r && t3_write_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (t3_valid_r && t3_write_r) begin
+      last_set_r <= t3_set_r;
+      last_row_r <= t3_row_r;
+    end
+  end
+
+  // Remember the set rewritten after a correction until its next RAM read
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hard_valid_r <= 1'b0;
+      hard_set_r   <= '0;
+    end else if (t3_fixed_r && t3_write_r) begin
+      hard_valid_r <= 1'b1;
+      hard_set_r   <= t3_set_r;
+    end else if (t1_valid_r && !o_stall && t1_from_ram && t1_checked &&
+                 t1_op_r.set == hard_set_r) begin
+      hard_valid_r <= 1'b0;
+    end
+  end
+
+  // Drive T3
+  assign o_lane_push_valid = t3_lane_push_valid_r;
+  assign o_lane_push = t3_lane_push_r;
+  assign o_snoop_push_valid = t3_snoop_push_valid_r;
+  assign o_snoop_push = t3_snoop_push_r;
+  assign o_dcmd_valid = t3_dcmd_valid_r;
+  assign o_dcmd = t3_dcmd_r;
+  assign o_dcmd_line = t3_line_r;
+  assign o_walk_rsp_valid = t3_walk_rsp_valid_r;
+  assign o_walk_rsp = t3_walk_rsp_r;
+
+  // Pick the error of the cycle by fixed priority
+  always_comb begin
+    double_way = '0;
+    for (int way = NUM_WAYS - 1; way >= 0; way--) begin
+      if (t2_double_r[way]) begin
+        double_way = pb_way_t'(way);
+      end
+    end
+    err_valid_nxt = 1'b0;
+    err_nxt = '0;
+    err_nxt.bank = BANK;
+    err_nxt.core = t2_op_r.core;
+    err_nxt.set = t2_op_r.set;
+    err_nxt.addr = t2_op_r.addr;
+    if (ecc_fix) begin
+      err_valid_nxt = 1'b1;
+      err_nxt.kind  = t2_hard_r ? ERR_TAG_HARD : ERR_TAG_SINGLE;
+    end else if (decide && t2_double_r != '0) begin
+      err_valid_nxt = 1'b1;
+      err_nxt.kind  = ERR_TAG_DOUBLE;
+      err_nxt.way   = double_way;
+    end else if (dec_mask_error) begin
+      err_valid_nxt = 1'b1;
+      err_nxt.kind  = ERR_WAY_MASK;
+    end
+    events_nxt = dec_events;
+    events_nxt.tag_corrected = ecc_fix;
+    events_nxt.uncorrectable = decide && (t2_double_r != '0);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_err_valid <= 1'b0;
+      o_events <= '0;
+    end else begin
+      o_err_valid <= err_valid_nxt;
+      o_events <= events_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_err <= err_nxt;
+  end
+
+`ifndef SYNTHESIS
+  // The op behind a stall is not lost
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_stall |-> !i_issue_valid)
+  else $error("pb_tag_pipe: issue during a stall");
+
+  // Two slot ops never meet in the data RAM
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      t3_dcmd_valid_r && (t3_dcmd_r.array_read || t3_dcmd_r.array_write) |=>
+      !(t3_dcmd_valid_r && (t3_dcmd_r.array_read || t3_dcmd_r.array_write)))
+  else $error("pb_tag_pipe: data RAM commands in consecutive cycles");
+
+  // Only slot ops touch the data RAM
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      decide && dec_dcmd_valid && (dec_dcmd.array_read || dec_dcmd.array_write) |->
+      t2_op_r.data_slot)
+  else $error("pb_tag_pipe: data RAM access by an op without a data slot");
+
+  // One L1-D owner at most in every row written
+  for (genvar way = 0; way < NUM_WAYS; way++) begin : g_owner_check
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        t3_valid_r && t3_write_r && t3_row_r[way].owner |-> $onehot(
+        t3_row_r[way].sharers
+    ))
+    else $error("pb_tag_pipe: owner flag without exactly one sharer");
+  end
+
+  // A victim is never taken under a tracker
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_mshr_alloc_valid && o_mshr_alloc.fill && o_mshr_alloc.answer |->
+      !i_trk_look.set_ways[o_mshr_alloc.way])
+  else $error("pb_tag_pipe: victim chosen under an active tracker");
+
+  // Never a second MSHR on a live line
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_mshr_alloc_valid && t2_op_r.op != BOP_WALK_FLUSH |->
+      !(i_mshr_look.hit && (o_mshr_alloc.addr == o_look.addr)))
+  else $error("pb_tag_pipe: second MSHR allocated on one line");
+
+  // A merge only into an MSHR that takes waiters
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_mshr_merge_valid |-> i_mshr_look.hit && i_mshr_look.can_merge)
+  else $error("pb_tag_pipe: merge into an MSHR that cannot take it");
+`endif
+
+endmodule
