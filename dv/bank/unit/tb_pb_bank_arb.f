@@ -1,0 +1,11 @@
+// Bank arbiter smoke test
+rtl/pb_pkg.sv
+rtl/common/pb_fifo.sv
+rtl/common/pb_rr_arb.sv
+rtl/common/pb_secded_pkg.sv
+rtl/bank/pb_bank_pkg.sv
+rtl/bank/pb_bank_park.sv
+rtl/bank/pb_bank_queue.sv
+rtl/bank/pb_bank_req_queue.sv
+rtl/bank/pb_bank_arb.sv
+dv/bank/unit/tb_pb_bank_arb.sv

@@ -1,0 +1,634 @@
+// Bank arbiter smoke test
+
+// Testbench processes update their models with blocking assignments at clock edges
+/* verilator lint_off BLKSEQ */
+
+module tb_pb_bank_arb;
+  import pb_pkg::*;
+  import pb_bank_pkg::*;
+
+  localparam int CYCLES = 6000;
+  localparam int DRAIN_CYCLES = 3000;
+  localparam int CORE_QUEUES = 3 * NUM_CORES;
+  localparam int SRC_INDEX_Q = CORE_QUEUES;
+  localparam int SRC_WALK_Q = CORE_QUEUES + 1;
+  localparam int SRC_SNOOP_Q = CORE_QUEUES + 2;
+  localparam int SRC_MSHR_Q = CORE_QUEUES + 3;
+  localparam int SRC_COH_Q = CORE_QUEUES + 4;
+  localparam int SOURCES = CORE_QUEUES + 5;
+  localparam int WAIT_CYCLES = 16;
+  localparam int AGE_BOUND = 2 * AGING_LIMIT;
+  localparam int MAX_REPORTS = 20;
+
+  // Classes, highest first
+  localparam int CLASS_URGENT = 0;
+  localparam int CLASS_DEMAND = 1;
+  localparam int CLASS_LOW = 2;
+  localparam int CLASS_INDEX = 3;
+
+  logic clk;
+  logic rst_n;
+
+  // DUT ports
+  logic fetch_valid[NUM_CORES];
+  logic fetch_ready[NUM_CORES];
+  pb_bank_req_t fetch_req[NUM_CORES];
+  logic data_valid[NUM_CORES];
+  logic data_ready[NUM_CORES];
+  pb_bank_req_t data_req[NUM_CORES];
+  pb_line_t data_line[NUM_CORES];
+  logic low_valid[NUM_CORES];
+  logic low_ready[NUM_CORES];
+  pb_bank_req_t low_req[NUM_CORES];
+  pb_line_t low_line[NUM_CORES];
+  logic index_valid;
+  pb_bank_req_t index_req;
+  logic promote_valid;
+  pb_promote_t promote;
+  logic walk_valid;
+  logic walk_ready;
+  pb_walk_req_t walk;
+  logic snoop_valid;
+  logic snoop_ready;
+  pb_fab_snoop_t snoop;
+  logic mshr_req_valid;
+  pb_bk_mshr_req_t mshr_req;
+  logic mshr_req_take;
+  logic coh_req_valid;
+  pb_bk_coh_req_t coh_req;
+  logic coh_req_take;
+  pb_lane_room_t lane_room[NUM_CORES][NUM_LANES];
+  logic resv_valid;
+  pb_bk_lane_resv_t resv;
+  logic stall;
+  logic slot_busy;
+  logic issue_valid;
+  pb_bk_op_t issue;
+  pb_line_t issue_line;
+  logic fb_valid;
+  pb_bk_fb_t fb;
+  logic wake;
+  pb_bank_events_t events;
+
+  // Models
+  pb_bank_req_t model_queue[CORE_QUEUES + 1][$];
+  pb_line_t model_line[CORE_QUEUES][$];
+  logic model_promoted[CORE_QUEUES][$];
+  pb_walk_req_t model_walk[$];
+  pb_fab_snoop_t model_snoop[$];
+  bit in_flight[SOURCES];
+  bit waiting[SOURCES];
+  int wait_age[SOURCES];
+  int head_age[CORE_QUEUES];
+  int walk_age;
+  int head_wait[CORE_QUEUES];
+  int max_low_wait;
+  int reserved[NUM_CORES][NUM_LANES];
+  int occupied[NUM_CORES][NUM_LANES];
+  pb_bk_op_t stage_t1;
+  bit stage_t1_valid;
+  pb_bk_op_t stage_t2;
+  bit stage_t2_valid;
+  int index_pushes;
+  int index_size;
+  int index_drops;
+  int seen_drops;
+  int issued[SOURCES];
+  int retries;
+  int errors;
+  int checks;
+  int next_id;
+  bit generate_traffic;
+  bit mshr_pending;
+  bit coh_pending;
+  int mshr_served;
+  int coh_served;
+
+  function automatic void fail(string message);
+    errors++;
+    if (errors <= MAX_REPORTS) begin
+      $display("ERROR %0t: %s", $time, message);
+    end
+  endfunction
+
+  pb_bank_arb #(
+      .WAIT_CYCLES(WAIT_CYCLES)
+  ) dut (
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_fetch_valid    (fetch_valid),
+      .o_fetch_ready    (fetch_ready),
+      .i_fetch_req      (fetch_req),
+      .i_data_valid     (data_valid),
+      .o_data_ready     (data_ready),
+      .i_data_req       (data_req),
+      .i_data_line      (data_line),
+      .i_low_valid      (low_valid),
+      .o_low_ready      (low_ready),
+      .i_low_req        (low_req),
+      .i_low_line       (low_line),
+      .i_index_valid    (index_valid),
+      .i_index_req      (index_req),
+      .i_promote_valid  (promote_valid),
+      .i_promote        (promote),
+      .i_walk_valid     (walk_valid),
+      .o_walk_ready     (walk_ready),
+      .i_walk           (walk),
+      .i_ext_snoop_valid(snoop_valid),
+      .o_ext_snoop_ready(snoop_ready),
+      .i_ext_snoop      (snoop),
+      .i_mshr_req_valid (mshr_req_valid),
+      .i_mshr_req       (mshr_req),
+      .o_mshr_req_take  (mshr_req_take),
+      .i_coh_req_valid  (coh_req_valid),
+      .i_coh_req        (coh_req),
+      .o_coh_req_take   (coh_req_take),
+      .i_lane_room      (lane_room),
+      .o_resv_valid     (resv_valid),
+      .o_resv           (resv),
+      .i_stall          (stall),
+      .i_slot_busy      (slot_busy),
+      .o_issue_valid    (issue_valid),
+      .o_issue          (issue),
+      .o_issue_line     (issue_line),
+      .i_fb_valid       (fb_valid),
+      .i_fb             (fb),
+      .i_wake           (wake),
+      .o_events         (events)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // Reference tables of the request kinds
+  function automatic pb_lane_e answer_lane(pb_req_op_e op);
+    if (op == RQ_FETCH) return LANE_FETCH;
+    if (op == RQ_PREFETCH || op == RQ_LOG_READ || op == RQ_LOG_WRITE) return LANE_PREFETCH;
+    return LANE_DATA;
+  endfunction
+
+  function automatic int answer_beats(pb_req_op_e op);
+    if (op == RQ_INDEX_UPDATE) return 0;
+    if (op == RQ_WRITEBACK || op == RQ_LOG_WRITE || op == RQ_CBO_CLEAN || op == RQ_CBO_FLUSH ||
+        op == RQ_CBO_INVAL) begin
+      return 1;
+    end
+    return 2;
+  endfunction
+
+  function automatic bit slot_op(pb_req_op_e op);
+    return op != RQ_INDEX_UPDATE;
+  endfunction
+
+  function automatic int source_of(pb_bk_src_t src);
+    if (src.kind == SRC_FETCH) return int'(src.core);
+    if (src.kind == SRC_DATA) return NUM_CORES + int'(src.core);
+    if (src.kind == SRC_LOW) return 2 * NUM_CORES + int'(src.core);
+    if (src.kind == SRC_INDEX) return SRC_INDEX_Q;
+    if (src.kind == SRC_WALK) return SRC_WALK_Q;
+    if (src.kind == SRC_SNOOP) return SRC_SNOOP_Q;
+    if (src.kind == SRC_MSHR) return SRC_MSHR_Q;
+    return SRC_COH_Q;
+  endfunction
+
+  function automatic pb_bank_req_t random_req(int kind, int core);
+    pb_bank_req_t req;
+    int pick;
+    req = '0;
+    req.core = pb_core_t'(core);
+    req.id = REQ_ID_W'(next_id);
+    next_id++;
+    req.addr = pb_line_addr_t'({$urandom, $urandom});
+    pick = $urandom_range(0, 99);
+    if (kind == 0) begin
+      req.op = RQ_FETCH;
+      req.demand = pick[0];
+    end else if (kind == 1) begin
+      req.op = pb_req_op_e'($urandom_range(int'(RQ_READ_SHARED), int'(RQ_CBO_INVAL)));
+    end else if (kind == 2) begin
+      req.op = (pick < 60) ? RQ_PREFETCH : (pick < 80) ? RQ_LOG_READ : RQ_LOG_WRITE;
+      req.log_line = pb_log_line_t'($urandom);
+      req.demand = (req.op == RQ_PREFETCH) && (pick < 3);
+    end else begin
+      req.op = RQ_INDEX_UPDATE;
+      req.idx_ptr = pb_idx_ptr_t'($urandom);
+    end
+    return req;
+  endfunction
+
+  // Which class a ready source belongs to, from the model
+  function automatic int class_of(int source);
+    if (source >= SRC_SNOOP_Q) return CLASS_URGENT;
+    if (source < 2 * NUM_CORES) return CLASS_DEMAND;
+    if (source < CORE_QUEUES) begin
+      bit hurry;
+      hurry = head_age[source] >= AGING_LIMIT;
+      foreach (model_promoted[source][entry]) begin
+        hurry |= model_promoted[source][entry];
+      end
+      return hurry ? CLASS_DEMAND : CLASS_LOW;
+    end
+    if (source == SRC_WALK_Q) return (walk_age >= AGING_LIMIT) ? CLASS_DEMAND : CLASS_LOW;
+    return CLASS_INDEX;
+  endfunction
+
+  function automatic bit model_ready(int source, bit slot_free);
+    int beats;
+    pb_lane_e lane;
+    int core;
+    bit slot;
+    if (in_flight[source] || waiting[source]) return 1'b0;
+    beats = 0;
+    lane  = LANE_FETCH;
+    core  = 0;
+    slot  = 1'b1;
+    if (source <= SRC_INDEX_Q) begin
+      if (model_queue[source].size() == 0) return 1'b0;
+      beats = answer_beats(model_queue[source][0].op);
+      lane  = answer_lane(model_queue[source][0].op);
+      core  = (source == SRC_INDEX_Q) ? int'(model_queue[source][0].core) : source % NUM_CORES;
+      slot  = slot_op(model_queue[source][0].op);
+    end else if (source == SRC_WALK_Q) begin
+      if (model_walk.size() == 0) return 1'b0;
+      slot = (model_walk[0].op != WALK_INIT) && (model_walk[0].op != WALK_CLEAR_WAY);
+    end else if (source == SRC_SNOOP_Q) begin
+      if (model_snoop.size() == 0) return 1'b0;
+    end else if (source == SRC_MSHR_Q) begin
+      if (!mshr_pending) return 1'b0;
+      beats = 2;
+      lane  = answer_lane(pb_req_op_e'(mshr_req.waiter.op[3:0]));
+      core  = int'(mshr_req.waiter.core);
+    end else begin
+      if (!coh_pending) return 1'b0;
+      beats = 2;
+      lane  = LANE_DATA;
+      core  = int'(coh_req.op.core);
+      slot  = coh_req.data_slot;
+    end
+    if (beats > int'(lane_room[core][lane])) return 1'b0;
+    if (slot && !slot_free) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // Check the issue of this cycle against the model
+  task automatic check_issue();
+    int source;
+    int best;
+    best = CLASS_INDEX + 1;
+    for (int other = 0; other < SOURCES; other++) begin
+      if (model_ready(other, !slot_busy) && class_of(other) < best) begin
+        best = class_of(other);
+      end
+    end
+    if (!issue_valid) begin
+      if (best <= CLASS_INDEX && !stall) begin
+        fail($sformatf("nothing issued although class %0d was ready", best));
+      end
+      return;
+    end
+    checks++;
+    source = source_of(issue.src);
+    if (stall) fail("issue during a stall");
+    if (!model_ready(source, !slot_busy)) begin
+      fail($sformatf("source %0d issued while not ready", source));
+    end
+    if (class_of(source) != best) begin
+      fail($sformatf("source %0d of class %0d issued over class %0d", source, class_of(source), best
+           ));
+    end
+    if (source <= SRC_INDEX_Q) begin
+      pb_bank_req_t head;
+      head = model_queue[source][0];
+      if (issue.id != head.id || issue.op != pb_bk_op_e'({1'b0, head.op})) begin
+        fail($sformatf(
+             "source %0d issued id %0d op %0d, expected id %0d op %0d",
+             source,
+             issue.id,
+             issue.op,
+             head.id,
+             head.op
+             ));
+      end
+      if (head.op != RQ_LOG_READ && head.op != RQ_LOG_WRITE && issue.addr != head.addr) begin
+        fail($sformatf("source %0d issued the wrong line", source));
+      end
+      if ((head.op == RQ_LOG_READ || head.op == RQ_LOG_WRITE) && (issue.set != pb_log_set(
+              head.log_line
+          ) || issue.way != pb_log_way(
+              head.log_line
+          ))) begin
+        fail($sformatf("source %0d issued a log op at the wrong set or way", source));
+      end
+      if (source >= NUM_CORES && source < CORE_QUEUES && issue_line != model_line[source][0]) begin
+        fail($sformatf("source %0d issued the wrong line data", source));
+      end
+      if (source >= 2 * NUM_CORES && source < CORE_QUEUES) begin
+        if (head_wait[source] > max_low_wait) max_low_wait = head_wait[source];
+        if (head_wait[source] > AGE_BOUND) begin
+          fail($sformatf("low queue %0d head waited %0d cycles", source, head_wait[source]));
+        end
+      end
+    end
+    if (resv_valid != (issue.resv_beats != '0)) fail("reservation does not follow the issue");
+    if (source == SRC_MSHR_Q && !mshr_req_take) fail("MSHR request issued without take");
+    if (source == SRC_COH_Q && !coh_req_take) fail("completion issued without take");
+    in_flight[source] = 1'b1;
+    issued[source]++;
+    if (source < CORE_QUEUES) head_wait[source] = 0;
+  endtask
+
+  // Drive random traffic, play the tag pipeline and check every issue
+  initial begin
+    rst_n = 1'b0;
+    errors = 0;
+    checks = 0;
+    next_id = 0;
+    generate_traffic = 1'b1;
+    index_pushes = 0;
+    index_drops = 0;
+    seen_drops = 0;
+    max_low_wait = 0;
+    retries = 0;
+    mshr_pending = 1'b0;
+    coh_pending = 1'b0;
+    mshr_served = 0;
+    coh_served = 0;
+    stage_t1_valid = 1'b0;
+    stage_t2_valid = 1'b0;
+    foreach (in_flight[source]) begin
+      in_flight[source] = 1'b0;
+      waiting[source] = 1'b0;
+      wait_age[source] = 0;
+      issued[source] = 0;
+    end
+    walk_age = 0;
+    foreach (head_age[queue]) begin
+      head_age[queue]  = 0;
+      head_wait[queue] = 0;
+    end
+    for (int core = 0; core < NUM_CORES; core++) begin
+      fetch_valid[core] = 1'b0;
+      data_valid[core] = 1'b0;
+      low_valid[core] = 1'b0;
+      fetch_req[core] = '0;
+      data_req[core] = '0;
+      low_req[core] = '0;
+      data_line[core] = '0;
+      low_line[core] = '0;
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        reserved[core][lane]  = 0;
+        occupied[core][lane]  = 0;
+        lane_room[core][lane] = pb_lane_room_t'(LANE_DEPTH);
+      end
+    end
+    index_valid = 1'b0;
+    index_req = '0;
+    promote_valid = 1'b0;
+    promote = '0;
+    walk_valid = 1'b0;
+    walk = '0;
+    snoop_valid = 1'b0;
+    snoop = '0;
+    mshr_req_valid = 1'b0;
+    mshr_req = '0;
+    coh_req_valid = 1'b0;
+    coh_req = '0;
+    stall = 1'b0;
+    slot_busy = 1'b0;
+    fb_valid = 1'b0;
+    fb = '0;
+    wake = 1'b0;
+
+    // Check that no queue is ready in reset
+    repeat (3) @(posedge clk);
+    #1;
+    for (int core = 0; core < NUM_CORES; core++) begin
+      if (fetch_ready[core] || data_ready[core] || low_ready[core]) fail("ready in reset");
+    end
+    if (walk_ready || snoop_ready) fail("ready in reset");
+    rst_n = 1'b1;
+    $display("tb_pb_bank_arb: reset released, %0d cycles of random traffic", CYCLES);
+
+    for (int cycle = 0; cycle < CYCLES + DRAIN_CYCLES; cycle++) begin
+      generate_traffic = (cycle < CYCLES);
+      if (cycle % 1000 == 0) begin
+        $display("tb_pb_bank_arb: cycle %0d, %0d issues checked", cycle, checks);
+      end
+
+      // Drive this cycle's inputs just after the edge
+      #1;
+      stall = generate_traffic && ($urandom_range(0, 99) < 10);
+      slot_busy = stage_t1_valid && stage_t1.data_slot;
+      wake = ($urandom_range(0, 99) < 5);
+      fb_valid = stage_t2_valid;
+      fb = '0;
+      if (stage_t2_valid) begin
+        fb.src = stage_t2.src;
+        fb.op = stage_t2.op;
+        fb.mshr = stage_t2.mshr;
+        fb.tracker = stage_t2.tracker;
+        fb.retry = ($urandom_range(0, 99) < 15);
+      end
+      for (int core = 0; core < NUM_CORES; core++) begin
+        fetch_valid[core] = generate_traffic && ($urandom_range(0, 99) < 30);
+        fetch_req[core] = random_req(0, core);
+        data_valid[core] = generate_traffic && ($urandom_range(0, 99) < 25);
+        data_req[core] = random_req(1, core);
+        data_line[core] = pb_line_t'({16{$urandom}});
+        low_valid[core] = generate_traffic && ($urandom_range(0, 99) < 30);
+        low_req[core] = random_req(2, core);
+        low_line[core] = pb_line_t'({16{$urandom}});
+        for (int lane = 0; lane < NUM_LANES; lane++) begin
+          if ($urandom_range(0, 99) < 10) begin
+            occupied[core][lane] = $urandom_range(0, LANE_DEPTH - 2);
+          end
+          if (occupied[core][lane] + reserved[core][lane] > LANE_DEPTH) begin
+            occupied[core][lane] = LANE_DEPTH - reserved[core][lane];
+          end
+          lane_room[core][lane] = pb_lane_room_t'(LANE_DEPTH - reserved[core][lane] -
+                                                  occupied[core][lane]);
+        end
+      end
+      index_valid = generate_traffic && ($urandom_range(0, 99) < 40);
+      index_req = random_req(3, $urandom_range(0, NUM_CORES - 1));
+      walk_valid = generate_traffic && ($urandom_range(0, 99) < 5);
+      walk.op = pb_walk_op_e'($urandom_range(0, 3));
+      walk.set = pb_set_t'($urandom);
+      walk.way = pb_way_t'($urandom);
+      snoop_valid = generate_traffic && ($urandom_range(0, 99) < 5);
+      snoop.id = pb_fab_id_t'($urandom);
+      snoop.op = pb_fab_snoop_op_e'($urandom_range(0, 1));
+      snoop.addr = pb_line_addr_t'({$urandom, $urandom});
+      if (!mshr_pending && !in_flight[SRC_MSHR_Q] && generate_traffic && $urandom_range(
+              0, 99
+          ) < 5) begin
+        mshr_pending = 1'b1;
+        mshr_req = '0;
+        mshr_req.kind = MREQ_REPLAY;
+        mshr_req.mshr = pb_mshr_t'($urandom);
+        mshr_req.waiter.op = BOP_FETCH;
+        mshr_req.waiter.core = pb_core_t'($urandom);
+        mshr_req.waiter.id = REQ_ID_W'($urandom);
+      end
+      mshr_req_valid = mshr_pending;
+      if (!coh_pending && !in_flight[SRC_COH_Q] && generate_traffic && $urandom_range(
+              0, 99
+          ) < 5) begin
+        coh_pending = 1'b1;
+        coh_req = '0;
+        coh_req.kind = TK_REQUEST;
+        coh_req.tracker = pb_tracker_t'($urandom_range(0, CORE_TRACKERS - 1));
+        coh_req.data_slot = 1'b1;
+        coh_req.op.op = BOP_READ_SHARED;
+        coh_req.op.core = pb_core_t'($urandom);
+      end
+      coh_req_valid = coh_pending;
+      promote_valid = 1'b0;
+      for (int core = 0; core < NUM_CORES; core++) begin
+        int queue;
+        queue = 2 * NUM_CORES + core;
+        if (model_queue[queue].size() > 1 && $urandom_range(0, 99) < 2) begin
+          int entry;
+          entry = $urandom_range(1, model_queue[queue].size() - 1);
+          if (model_queue[queue][entry].op == RQ_PREFETCH) begin
+            promote_valid = 1'b1;
+            promote.core  = pb_core_t'(core);
+            promote.addr  = model_queue[queue][entry].addr;
+          end
+        end
+      end
+
+      // Sample the combinational outputs before the next edge
+      @(negedge clk);
+      check_issue();
+      if (events.index_drop) seen_drops++;
+
+      // Update the models for the coming edge
+      @(posedge clk);
+      index_size = model_queue[SRC_INDEX_Q].size();
+      if (promote_valid) begin
+        int queue;
+        queue = 2 * NUM_CORES + int'(promote.core);
+        foreach (model_queue[queue][entry]) begin
+          if (model_queue[queue][entry].op == RQ_PREFETCH &&
+              model_queue[queue][entry].addr == promote.addr) begin
+            model_promoted[queue][entry] = 1'b1;
+          end
+        end
+      end
+      if (model_walk.size() > 0 && walk_age < AGING_LIMIT) walk_age++;
+      for (int queue = 2 * NUM_CORES; queue < CORE_QUEUES; queue++) begin
+        if (model_queue[queue].size() > 0) begin
+          if (head_age[queue] < AGING_LIMIT) head_age[queue]++;
+          head_wait[queue]++;
+        end else begin
+          head_age[queue]  = 0;
+          head_wait[queue] = 0;
+        end
+      end
+      if (fb_valid) begin
+        int source;
+        source = source_of(fb.src);
+        in_flight[source] = 1'b0;
+        if (fb.retry) begin
+          retries++;
+          if (source == SRC_MSHR_Q) begin
+            mshr_pending = 1'b1;
+          end else if (source == SRC_COH_Q) begin
+            coh_pending = 1'b1;
+          end else begin
+            waiting[source]  = 1'b1;
+            wait_age[source] = 0;
+          end
+        end else if (source <= SRC_INDEX_Q) begin
+          void'(model_queue[source].pop_front());
+          if (source < CORE_QUEUES) begin
+            void'(model_promoted[source].pop_front());
+            head_age[source]  = 0;
+            head_wait[source] = 0;
+          end
+          if (source >= NUM_CORES && source < CORE_QUEUES) void'(model_line[source].pop_front());
+        end else if (source == SRC_WALK_Q) begin
+          void'(model_walk.pop_front());
+          walk_age = 0;
+        end else if (source == SRC_SNOOP_Q) begin
+          void'(model_snoop.pop_front());
+        end else if (source == SRC_MSHR_Q) begin
+          mshr_served++;
+        end else begin
+          coh_served++;
+        end
+        reserved[stage_t2.core][stage_t2.lane] -= int'(stage_t2.resv_beats);
+      end
+      for (int source = 0; source < SOURCES; source++) begin
+        if (waiting[source] && !(fb_valid && fb.retry && source_of(fb.src) == source)) begin
+          if (wake || wait_age[source] == WAIT_CYCLES - 1) begin
+            waiting[source] = 1'b0;
+          end
+          wait_age[source]++;
+        end
+      end
+      if (resv_valid) reserved[resv.core][resv.lane] += int'(resv.beats);
+      if (mshr_req_take) mshr_pending = 1'b0;
+      if (coh_req_take) coh_pending = 1'b0;
+      stage_t2 = stage_t1;
+      stage_t2_valid = stage_t1_valid;
+      stage_t1 = issue;
+      stage_t1_valid = issue_valid;
+      for (int core = 0; core < NUM_CORES; core++) begin
+        if (fetch_valid[core] && fetch_ready[core]) begin
+          model_queue[core].push_back(fetch_req[core]);
+          model_promoted[core].push_back(1'b0);
+        end
+        if (data_valid[core] && data_ready[core]) begin
+          model_queue[NUM_CORES+core].push_back(data_req[core]);
+          model_promoted[NUM_CORES+core].push_back(1'b0);
+          model_line[NUM_CORES+core].push_back(data_line[core]);
+        end
+        if (low_valid[core] && low_ready[core]) begin
+          model_queue[2*NUM_CORES+core].push_back(low_req[core]);
+          model_promoted[2*NUM_CORES+core].push_back(
+              low_req[core].op == RQ_PREFETCH && low_req[core].demand);
+          model_line[2*NUM_CORES+core].push_back(low_line[core]);
+        end
+      end
+      if (index_valid) begin
+        index_pushes++;
+        if (index_size >= INDEX_QUEUE_DEPTH) begin
+          index_drops++;
+        end else begin
+          model_queue[SRC_INDEX_Q].push_back(index_req);
+        end
+      end
+      if (walk_valid && walk_ready) model_walk.push_back(walk);
+      if (snoop_valid && snoop_ready) model_snoop.push_back(snoop);
+    end
+
+    // Everything pushed has been served
+    for (int source = 0; source <= SRC_INDEX_Q; source++) begin
+      if (model_queue[source].size() != 0) begin
+        fail($sformatf("source %0d still holds %0d requests", source, model_queue[source].size()));
+      end
+    end
+    if (model_walk.size() != 0 || model_snoop.size() != 0) fail("walker or snoop queue not empty");
+    if (mshr_pending || coh_pending) fail("an internal request was never taken");
+    if (seen_drops != index_drops) begin
+      fail($sformatf("%0d index drops counted, %0d expected", seen_drops, index_drops));
+    end
+
+    $display("tb_pb_bank_arb: %0d issues checked, %0d retries, %0d index updates, %0d dropped",
+             checks, retries, index_pushes, index_drops);
+    $display("tb_pb_bank_arb: longest low-queue head wait %0d cycles, %0d MSHR and %0d completions",
+             max_low_wait, mshr_served, coh_served);
+    if (errors == 0 && checks > 1000) begin
+      $display("PASS tb_pb_bank_arb");
+      $finish;
+    end else begin
+      $display("FAIL tb_pb_bank_arb: %0d errors, %0d checks", errors, checks);
+      $fatal(1);
+    end
+  end
+
+endmodule

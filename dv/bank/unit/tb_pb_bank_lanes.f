@@ -1,0 +1,7 @@
+// Bank lanes smoke test
+rtl/pb_pkg.sv
+rtl/common/pb_secded_pkg.sv
+rtl/bank/pb_bank_pkg.sv
+rtl/bank/pb_bank_lane.sv
+rtl/bank/pb_bank_lanes.sv
+dv/bank/unit/tb_pb_bank_lanes.sv
