@@ -1,0 +1,7 @@
+// Bank testbench, full build
+-f rtl/bank/bank.f
+-f dv/macros/macros.f
++incdir+dv/bank
+dv/bank/pb_bank_tb_if.sv
+dv/bank/pb_bank_tb_pkg.sv
+dv/bank/tb_pb_bank.sv
