@@ -19,3 +19,20 @@ rtl/top/pb_core_port.sv
 rtl/top/pb_xbar_pick.sv
 rtl/top/pb_xbar_lane.sv
 rtl/top/pb_xbar.sv
+rtl/bank/pb_bank_pkg.sv
+rtl/bank/pb_bank_park.sv
+rtl/bank/pb_bank_queue.sv
+rtl/bank/pb_bank_req_queue.sv
+rtl/bank/pb_bank_arb.sv
+rtl/bank/pb_tag_victim.sv
+rtl/bank/pb_tag_complete.sv
+rtl/bank/pb_tag_decide.sv
+rtl/bank/pb_tag_pipe.sv
+rtl/bank/pb_data_pipe.sv
+rtl/bank/pb_mshr_entry.sv
+rtl/bank/pb_mshr.sv
+rtl/bank/pb_coh.sv
+rtl/bank/pb_bank_lane.sv
+rtl/bank/pb_bank_lanes.sv
+rtl/bank/pb_bank.sv
+rtl/top/pb_l2_top.sv
