@@ -25,7 +25,8 @@ HEADER = """\
 # dv/mutants/draw.py with shuf and a fixed random source. A row leaves the table only when it
 # does not build or its line is gone, and later draws only add rows.
 # old and new are the whole line without its indentation, and line counts from 1.
-# status is pending until the tests of the unit pass, then active. A waived row gives its reason.
+# status is pending until the tests of the unit pass, then active. A waived row gives its reason,
+# and a survivor proved equivalent names its proof.
 """
 
 # Units, their module files and the test that exercises them
@@ -498,7 +499,7 @@ def write_table(path, rows):
 
 def listed_tests():
     names = set()
-    for path in glob.glob("dv/*/tests.txt"):
+    for path in glob.glob("dv/**/tests.txt", recursive=True):
         with open(path, encoding="utf-8") as handle:
             for line in handle:
                 words = line.split("#", 1)[0].split()
@@ -520,7 +521,7 @@ def check_units():
     for path in loose:
         say(f"{path} holds a module but belongs to no unit, add it to UNITS")
     for test in unlisted:
-        say(f"test {test} is not listed in dv/*/tests.txt")
+        say(f"test {test} is not listed in a tests.txt under dv/")
     return not loose and not unlisted
 
 
@@ -640,6 +641,9 @@ def main():
         candidates = candidates_of(new_units)
         chosen = select(candidates, len(new_units) * NEW_UNIT_ROWS // 2,
                         len(new_units) * NEW_UNIT_ROWS // 2, NEW_UNIT_ROWS)
+        if not chosen:
+            say(f"no candidate lines in {' '.join(new_units)}, {arguments.table} is unchanged")
+            return 0
         last = max(int(row["id"][1:]) for row in rows)
         added = rows_for(chosen, last + 1)
         write_table(arguments.table, rows + added)
