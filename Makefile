@@ -35,15 +35,16 @@ OPEN_TOOLS := $(VERILATOR) $(SLANG) $(VERIBLE_FORMAT) $(PYTHON) g++ perl
 
 include tools/tools.mk
 
-.PHONY: help ci lint test elab model synth pnr check-tools format clean
+.PHONY: help ci lint test elab mutants model synth pnr check-tools format clean
 
 help:
 	@echo "make ci           lint, test and elab, as CI runs them"
 	@echo "make lint         Verilator and slang on the full and small builds"
 	@echo "make test         every test in dv/*/tests.txt in both simulators (JOBS=$(JOBS), TESTS=name ...)"
 	@echo "make elab         synthesis lint of every top in $(ELAB_TOPS)"
+	@echo "make mutants      the active rows of dv/mutants/mutants.tsv, each on its own copy (JOBS=$(JOBS))"
 	@echo "make model        protocol models (not part of CI)"
-	@echo "make synth        full-size synthesis and timing (not wired yet)"
+	@echo "make synth        full-size synthesis and timing at the slow corner"
 	@echo "make pnr          layout of the small build (not wired yet)"
 	@echo "make check-tools  every tool the flow needs, with its version"
 	@echo "make format       format the RTL with Verible"
@@ -130,13 +131,81 @@ elab-%:
 	fi
 	exit $$status
 
+# Run each active mutant on its own copy of rtl/ and dv/
+mutants:
+	@$(PYTHON) dv/mutants/run.py --jobs $(JOBS) --build-dir $(BUILD_DIR)/mutants --verilator $(VERILATOR)
+
 model:
 	@test -f dv/murphi/run.sh || { echo "model: dv/murphi/run.sh is missing"; exit 1; }
 	bash dv/murphi/run.sh
 
-# Synthesis and layout need the top level, which does not exist yet
-synth pnr:
-	@echo "make $@: not wired yet, because the top level pb_l2_top does not exist (see syn/README.rst)"
+# Slow corner of the PDK, standard cells first and RAM macros last
+PLATFORM_DIR ?= $(FLOW_HOME)/platforms/asap7
+SYNTH_LIB_DIR = $(PLATFORM_DIR)/lib/NLDM
+SYNTH_LIBS = $(addprefix $(SYNTH_LIB_DIR)/,asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+  asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+  asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz) \
+  $(foreach macro,$(MACROS),$(SYNTH_LIB_DIR)/$(macro).lib)
+SYNTH_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+SYNTH_RESET = i_rst_n
+
+# Full-size synthesis target, with one bank in its place until the top is in the full build
+SYNTH_TOP = pb_l2_top
+SYNTH_STAND_IN = pb_bank
+SYNTH_STAND_IN_OVERRIDES = BANK_ID=0
+SYNTH_STAND_IN_FILELIST = rtl/bank/bank.f
+SYNTH_STAND_IN_SDC = syn/pb_bank.sdc
+SYNTH_DIR = $(BUILD_DIR)/synth/full
+
+# Synthesize the full build and time it at the slow corner
+synth:
+	@for lib in $(SYNTH_LIBS); do
+	  test -f $$lib || { echo "synth: library $$lib is missing"; exit 1; }
+	done
+	if grep -q '^[[:space:]]*rtl/top/$(SYNTH_TOP)\.sv' $(FILELIST_full); then
+	  top=$(SYNTH_TOP); overrides=; filelist=$(FILELIST_full); sdc=syn/pb_l2.sdc
+	else
+	  top=$(SYNTH_STAND_IN); overrides="$(SYNTH_STAND_IN_OVERRIDES)"
+	  filelist=$(SYNTH_STAND_IN_FILELIST); sdc=$(SYNTH_STAND_IN_SDC)
+	  echo "synth: $(SYNTH_TOP) is not in $(FILELIST_full) yet, so ONE BANK ($$top $$overrides) is synthesized in its place"
+	fi
+	rm -rf $(SYNTH_DIR)
+	mkdir -p $(SYNTH_DIR)
+	log=$(SYNTH_DIR)/synth.log
+	echo "synth: $$top from $$filelist with $$sdc, log in $$log"
+
+	# Run synthesis
+	if ! ($(call synth_command,$$top,$$overrides,$$filelist,$$sdc,$(SYNTH_DIR))) 2>&1 | tee $$log; then
+	  echo "synth: $$top FAILED, see $$log"
+	  exit 1
+	fi
+
+	# Read the summary, and fail if a figure is missing
+	summary=$(SYNTH_DIR)/summary.txt
+	test -s $$summary || { echo "synth: $$summary is missing, so timing could not be read"; exit 1; }
+	declare -A figure
+	while read -r key value; do figure[$$key]=$$value; done < $$summary
+	for key in cells registers area worst_slack_ps total_negative_slack_ps; do
+	  [[ -n "$${figure[$$key]:-}" ]] || { echo "synth: no $$key in $$summary"; exit 1; }
+	done
+
+	# Print the slack summary and the worst endpoints
+	echo "synth: $$top at the slow corner, 2222 ps clock"
+	printf '  %-28s %s\n' "cells" "$${figure[cells]}" "registers" "$${figure[registers]}" \
+	  "area (um2)" "$${figure[area]}" "worst slack (ps)" "$${figure[worst_slack_ps]}" \
+	  "total negative slack (ps)" "$${figure[total_negative_slack_ps]}"
+	estimate=$$($(call synth_estimate,$(SYNTH_DIR)))
+	echo "synth: estimate after layout repair: $$estimate"
+	echo "synth: worst endpoints ($(SYNTH_DIR)/endpoints.txt, full paths in $(SYNTH_DIR)/paths.txt)"
+	grep -m 10 '^Endpoint' $(SYNTH_DIR)/endpoints.txt | sed 's/^/  /'
+	if awk -v slack="$${figure[worst_slack_ps]}" 'BEGIN { exit !(slack < 0) }'; then
+	  echo "synth: TIMING FAILED, $$top misses the clock by $${figure[worst_slack_ps]#-} ps"
+	  exit 1
+	fi
+	echo "synth: timing met"
+
+pnr:
+	@echo "make pnr: not wired yet (see syn/README.rst)"
 	exit 1
 
 check-tools:
