@@ -352,31 +352,36 @@ module pb_bank
   end
 
 `ifndef SYNTHESIS
+  // Skip the first cycle after a reset, whose past values are those of the reset
+  logic check_en_r;
+
+  always_ff @(posedge i_clk) check_en_r <= i_rst_n;
+
   // Nothing is accepted in reset
   assert property (@(posedge i_clk) !i_rst_n |-> !o_walk_ready && !o_ext_snoop_ready)
   else $error("pb_bank: a queue is ready during reset");
 
   // Handshakes out of the bank hold until taken
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
       o_wb_valid && !i_wb_ready |=> o_wb_valid && $stable(
       o_wb
   ))
   else $error("pb_bank: writeback push changed before it was taken");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
       o_fab_req_valid && !i_fab_req_ready |=> o_fab_req_valid && $stable(
       o_fab_req
   ))
   else $error("pb_bank: fabric request changed before it was taken");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
       o_ext_snoop_rsp_valid && !i_ext_snoop_rsp_ready |=>
       o_ext_snoop_rsp_valid && $stable(
       o_ext_snoop_rsp
   ))
   else $error("pb_bank: snoop answer changed before it was taken");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
       o_comp_ack_valid && !i_comp_ack_ready |=> o_comp_ack_valid && $stable(
       o_comp_ack
   ))
@@ -401,7 +406,7 @@ module pb_bank
         held_r <= o_lane_beat[core][lane];
       end
 
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
           hold_r |-> o_lane_valid[core][lane] && (o_lane_beat[core][lane] == held_r))
       else $error("pb_bank: lane beat changed before it was taken");
     end

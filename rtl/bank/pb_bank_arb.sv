@@ -519,24 +519,29 @@ module pb_bank_arb
                            i_fb.op, i_fb.mshr, i_fb.tracker};
 
 `ifndef SYNTHESIS
+  // Skip the first cycle after a reset, whose past values are those of the reset
+  logic check_en_r;
+
+  always_ff @(posedge i_clk) check_en_r <= i_rst_n;
+
   // One winner at most
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(issue_onehot))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) $onehot0(issue_onehot))
   else $error("pb_bank_arb: more than one source issued");
 
   // Issue only with room and a free data slot
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
       o_issue_valid |-> int'(i_lane_room[o_issue.core][o_issue.lane]) >= int'(o_issue.resv_beats))
   else $error("pb_bank_arb: issue without lane room");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
       o_issue_valid && o_issue.data_slot |-> !i_slot_busy)
   else $error("pb_bank_arb: slot op issued behind another slot op");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_stall |-> !o_issue_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) i_stall |-> !o_issue_valid)
   else $error("pb_bank_arb: issue during a stall");
 
   // Demand is never passed over for a lower class
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
       o_issue_valid && demand_any |-> !(issue_onehot[SRC_WALK_Q] && !walk_aged) &&
       !issue_onehot[SRC_INDEX_Q] &&
       !(o_issue.src.kind == SRC_LOW && !o_issue.hurry))

@@ -185,26 +185,31 @@ module pb_bank_lane
   end
 
 `ifndef SYNTHESIS
+  // Skip the first cycle after a reset, whose past values are those of the reset
+  logic check_en_r;
+
+  always_ff @(posedge i_clk) check_en_r <= i_rst_n;
+
   // Room is never overdrawn
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(count_r) + int'(resv_r) <= DEPTH)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) int'(count_r) + int'(resv_r) <= DEPTH)
   else $error("pb_bank_lane: entries and reservations exceed the depth");
 
   // A release never exceeds what was reserved
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
       i_push |-> int'(i_release_beats) <= int'(resv_r) + (i_resv ? int'(i_resv_beats) : 0))
   else $error("pb_bank_lane: release of room that was not reserved");
 
   // Data beats only for entries waiting for them
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_beat_valid |-> line_count_r != '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) i_beat_valid |-> line_count_r != '0)
   else $error("pb_bank_lane: data beat with no entry waiting for it");
 
   // Data lines need both beats of a two-beat push
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
       i_push && i_push_data |-> i_push_beats == pb_beats_t'(2))
   else $error("pb_bank_lane: data push of one beat");
 
   // The head is held until taken
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid && !i_ready |=> o_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) o_valid && !i_ready |=> o_valid)
   else $error("pb_bank_lane: head dropped before it was taken");
 `endif
 

@@ -98,8 +98,13 @@ module pb_bank_lanes
   end
 
 `ifndef SYNTHESIS
+  // Skip the first cycle after a reset, whose past values are those of the reset
+  logic check_en_r;
+
+  always_ff @(posedge i_clk) check_en_r <= i_rst_n;
+
   // A push holds at most one line
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
       i_push_valid |-> i_push.beats <= pb_beats_t'(2))
   else $error("pb_bank_lanes: push of more than one line");
 `endif

@@ -151,15 +151,20 @@ module pb_bank_req_queue
   end
 
 `ifndef SYNTHESIS
+  // Skip the first cycle after a reset, whose past values are those of the reset
+  logic check_en_r;
+
+  always_ff @(posedge i_clk) check_en_r <= i_rst_n;
+
   // Handshake rules of the user
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> !o_full)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) i_push |-> !o_full)
   else $error("pb_bank_req_queue: push into a full queue");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_issue |-> o_head_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) i_issue |-> o_head_valid)
   else $error("pb_bank_req_queue: issue of a head that is not eligible");
 
   // Count bounds
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(count_r) <= DEPTH)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) int'(count_r) <= DEPTH)
   else $error("pb_bank_req_queue: count above the depth");
 `endif
 

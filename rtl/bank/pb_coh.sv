@@ -370,59 +370,64 @@ module pb_coh
   assign o_err = err_r;
 
 `ifndef SYNTHESIS
+  // Skip the first cycle after a reset, whose past values are those of the reset
+  logic check_en_r;
+
+  always_ff @(posedge i_clk) check_en_r <= i_rst_n;
+
   // Allocation only into a free tracker of the right class
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
       i_alloc_valid |-> int'(i_alloc.idx) < TRACKERS && !active_r[i_alloc.idx])
   else $error("pb_coh: allocation into a busy tracker");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
       i_alloc_valid |-> (i_alloc.kind == TK_EXT) == (int'(i_alloc.idx) == EXT_TRACKER))
   else $error("pb_coh: tracker class does not match the allocation kind");
 
   for (genvar core = 0; core < NUM_CORES; core++) begin : g_alloc_check
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
         i_alloc_valid |-> i_alloc.answers[core] <= ANSWERS_MAX)
     else $error("pb_coh: more than two answers expected from one core");
   end
 
   // One tracker per line
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(look_match))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) $onehot0(look_match))
   else $error("pb_coh: two trackers hold one line");
 
   for (genvar tracker = 0; tracker < TRACKERS; tracker++) begin : g_line_check
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
         i_alloc_valid && active_r[tracker] && !done_sel[tracker] |->
         addr_r[tracker] != i_alloc.addr)
     else $error("pb_coh: second tracker allocated on a tracked line");
   end
 
   // Completion handshake
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_req_take |-> o_req_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) i_req_take |-> o_req_valid)
   else $error("pb_coh: completion taken while none is offered");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
       o_req_valid && !i_req_take |=> o_req_valid && $stable(
       o_req
   ))
   else $error("pb_coh: completion request changed before it was taken");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
       o_req_valid |-> active_r[o_req.tracker] && !issued_r[o_req.tracker])
   else $error("pb_coh: completion offered for a tracker that cannot complete");
 
   for (genvar tracker = 0; tracker < TRACKERS; tracker++) begin : g_state_check
     // Feedback only for a completion in the pipeline
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
         done_sel[tracker] || retry_sel[tracker] |-> active_r[tracker] && issued_r[tracker])
     else $error("pb_coh: completion feedback for tracker %0d, which has none in flight", tracker);
 
     // A completion leaves only after every answer
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
         issued_r[tracker] |-> answers_in_nxt[tracker] && active_r[tracker])
     else $error("pb_coh: tracker %0d completing with answers outstanding", tracker);
 
     // Dirty data comes from the single L1-D owner
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) $onehot0(
         data_take[tracker]
     ) && !(has_data_r[tracker] && data_take[tracker] != '0))
     else $error("pb_coh: tracker %0d took dirty data from two cores", tracker);

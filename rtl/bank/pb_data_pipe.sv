@@ -584,50 +584,55 @@ module pb_data_pipe
   end
 
 `ifndef SYNTHESIS
+  // Skip the first cycle after a reset, whose past values are those of the reset
+  logic check_en_r;
+
+  always_ff @(posedge i_clk) check_en_r <= i_rst_n;
+
   // Command rules
   a_read_or_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
       i_cmd_valid |-> !(i_cmd.array_read && i_cmd.array_write))
   else $error("pb_data_pipe: command reads and writes the array");
 
   a_slot_spacing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
       i_cmd_valid && (i_cmd.array_read || i_cmd.array_write) |->
       !(stage1_valid_r && (stage1_cmd_r.array_read || stage1_write_r)))
   else $error("pb_data_pipe: array commands in consecutive cycles");
 
   a_line_spacing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
       line_load |-> !(stage1_valid_r && stage1_moves_line_r))
   else $error("pb_data_pipe: line commands in consecutive cycles");
 
   a_lane_spacing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
       i_cmd_valid && i_cmd.to_lane |-> !(stage1_valid_r && stage1_cmd_r.to_lane))
   else $error("pb_data_pipe: lane beats of two commands overlap");
 
   a_log_read_from_array :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
       i_cmd_valid && i_cmd.log_read |-> i_cmd.array_read)
   else $error("pb_data_pipe: log read without an array read");
 
   // Output FIFOs
   a_wb_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
       int'(wb_count) + int'(wb_promised_r) <= WB_OUT_DEPTH)
   else $error("pb_data_pipe: writeback pushes beyond the FIFO depth");
 
   a_snp_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
       int'(snp_count) + int'(snp_promised_r) <= SNP_OUT_DEPTH)
   else $error("pb_data_pipe: snoop answers beyond the FIFO depth");
 
   a_wb_push_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) wb_push |-> !wb_full)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) wb_push |-> !wb_full)
   else $error("pb_data_pipe: writeback push into a full FIFO");
 
   a_snp_push_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) snp_push |-> !snp_full)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) snp_push |-> !snp_full)
   else $error("pb_data_pipe: snoop answer into a full FIFO");
 
   // Count every writeback push and pop, and note the pushes made before each
@@ -651,25 +656,25 @@ module pb_data_pipe
 
   // An answer from the buffer leaves only after every earlier push
   a_wb_buf_after_push :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
       o_ext_snoop_rsp_valid && (o_ext_snoop_rsp.src == SNRSP_WB_BUF) |->
       wb_popped_total >= snp_needs_total[snp_rd_ptr_r])
   else $error("pb_data_pipe: snoop answer from the buffer ahead of an earlier writeback push");
 
   a_wb_ahead_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) snp_wb_ahead_r[snp_rd_ptr_r] <= wb_count)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) snp_wb_ahead_r[snp_rd_ptr_r] <= wb_count)
   else $error("pb_data_pipe: snoop answer waits for more pushes than are queued");
 
   // Output handshakes hold until taken
   a_wb_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
       o_wb_valid && !i_wb_ready |=> o_wb_valid && $stable(
       o_wb
   ))
   else $error("pb_data_pipe: writeback push changed before it was taken");
 
   a_snp_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
       o_ext_snoop_rsp_valid && !i_ext_snoop_rsp_ready |=>
       o_ext_snoop_rsp_valid && $stable(
       o_ext_snoop_rsp

@@ -501,34 +501,39 @@ module pb_mshr
   assign o_release = release_any;
 
 `ifndef SYNTHESIS
+  // Skip the first cycle after a reset, whose past values are those of the reset
+  logic check_en_r;
+
+  always_ff @(posedge i_clk) check_en_r <= i_rst_n;
+
   // Prefetch entries need memory fills
   a_prefetch_fill_enabled :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
       i_alloc_valid && (i_alloc.kind == MK_PREFETCH) |-> i_cfg.mem_fill_en)
   else $error("pb_mshr: prefetch MSHR allocated with memory fills disabled");
 
   // Allocation limits
   a_alloc_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
       i_alloc_valid |-> !entry_valid[i_alloc.idx])
   else $error("pb_mshr: allocation of live entry %0d", i_alloc.idx);
 
   a_prefetch_limit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
       int'(prefetch_count) <= MSHR_PREFETCH_MAX)
   else $error("pb_mshr: %0d prefetch entries live", prefetch_count);
 
   a_maint_limit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(maint_count) <= MSHR_MAINT_MAX)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) int'(maint_count) <= MSHR_MAINT_MAX)
   else $error("pb_mshr: %0d maintenance entries live", maint_count);
 
   a_prefetch_alloc_ok :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
       i_alloc_valid && (i_alloc.kind == MK_PREFETCH) |-> o_look.prefetch_ok)
   else $error("pb_mshr: prefetch allocation beyond the limit");
 
   a_maint_alloc_ok :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
       i_alloc_valid && (i_alloc.kind == MK_MAINT) |-> o_look.maint_ok)
   else $error("pb_mshr: maintenance allocation beyond the limit");
 
@@ -536,19 +541,19 @@ module pb_mshr
   for (genvar first = 0; first < ENTRIES; first++) begin : g_line_check
     for (genvar second = first + 1; second < ENTRIES; second++) begin : g_pair
       a_one_read :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
           !(entry_outstanding[first] && entry_outstanding[second] &&
             (entry_addr[first] == entry_addr[second])))
       else $error("pb_mshr: entries %0d and %0d read one line", first, second);
 
       a_one_writeback :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
           !(entry_wb_live[first] && entry_wb_live[second] &&
             (entry_wb_addr[first] == entry_wb_addr[second])))
       else $error("pb_mshr: entries %0d and %0d write back one line", first, second);
 
       a_read_after_writeback :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
           !(entry_outstanding[first] && entry_wb_live[second] &&
             (entry_addr[first] == entry_wb_addr[second])) &&
           !(entry_outstanding[second] && entry_wb_live[first] &&
@@ -572,56 +577,56 @@ module pb_mshr
 
   // A new read or CMO is looked up on its own line, so its CompAck wait is exact
   a_alloc_on_look :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
       i_alloc_valid && (i_alloc.fill || (i_alloc.kind == MK_CMO)) |-> i_alloc.addr == i_look.addr)
   else $error("pb_mshr: allocation of line %h looked up as %h", i_alloc.addr, i_look.addr);
 
   // No fabric request on a line whose earlier read still owes its CompAck
   for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_ack_check
     a_request_after_ack :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
         fab_sent_sel[entry] |-> acks_on_line[entry] == '0)
     else $error("pb_mshr: entry %0d sends before the CompAck of its line", entry);
   end
 
   // Merges only where there is room
   a_merge_ok :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
       i_merge_valid |-> entry_can_merge[i_merge.idx])
   else $error("pb_mshr: merge into entry %0d that cannot take it", i_merge.idx);
 
   // Request and feedback handshake
   a_take_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_req_take |-> o_req_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) i_req_take |-> o_req_valid)
   else $error("pb_mshr: request taken while none was offered");
 
   a_req_not_in_flight :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
       o_req_valid |-> !entry_in_flight[req_idx])
   else $error("pb_mshr: entry %0d offered a second request", req_idx);
 
   a_fb_in_flight :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
       i_fb_valid && (i_fb.src.kind == SRC_MSHR) |-> entry_in_flight[i_fb.mshr])
   else $error("pb_mshr: feedback for entry %0d with no request in flight", i_fb.mshr);
 
   // Fabric handshakes hold until taken
   a_fab_req_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
       o_fab_req_valid && !i_fab_req_ready |=> o_fab_req_valid && $stable(
       o_fab_req
   ))
   else $error("pb_mshr: fabric request changed before it was taken");
 
   a_comp_ack_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
       o_comp_ack_valid && !i_comp_ack_ready |=> o_comp_ack_valid && $stable(
       o_comp_ack
   ))
   else $error("pb_mshr: CompAck changed before it was taken");
 
   a_stray_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(stray_count) <= STRAY_DEPTH)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) int'(stray_count) <= STRAY_DEPTH)
   else $error("pb_mshr: stray CompAck queue overrun");
 `endif
 

@@ -439,59 +439,64 @@ module pb_mshr_entry
   assign o_release = release_r;
 
 `ifndef SYNTHESIS
+  // Skip the first cycle after a reset, whose past values are those of the reset
+  logic check_en_r;
+
+  always_ff @(posedge i_clk) check_en_r <= i_rst_n;
+
   // Allocation and merge rules
   a_alloc_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc_valid |-> !valid_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) i_alloc_valid |-> !valid_r)
   else $error("pb_mshr_entry: allocation of a live entry");
 
   a_alloc_has_work :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
       i_alloc_valid |-> i_alloc.fill || i_alloc.wb_valid || (i_alloc.kind == MK_CMO))
   else $error("pb_mshr_entry: allocation with neither a read nor a writeback");
 
   a_merge_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_merge_valid |-> o_can_merge)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) i_merge_valid |-> o_can_merge)
   else $error("pb_mshr_entry: merge into an entry that cannot take a waiter");
 
   a_waiters_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(waiter_count_r) <= MSHR_WAITERS)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) int'(waiter_count_r) <= MSHR_WAITERS)
   else $error("pb_mshr_entry: more than %0d waiters", MSHR_WAITERS);
 
   // Waiters leave only by a completed replay
   a_waiters_kept :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
       valid_r && !i_alloc_valid && !(fb_done && flight_kind_r == MREQ_REPLAY) |->
       waiter_count_nxt >= waiter_count_r)
   else $error("pb_mshr_entry: waiter lost");
 
   a_read_ends_empty :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
       read_live_r && !read_live_nxt && fill_r && !i_alloc_valid |->
       waiter_count_nxt == '0 && !first_replay_nxt)
   else $error("pb_mshr_entry: read ended with waiters left");
 
   // Request handshake
   a_take_offered :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_req_take |-> o_req_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) i_req_take |-> o_req_valid)
   else $error("pb_mshr_entry: request taken that was not offered");
 
   a_fb_in_flight :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fb_valid |-> in_flight_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) i_fb_valid |-> in_flight_r)
   else $error("pb_mshr_entry: feedback with no request in flight");
 
   // Fabric events only when expected
   a_data_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
       i_data_valid |-> o_data_expected[i_data_beat])
   else $error("pb_mshr_entry: read data not expected");
 
   a_wb_done_owned :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
       i_wb_done_valid |-> (valid_r && wb_live_r) || (i_alloc_valid && i_alloc.wb_valid))
   else $error("pb_mshr_entry: writeback done for an entry that owns none");
 
   a_sent_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fab_sent |-> send_r && !sent_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) i_fab_sent |-> send_r && !sent_r)
   else $error("pb_mshr_entry: fabric request sent twice");
 `endif
 

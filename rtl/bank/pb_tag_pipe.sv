@@ -477,25 +477,30 @@ module pb_tag_pipe
   end
 
 `ifndef SYNTHESIS
+  // Skip the first cycle after a reset, whose past values are those of the reset
+  logic check_en_r;
+
+  always_ff @(posedge i_clk) check_en_r <= i_rst_n;
+
   // The op behind a stall is not lost
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_stall |-> !i_issue_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) o_stall |-> !i_issue_valid)
   else $error("pb_tag_pipe: issue during a stall");
 
   // Two slot ops never meet in the data RAM
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
       t3_dcmd_valid_r && (t3_dcmd_r.array_read || t3_dcmd_r.array_write) |=>
       !(t3_dcmd_valid_r && (t3_dcmd_r.array_read || t3_dcmd_r.array_write)))
   else $error("pb_tag_pipe: data RAM commands in consecutive cycles");
 
   // Only slot ops touch the data RAM
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
       decide && dec_dcmd_valid && (dec_dcmd.array_read || dec_dcmd.array_write) |->
       t2_op_r.data_slot)
   else $error("pb_tag_pipe: data RAM access by an op without a data slot");
 
   // One L1-D owner at most in every row written
   for (genvar way = 0; way < NUM_WAYS; way++) begin : g_owner_check
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
         t3_valid_r && t3_write_r && t3_row_r[way].owner |-> $onehot(
         t3_row_r[way].sharers
     ))
@@ -503,19 +508,19 @@ module pb_tag_pipe
   end
 
   // A victim is never taken under a tracker
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
       o_mshr_alloc_valid && o_mshr_alloc.fill && o_mshr_alloc.answer |->
       !i_trk_look.set_ways[o_mshr_alloc.way])
   else $error("pb_tag_pipe: victim chosen under an active tracker");
 
   // Never a second MSHR on a live line
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
       o_mshr_alloc_valid && t2_op_r.op != BOP_WALK_FLUSH |->
       !(i_mshr_look.hit && (o_mshr_alloc.addr == o_look.addr)))
   else $error("pb_tag_pipe: second MSHR allocated on one line");
 
   // A merge only into an MSHR that takes waiters
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
       o_mshr_merge_valid |-> i_mshr_look.hit && i_mshr_look.can_merge)
   else $error("pb_tag_pipe: merge into an MSHR that cannot take it");
 `endif

@@ -76,31 +76,36 @@ module pb_fifo #(
   end
 
 `ifndef SYNTHESIS
+  // Skip the first cycle after a reset, whose past values are those of the reset
+  logic check_en_r;
+
+  always_ff @(posedge i_clk) check_en_r <= i_rst_n;
+
   // Distance from the read pointer to the write pointer
   function automatic int pointer_distance(int wr_ptr, int rd_ptr);
     return (wr_ptr >= rd_ptr) ? wr_ptr - rd_ptr : wr_ptr + DEPTH - rd_ptr;
   endfunction
 
   a_no_push_when_full :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> !o_full)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) i_push |-> !o_full)
   else $error("pb_fifo: push while full");
 
   a_no_pop_when_empty :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> !o_empty)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) i_pop |-> !o_empty)
   else $error("pb_fifo: pop while empty");
 
   a_count_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(count_r) <= DEPTH)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) int'(count_r) <= DEPTH)
   else $error("pb_fifo: count %0d above DEPTH %0d", count_r, DEPTH);
 
   a_pointers_match_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pointer_distance(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) pointer_distance(
       int'(wr_ptr_r), int'(rd_ptr_r)
   ) == ((count_r == FULL_COUNT) ? 0 : int'(count_r)))
   else $error("pb_fifo: pointers disagree with count %0d", count_r);
 
   a_pointer_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
     int'(wr_ptr_r) < DEPTH && int'(rd_ptr_r) < DEPTH)
   else $error("pb_fifo: pointer past DEPTH");
 `endif

@@ -90,6 +90,11 @@ module pb_lru #(
   end
 
 `ifndef SYNTHESIS
+  // Skip the first cycle after a reset, whose past values are those of the reset
+  logic check_en_r;
+
+  always_ff @(posedge i_clk) check_en_r <= i_rst_n;
+
   // Check that the ranks form a strict total order
   function automatic logic ranks_distinct();
     logic [N-1:0] seen;
@@ -103,17 +108,17 @@ module pb_lru #(
   endfunction
 
   a_touch_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_touch |-> int'(i_touch_idx) < N)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) i_touch |-> int'(i_touch_idx) < N)
   else $error("pb_lru: touch index %0d out of range", i_touch_idx);
 
   a_victim_onehot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_victim_valid == $onehot(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) o_victim_valid == $onehot(
       o_victim
   ) && (o_victim & ~i_eligible) == '0)
   else $error("pb_lru: victim %b for eligible %b", o_victim, i_eligible);
 
   a_total_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ranks_distinct())
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) ranks_distinct())
   else $error("pb_lru: age matrix is not a total order");
 `endif
 

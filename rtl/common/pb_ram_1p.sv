@@ -218,16 +218,23 @@ module pb_ram_1p
   end
 
 `ifndef SYNTHESIS
+  // Skip the first cycle after a reset, whose past values are those of the reset
+  logic check_en_r;
+
+  always_ff @(posedge i_clk) check_en_r <= i_rst_n;
+
   a_address_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_en |-> int'(i_addr) < DEPTH)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) i_en |-> int'(i_addr) < DEPTH)
   else $error("pb_ram_1p: address %0d past DEPTH %0d", i_addr, DEPTH);
 
   a_enable_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_en))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) !$isunknown(i_en))
   else $error("pb_ram_1p: unknown enable");
 
   a_access_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_en |-> !$isunknown({i_we, i_addr}))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) i_en |-> !$isunknown(
+      {i_we, i_addr}
+  ))
   else $error("pb_ram_1p: unknown write enable or address");
 `endif
 

@@ -179,28 +179,37 @@ module pb_ram_1r1w
   end
 
 `ifndef SYNTHESIS
+  // Skip the first cycle after a reset, whose past values are those of the reset
+  logic check_en_r;
+
+  always_ff @(posedge i_clk) check_en_r <= i_rst_n;
+
   a_read_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_en |-> int'(i_rd_addr) < DEPTH)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) i_rd_en |-> int'(i_rd_addr) < DEPTH)
   else $error("pb_ram_1r1w: read address %0d past DEPTH %0d", i_rd_addr, DEPTH);
 
   a_write_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_en |-> int'(i_wr_addr) < DEPTH)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) i_wr_en |-> int'(i_wr_addr) < DEPTH)
   else $error("pb_ram_1r1w: write address %0d past DEPTH %0d", i_wr_addr, DEPTH);
 
   a_read_enable_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_rd_en))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) !$isunknown(i_rd_en))
   else $error("pb_ram_1r1w: unknown read enable");
 
   a_read_address_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_en |-> !$isunknown(i_rd_addr))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) i_rd_en |-> !$isunknown(
+      i_rd_addr
+  ))
   else $error("pb_ram_1r1w: unknown read address");
 
   a_write_enable_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_wr_en))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) !$isunknown(i_wr_en))
   else $error("pb_ram_1r1w: unknown write enable");
 
   a_write_address_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_en |-> !$isunknown(i_wr_addr))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) i_wr_en |-> !$isunknown(
+      i_wr_addr
+  ))
   else $error("pb_ram_1r1w: unknown write address");
 `endif
 

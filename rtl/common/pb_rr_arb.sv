@@ -68,20 +68,27 @@ module pb_rr_arb #(
   end
 
 `ifndef SYNTHESIS
+  // Skip the first cycle after a reset, whose past values are those of the reset
+  logic check_en_r;
+
+  always_ff @(posedge i_clk) check_en_r <= i_rst_n;
+
   a_grant_onehot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_any |-> $onehot(o_grant))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) o_any |-> $onehot(
+      o_grant
+  ))
   else $error("pb_rr_arb: grant %b is not one-hot", o_grant);
 
   a_grant_requested :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_grant & ~i_req) == '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) (o_grant & ~i_req) == '0)
   else $error("pb_rr_arb: grant %b outside requests %b", o_grant, i_req);
 
   a_no_grant_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_any |-> o_grant == '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) !o_any |-> o_grant == '0)
   else $error("pb_rr_arb: grant without a request");
 
   a_advance_with_grant :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_advance |-> o_any)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) i_advance |-> o_any)
   else $error("pb_rr_arb: advance without a grant");
 `endif
 

@@ -284,6 +284,11 @@ module pb_core_port
                           dlane_beat.idx_ptr, dlane_beat.log_bad, dlane_beat.last};
 
 `ifndef SYNTHESIS
+  // Skip the first cycle after a reset, whose past values are those of the reset
+  logic check_en_r;
+
+  always_ff @(posedge i_clk) check_en_r <= i_rst_n;
+
   // Credits the core holds, counted from the pulses and the requests
   int   fetch_held;
   int   data_held;
@@ -305,41 +310,41 @@ module pb_core_port
 
   // Nothing is taken before the block accepts, and then only with a credit
   a_closed_quiet :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
     !open_r |-> !o_fetch_credit && !o_data_credit && !o_fetch_rsp_valid && !o_data_rsp_valid &&
       !o_snoop_valid)
   else $error("pb_core_port %0d: output active before the block accepts", CORE_ID);
 
   a_fetch_credit_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) fetch_sent |-> fetch_held > 0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) fetch_sent |-> fetch_held > 0)
   else $error("pb_core_port %0d: fetch sent without a credit", CORE_ID);
 
   a_data_credit_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) data_sent |-> data_held > 0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) data_sent |-> data_held > 0)
   else $error("pb_core_port %0d: data request sent without a credit", CORE_ID);
 
   // The data lane carries data responses and L1-D snoops, and a line's beats together
   a_data_lane_kind :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
     i_xbar_lane_valid[LANE_DATA] |-> dlane_beat.kind inside {LB_DATA, LB_ACK, LB_SNOOP_SHARED,
       LB_SNOOP_INV_D})
   else $error("pb_core_port %0d: lane kind %0d on the data lane", CORE_ID, dlane_beat.kind);
 
   a_data_rsp_contiguous :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
     o_data_rsp_valid && o_data_rsp.kind == DRSP_DATA && !o_data_rsp.beat |=>
       o_data_rsp_valid && o_data_rsp.kind == DRSP_DATA && o_data_rsp.beat)
   else $error("pb_core_port %0d: data beat 1 did not follow beat 0", CORE_ID);
 
   a_prefetch_lane_kind :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
     o_pf_valid |-> o_pf_beat.kind inside {LB_PREFETCH_DATA, LB_PREFETCH_DROP, LB_LOG_DATA,
       LB_LOG_ACK})
   else $error("pb_core_port %0d: lane kind %0d on the prefetch lane", CORE_ID, o_pf_beat.kind);
 
   // Never a fetch beat and an InvalidateI on the pins together
   a_fetch_or_inval :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
     !(o_fetch_rsp_valid && o_snoop_valid && o_snoop.kind == SNP_INVALIDATE_I))
   else $error("pb_core_port %0d: fetch beat and InvalidateI in one cycle", CORE_ID);
 

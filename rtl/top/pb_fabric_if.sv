@@ -574,37 +574,42 @@ module pb_fabric_if
   end
 
 `ifndef SYNTHESIS
+  // Skip the first cycle after a reset, whose past values are those of the reset
+  logic check_en_r;
+
+  always_ff @(posedge i_clk) check_en_r <= i_rst_n;
+
   // Fabric channels keep valid and payload until the transfer
   a_req_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
     o_fab_req_valid && !i_fab_req_ready |=> o_fab_req_valid && $stable(
       o_fab_req
   ))
   else $error("pb_fabric_if: request out changed before it was taken");
 
   a_rsp_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
     o_fab_rsp_valid && !i_fab_rsp_ready |=> o_fab_rsp_valid && $stable(
       o_fab_rsp
   ))
   else $error("pb_fabric_if: response out changed before it was taken");
 
   a_snp_in_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
     i_fab_snp_valid && !o_fab_snp_ready |=> i_fab_snp_valid && $stable(
       i_fab_snp
   ))
   else $error("pb_fabric_if: fabric dropped or changed a snoop before it was taken");
 
   a_din_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
     i_fab_din_valid && !o_fab_din_ready |=> i_fab_din_valid && $stable(
       i_fab_din
   ))
   else $error("pb_fabric_if: fabric dropped or changed read data before it was taken");
 
   a_comp_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
     i_fab_comp_valid && !o_fab_comp_ready |=> i_fab_comp_valid && $stable(
       i_fab_comp
   ))
@@ -612,49 +617,49 @@ module pb_fabric_if
 
   // Nothing is taken before the block is ready
   a_ready_needs_accept :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
     !i_accept |-> !o_fab_snp_ready && !o_fab_din_ready && !o_fab_comp_ready)
   else $error("pb_fabric_if: fabric input ready before the block accepts");
 
   // One request taken a cycle, only from a source that offers one
   a_one_taken :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(taken))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) $onehot0(taken))
   else $error("pb_fabric_if: sources %b taken together", taken);
 
   a_taken_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
     (o_bank_req_ready & ~i_bank_req_valid) == '0)
   else $error("pb_fabric_if: bank request taken without valid");
 
   // Demand first unless a low class has aged
   a_demand_first :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
     (wb_go || prefetch_go) |-> demand_req == '0)
   else $error("pb_fabric_if: low class served while demand waits");
 
   // Stray handling loses nothing
   a_stray_ack_single :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) din_error |-> !stray_ack_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) din_error |-> !stray_ack_r)
   else $error("pb_fabric_if: second stray CompAck while one is owed");
 
   a_comp_error_single :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) comp_error |-> !comp_error_held_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) comp_error |-> !comp_error_held_r)
   else $error("pb_fabric_if: stray completion while a report is held");
 
   a_answer_src :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
     answer_valid_r |-> answer_r.src inside {SNRSP_NO_DATA, SNRSP_DATA, SNRSP_WB_BUF})
   else $error("pb_fabric_if: snoop answer with reserved source");
 
   a_answer_wb_only_cancel :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
     answer_valid_r && answer_r.cancel_wb |-> answer_r.src == SNRSP_WB_BUF)
   else $error("pb_fabric_if: cancel_wb on an answer that is not from the buffer");
 
   // Bank requests carry their own bank and the read slot
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank_id_check
     a_bank_req_id :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
       i_bank_req_valid[bank] |-> g_classes[bank].request_txn.bank == pb_bank_t'(bank) &&
         g_classes[bank].request_txn.slot == TXN_READ &&
         (i_bank_req[bank].id & ID_UPPER_MASK) == '0)
@@ -662,7 +667,7 @@ module pb_fabric_if
   end
 
   a_routed_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) $onehot0(
       o_fab_data_valid
   ) && $onehot0(
       o_fab_comp_valid

@@ -465,23 +465,28 @@ module pb_l2_top
   );
 
 `ifndef SYNTHESIS
+  // Skip the first cycle after a reset, whose past values are those of the reset
+  logic check_en_r;
+
+  always_ff @(posedge i_clk) check_en_r <= i_rst_n;
+
   // Nothing is offered to a core or taken from the fabric before the walk ends
   for (genvar core = 0; core < NUM_CORES; core++) begin : g_core_check
     a_core_closed :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
       !init_done |-> !o_fetch_credit[core] && !o_data_credit[core] &&
         !o_fetch_rsp_valid[core] && !o_data_rsp_valid[core] && !o_snoop_valid[core])
     else $error("pb_l2_top: core %0d port active before the initialization walk ended", core);
   end
 
   a_fabric_closed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
     !init_done |-> !o_fab_snp_ready && !o_fab_din_ready && !o_fab_comp_ready)
   else $error("pb_l2_top: fabric input taken before the initialization walk ended");
 
   // The banks see the log ways of the maintenance engine
   a_cfg_log_ways :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
     cfg.log_ways == maint_status.log_ways && cfg.log_pending == maint_status.log_pending)
   else $error("pb_l2_top: configuration log ways differ from the maintenance engine");
 
@@ -499,12 +504,12 @@ module pb_l2_top
     end
 
     a_walk_rsp_owed :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) walk_rsp_valid[bank] |-> walk_open > 0)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) walk_rsp_valid[bank] |-> walk_open > 0)
     else $error("pb_l2_top: bank %0d answered a walker operation it was not given", bank);
 
     // Error records name the bank that made them
     a_err_bank :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
       bank_err_valid[bank] |-> int'(bank_err[bank].bank) == bank)
     else $error("pb_l2_top: bank %0d reported an error as bank %0d", bank, bank_err[bank].bank);
   end

@@ -265,6 +265,14 @@ module pb_maint
   assign o_init_done = init_done_r;
 
   // Per-bank walkers
+`ifndef SYNTHESIS
+  // Skip the first cycle after a reset, whose past values are those of the reset
+  logic check_en_r;
+
+  always_ff @(posedge i_clk) check_en_r <= i_rst_n;
+`endif
+
+
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
     logic                           seq_active_nxt;
     logic                           seq_active_r;
@@ -439,20 +447,20 @@ module pb_maint
     end
 
     a_walk_held :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
       held_r |-> o_walk_valid[bank] && (out_head == held_walk_r))
     else $error("pb_maint: bank %0d dropped or changed a walker operation before ready", bank);
 
     // Answers match operations the bank has taken
     a_rsp_in_flight :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
       i_walk_rsp_valid[bank] |->
         int'(sent_r) - int'(out_count) - int'(rsp_valid_r) > 0)
     else $error("pb_maint: bank %0d answered with no walker operation in flight", bank);
 
     // Every operation in flight has a place in the retry queue
     a_retry_room :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
       int'(sent_r) + int'(retry_count) == int'(used_r) && int'(used_r) <= WALK_CREDITS)
     else
       $error(
@@ -460,12 +468,12 @@ module pb_maint
       );
 
     a_retry_push :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) rsp_retry |-> !retry_full || retry_push)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) rsp_retry |-> !retry_full || retry_push)
     else $error("pb_maint: bank %0d retry queue overflow", bank);
 
     // Nothing is sent outside a walk
     a_walk_quiet :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
       (state_r == ST_IDLE) |-> !seq_active_r && (used_r == '0))
     else $error("pb_maint: bank %0d has walker operations while the engine is idle", bank);
 `endif
@@ -474,39 +482,39 @@ module pb_maint
 `ifndef SYNTHESIS
   // Command rules of the register block
   a_cmd_when_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
     i_cmd_valid |-> init_done_r && (state_r == ST_IDLE))
   else $error("pb_maint: command while busy or before the initialization walk ended");
 
   // Busy from the command until the done pulse
   a_busy_rises :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_take |=> busy)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) cmd_take |=> busy)
   else $error("pb_maint: busy did not rise after a command");
 
   a_busy_until_done :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) busy |=> busy || done_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) busy |=> busy || done_r)
   else $error("pb_maint: busy fell without done");
 
   a_done_pulse :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) done_r |-> !busy && init_done_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) done_r |-> !busy && init_done_r)
   else $error("pb_maint: done while busy or before initialization");
 
   a_error_with_done :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) error_r |-> done_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) error_r |-> done_r)
   else $error("pb_maint: error pulse without done");
 
   // Log way limits
   a_log_ways_max :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) log_ways_r <= MAX_LOG_WAYS)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) log_ways_r <= MAX_LOG_WAYS)
   else $error("pb_maint: log ways %0d above %0d", log_ways_r, LOG_WAYS_MAX);
 
   a_pending_in_grow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
     log_pending_r |-> busy && walk_grow_r && (state_r != ST_CLOSE))
   else $error("pb_maint: log_pending outside a grow");
 
   a_init_done_stays :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) init_done_r |=> init_done_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) init_done_r |=> init_done_r)
   else $error("pb_maint: init_done fell without reset");
 `endif
 

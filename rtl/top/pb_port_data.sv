@@ -230,14 +230,19 @@ module pb_port_data
   assign unused_count = ^hdr_count;
 
 `ifndef SYNTHESIS
+  // Skip the first cycle after a reset, whose past values are those of the reset
+  logic check_en_r;
+
+  always_ff @(posedge i_clk) check_en_r <= i_rst_n;
+
   // Credits keep the buffer from overflowing
   a_buffer_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) hdr_push |-> !hdr_full)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) hdr_push |-> !hdr_full)
   else $error("pb_port_data: request %0d arrived with the buffer full", in_req_r.id);
 
   // A WriteBack is beat 0 then beat 1 of the same line, in consecutive cycles
   a_writeback_beat1 :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
     line_wr0 |=> in_valid_r && in_writeback && in_req_r.beat &&
       in_req_r.addr == $past(
       in_req_r.addr
@@ -247,29 +252,31 @@ module pb_port_data
   else $error("pb_port_data: WriteBack beat 0 without beat 1 in the next cycle");
 
   a_writeback_beat0 :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) line_wr1 |-> $past(line_wr0))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) line_wr1 |-> $past(
+      line_wr0
+  ))
   else $error("pb_port_data: WriteBack beat 1 without beat 0 before it");
 
   a_single_beat0 :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
     in_valid_r && !in_writeback |-> !in_req_r.beat)
   else $error("pb_port_data: one-transfer request with beat 1");
 
   a_op_defined :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
     in_valid_r |-> in_req_r.op inside {DOP_READ_SHARED, DOP_READ_UNIQUE, DOP_UPGRADE,
       DOP_WRITEBACK, DOP_CBO_CLEAN, DOP_CBO_FLUSH, DOP_CBO_INVAL})
   else $error("pb_port_data: reserved operation code %0d", in_req_r.op);
 
   a_xbar_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
     o_xbar_valid && !i_xbar_ready |=> o_xbar_valid && $stable(
       o_xbar_req
   ))
   else $error("pb_port_data: crossbar request dropped or changed before it was taken");
 
   a_xbar_line_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
     o_xbar_valid && !i_xbar_ready && o_xbar_req.op == RQ_WRITEBACK |=> $stable(
       o_xbar_line
   ))

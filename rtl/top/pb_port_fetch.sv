@@ -201,14 +201,19 @@ module pb_port_fetch
   assign unused_counts = ^{buffer_count, promote_count};
 
 `ifndef SYNTHESIS
+  // Skip the first cycle after a reset, whose past values are those of the reset
+  logic check_en_r;
+
+  always_ff @(posedge i_clk) check_en_r <= i_rst_n;
+
   // Credits keep the buffer from overflowing
   a_buffer_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) buffer_push |-> !buffer_full)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) buffer_push |-> !buffer_full)
   else $error("pb_port_fetch: fetch %0d arrived with the buffer full", in_req_r.id);
 
   // The SVB answers only a lookup, and with one verdict
   a_svb_answer_with_lookup :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
     (i_svb_hit || i_svb_claim) |-> o_lookup_valid && !(i_svb_hit && i_svb_claim))
   else
     $error(
@@ -220,14 +225,14 @@ module pb_port_fetch
 
   // Crossbar and promotion handshakes hold their payload
   a_xbar_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
     o_xbar_valid && !i_xbar_ready |=> o_xbar_valid && $stable(
       o_xbar_req
   ))
   else $error("pb_port_fetch: crossbar request dropped or changed before it was taken");
 
   a_retry_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
     i_svb_retry_valid && !o_svb_retry_ready |=> i_svb_retry_valid && $stable(
       i_svb_retry
   ))

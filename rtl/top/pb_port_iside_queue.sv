@@ -303,33 +303,38 @@ module pb_port_iside_queue
   end
 
 `ifndef SYNTHESIS
+  // Skip the first cycle after a reset, whose past values are those of the reset
+  logic check_en_r;
+
+  always_ff @(posedge i_clk) check_en_r <= i_rst_n;
+
   a_count_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(count_r) <= DEPTH)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) int'(count_r) <= DEPTH)
   else $error("pb_port_iside_queue: %0d entries in a queue of %0d", count_r, DEPTH);
 
   // The fetch lane carries fetch data and InvalidateI only, an InvalidateI in one transfer
   a_lane_kind :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
     i_lane_valid |-> i_lane_beat.kind inside {LB_FETCH_DATA, LB_INVALIDATE_I})
   else $error("pb_port_iside_queue: lane kind %0d on the fetch lane", i_lane_beat.kind);
 
   a_inval_single :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_lane_valid && lane_inval |-> lane_last)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) i_lane_valid && lane_inval |-> lane_last)
   else $error("pb_port_iside_queue: InvalidateI of more than one transfer");
 
   // The second beat of a lane line arrives in the cycle after the first
   a_lane_line_contiguous :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
     lane_open_r |-> i_lane_valid && !lane_inval && lane_last && i_lane_beat.beat)
   else $error("pb_port_iside_queue: second beat of a fetch line did not follow the first");
 
   // SVB lines are reserved with room and filled in order, two beats in two cycles
   a_svb_reserve_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_svb_reserve |-> o_svb_room)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) i_svb_reserve |-> o_svb_room)
   else $error("pb_port_iside_queue: SVB line reserved without room");
 
   a_svb_beat_reserved :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
     i_svb_beat_valid |-> svb_lines_r != '0 && i_svb_beat.beat == svb_beat_r)
   else
     $error(
@@ -337,24 +342,24 @@ module pb_port_iside_queue
     );
 
   a_svb_line_contiguous :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
     i_svb_beat_valid && !svb_beat_r |=> i_svb_beat_valid)
   else $error("pb_port_iside_queue: SVB beat 1 did not follow beat 0");
 
   // The pins see a fetch beat or an InvalidateI, and the beats of a line together
   a_pins_exclusive :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_rsp_valid && o_inval_valid))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) !(o_rsp_valid && o_inval_valid))
   else $error("pb_port_iside_queue: fetch beat and InvalidateI in one cycle");
 
   a_rsp_contiguous :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
     o_rsp_valid && !o_rsp.beat |=> o_rsp_valid && o_rsp.beat && o_rsp.id == $past(
       o_rsp.id
   ))
   else $error("pb_port_iside_queue: fetch beat 1 did not follow beat 0 on the pins");
 
   a_take_needs_head :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_inval_take |-> o_inval_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) i_inval_take |-> o_inval_valid)
   else $error("pb_port_iside_queue: InvalidateI taken that the queue did not offer");
 `endif
 

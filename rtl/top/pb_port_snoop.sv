@@ -121,30 +121,35 @@ module pb_port_snoop
   assign o_xbar_snoop_rsp_bank = rsp_bank_r;
 
 `ifndef SYNTHESIS
+  // Skip the first cycle after a reset, whose past values are those of the reset
+  logic check_en_r;
+
+  always_ff @(posedge i_clk) check_en_r <= i_rst_n;
+
   // The core holds no more credits than it was given
   a_credit_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(credits_r) <= SNOOP_CREDITS)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) int'(credits_r) <= SNOOP_CREDITS)
   else $error("pb_port_snoop: %0d snoop credits, more than %0d", credits_r, SNOOP_CREDITS);
 
   a_credit_return_owed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
     credit_in |-> int'(credits_r) < SNOOP_CREDITS)
   else $error("pb_port_snoop: snoop credit returned that the core did not hold");
 
   // Two snoop kinds from their own sources
   a_inval_kind :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
     i_inval_valid |-> i_inval.kind == SNP_INVALIDATE_I)
   else $error("pb_port_snoop: ordered queue offered snoop kind %0d", i_inval.kind);
 
   a_dsnoop_kind :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
     i_dsnoop_valid |-> i_dsnoop.kind inside {SNP_SHARED, SNP_INVALIDATE_D})
   else $error("pb_port_snoop: data lane offered snoop kind %0d", i_dsnoop.kind);
 
   // An answer with data is beat 0 then beat 1 of the same tag in consecutive cycles
   a_answer_beat1 :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
     rsp_first_half |=> rsp_in && i_snoop_rsp.has_data && i_snoop_rsp.beat &&
       i_snoop_rsp.tag == $past(
       i_snoop_rsp.tag
@@ -152,19 +157,19 @@ module pb_port_snoop
   else $error("pb_port_snoop: snoop answer beat 0 without beat 1 in the next cycle");
 
   a_answer_beat0 :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
     rsp_in && i_snoop_rsp.has_data && i_snoop_rsp.beat |-> $past(
       rsp_first_half
   ))
   else $error("pb_port_snoop: snoop answer beat 1 without beat 0 before it");
 
   a_answer_no_data_beat0 :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
     rsp_in && !i_snoop_rsp.has_data |-> !i_snoop_rsp.beat)
   else $error("pb_port_snoop: snoop answer without data marked beat 1");
 
   a_answer_bank :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
     rsp_in |-> int'(rsp_tag.bank) < NUM_BANKS)
   else $error("pb_port_snoop: snoop answer tag %h names no bank", i_snoop_rsp.tag);
 `endif

@@ -640,9 +640,14 @@ module pb_regs
   );
 
 `ifndef SYNTHESIS
+  // Skip the first cycle after a reset, whose past values are those of the reset
+  logic check_en_r;
+
+  always_ff @(posedge i_clk) check_en_r <= i_rst_n;
+
   default clocking @(posedge i_clk);
   endclocking
-  default disable iff (!i_rst_n);
+  default disable iff (!i_rst_n || !check_en_r);
 
   logic                           apb_setup;
   logic                           apb_access;

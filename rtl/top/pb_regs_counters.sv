@@ -156,9 +156,14 @@ module pb_regs_counters
   end
 
 `ifndef SYNTHESIS
+  // Skip the first cycle after a reset, whose past values are those of the reset
+  logic check_en_r;
+
+  always_ff @(posedge i_clk) check_en_r <= i_rst_n;
+
   default clocking @(posedge i_clk);
   endclocking
-  default disable iff (!i_rst_n);
+  default disable iff (!i_rst_n || !check_en_r);
 
   // Keep the counters and pulses of the cycle before
   // The copies are flops because a past value of a continuous assignment is not sampled alike in

@@ -163,9 +163,14 @@ module pb_regs_errlog
   assign o_irq = |(irq_status_r & irq_enable_r);
 
 `ifndef SYNTHESIS
+  // Skip the first cycle after a reset, whose past values are those of the reset
+  logic check_en_r;
+
+  always_ff @(posedge i_clk) check_en_r <= i_rst_n;
+
   default clocking @(posedge i_clk);
   endclocking
-  default disable iff (!i_rst_n);
+  default disable iff (!i_rst_n || !check_en_r);
 
   // Sources report a real error kind
   for (genvar source = 0; source < SOURCES; source++) begin : g_source_assert

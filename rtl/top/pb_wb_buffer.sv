@@ -500,13 +500,18 @@ module pb_wb_buffer
   end
 
 `ifndef SYNTHESIS
+  // Skip the first cycle after a reset, whose past values are those of the reset
+  logic check_en_r;
+
+  always_ff @(posedge i_clk) check_en_r <= i_rst_n;
+
   // Allocation
   a_alloc_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) alloc_en |-> free[alloc_idx])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) alloc_en |-> free[alloc_idx])
   else $error("pb_wb_buffer: allocated entry %0d is in use", alloc_idx);
 
   a_lines_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
     int'(lines_r) <= WB_LINES && int'(lines_r) == $countones(
       valid_r
   ))
@@ -519,79 +524,79 @@ module pb_wb_buffer
   end
 
   a_push_txn_unique :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
     alloc_en |-> (push_match & ~comp_free) == '0)
   else $error("pb_wb_buffer: pushed txn %h is already live", push.txn);
 
   a_push_op :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) alloc_en |-> (op_has_data(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) alloc_en |-> (op_has_data(
       push.op
   ) || push.op == FREQ_EVICT))
   else $error("pb_wb_buffer: pushed op %s is not a write or an evict", push.op.name());
 
   a_queues_not_full :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
     !(alloc_en && req_queue_full) && !(data_push && data_queue_full))
   else $error("pb_wb_buffer: request or data queue overflow");
 
   // Completions
   a_comp_one_match :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(comp_match))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) $onehot0(comp_match))
   else $error("pb_wb_buffer: txn %h matches %0d entries", i_comp_txn, $countones(comp_match));
 
   a_comp_frees_one :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) $countones(
       valid_r & ~valid_nxt
   ) == ((i_comp_valid && (comp_match != '0)) ? 1 : 0))
   else $error("pb_wb_buffer: %0d entries freed", $countones(valid_r & ~valid_nxt));
 
   a_comp_after_data :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
     (comp_free & (~req_sent_r | data_queued_r)) == '0)
   else $error("pb_wb_buffer: txn %h completed before its request or data left", i_comp_txn);
 
   // Snoop lookups
   a_snoop_one_match :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(snp_match))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) $onehot0(snp_match))
   else $error("pb_wb_buffer: snoop txn %h matches %0d entries", i_snp_txn, $countones(snp_match));
 
   a_snoop_commit_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
     i_snp_commit |-> i_snp_valid && o_snp_ready)
   else $error("pb_wb_buffer: snoop answer committed while not ready");
 
   // Requests
   a_take_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_req_take |-> o_req_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) i_req_take |-> o_req_valid)
   else $error("pb_wb_buffer: request taken while not offered");
 
   a_data_after_request :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) wb_read |-> req_sent_r[data_head])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) wb_read |-> req_sent_r[data_head])
   else $error("pb_wb_buffer: data of entry %0d read before its request was sent", data_head);
 
   // Line queue and data out
   a_line_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
     int'(slot_count_r) + int'(cap_valid_r) <= LINE_SLOTS)
   else $error("pb_wb_buffer: line queue over-reserved");
 
   a_line_one_push :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(slot_push_ram && slot_push_snoop))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) !(slot_push_ram && slot_push_snoop))
   else $error("pb_wb_buffer: two lines pushed in one cycle");
 
   a_credit_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(credit_r) <= CREDIT_MAX)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) int'(credit_r) <= CREDIT_MAX)
   else $error("pb_wb_buffer: %0d snoop responses ahead of their data", credit_r);
 
   a_dout_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
     o_fab_dout_valid && !i_fab_dout_ready |=> o_fab_dout_valid && $stable(
       o_fab_dout
   ))
   else $error("pb_wb_buffer: data out changed before it was taken");
 
   a_dout_beats_together :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
     dout_fire && !o_fab_dout.beat |=> o_fab_dout_valid && o_fab_dout.beat &&
       o_fab_dout.id == $past(
       o_fab_dout.id

@@ -207,6 +207,11 @@ module pb_xbar
   end
 
 `ifndef SYNTHESIS
+  // Skip the first cycle after a reset, whose past values are those of the reset
+  logic check_en_r;
+
+  always_ff @(posedge i_clk) check_en_r <= i_rst_n;
+
   for (genvar core = 0; core < NUM_CORES; core++) begin : g_core_check
     logic         fetch_held_r;
     logic         data_held_r;
@@ -234,47 +239,47 @@ module pb_xbar
 
     // Each channel carries only its own operations
     a_fetch_op :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
       i_port_fetch_valid[core] |-> i_port_fetch_req[core].op == RQ_FETCH &&
         i_port_fetch_req[core].core == pb_core_t'(core))
     else $error("pb_xbar: core %0d fetch channel carries op %0d", core, i_port_fetch_req[core].op);
 
     a_data_op :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
       i_port_data_valid[core] |-> i_port_data_req[core].op inside {RQ_READ_SHARED,
         RQ_READ_UNIQUE, RQ_UPGRADE, RQ_WRITEBACK, RQ_CBO_CLEAN, RQ_CBO_FLUSH, RQ_CBO_INVAL} &&
         i_port_data_req[core].core == pb_core_t'(core))
     else $error("pb_xbar: core %0d data channel carries op %0d", core, i_port_data_req[core].op);
 
     a_low_op :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
       i_port_low_valid[core] |-> i_port_low_req[core].op inside {RQ_PREFETCH, RQ_LOG_READ,
         RQ_LOG_WRITE} && i_port_low_req[core].core == pb_core_t'(core))
     else $error("pb_xbar: core %0d low channel carries op %0d", core, i_port_low_req[core].op);
 
     a_index_op :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
       i_port_index_valid[core] |-> i_port_index_req[core].op == RQ_INDEX_UPDATE)
     else $error("pb_xbar: core %0d index channel carries op %0d", core, i_port_index_req[core].op);
 
     // Requests wait unchanged for their bank
     a_fetch_stable :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
       fetch_held_r |-> i_port_fetch_valid[core] && i_port_fetch_req[core] == fetch_req_r)
     else $error("pb_xbar: core %0d dropped or changed a fetch before it was taken", core);
 
     a_data_stable :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
       data_held_r |-> i_port_data_valid[core] && i_port_data_req[core] == data_req_r)
     else $error("pb_xbar: core %0d dropped or changed a data request before it was taken", core);
 
     a_low_stable :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
       low_held_r |-> i_port_low_valid[core] && i_port_low_req[core] == low_req_r)
     else $error("pb_xbar: core %0d dropped or changed a low request before it was taken", core);
 
     a_snoop_rsp_bank :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
       i_port_snoop_rsp_valid[core] |-> int'(i_port_snoop_rsp_bank[core]) < NUM_BANKS &&
         i_port_snoop_rsp[core].core == pb_core_t'(core))
     else $error("pb_xbar: core %0d snoop answer for bank %0d", core, i_port_snoop_rsp_bank[core]);

@@ -116,6 +116,11 @@ module pb_xbar_lane
   assign unused_grant = ^grant;
 
 `ifndef SYNTHESIS
+  // Skip the first cycle after a reset, whose past values are those of the reset
+  logic check_en_r;
+
+  always_ff @(posedge i_clk) check_en_r <= i_rst_n;
+
   // Banks hold a beat until it is taken. The check keeps its own copy of the
   // offer, because in Verilator 5.052 a $stable inside a generate loop tests
   // the wrong iteration.
@@ -133,25 +138,25 @@ module pb_xbar_lane
     end
 
     a_input_stable :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
       held_r |-> i_valid[bank] && i_beat[bank] == beat_r)
     else $error("pb_xbar_lane: bank %0d dropped or changed a beat before it was taken", bank);
   end
 
   // The second beat of a line is offered in the cycle after the first is taken
   a_line_contiguous :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) locked_r |-> i_valid[lock_bank_r])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) locked_r |-> i_valid[lock_bank_r])
   else $error("pb_xbar_lane: bank %0d did not offer the rest of a line", lock_bank_r);
 
   a_output_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
     o_valid && !i_ready |=> o_valid && $stable(
       {o_beat, o_bank}
   ))
   else $error("pb_xbar_lane: output dropped or changed before it was taken");
 
   a_one_taken :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(taken))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) $onehot0(taken))
   else $error("pb_xbar_lane: beats taken from two banks in one cycle");
 `endif
 

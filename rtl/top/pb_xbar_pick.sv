@@ -80,6 +80,11 @@ module pb_xbar_pick
   end
 
 `ifndef SYNTHESIS
+  // Skip the first cycle after a reset, whose past values are those of the reset
+  logic check_en_r;
+
+  always_ff @(posedge i_clk) check_en_r <= i_rst_n;
+
   // Offers wait unchanged. The check keeps its own copy of the offer, because
   // in Verilator 5.052 a $stable inside a generate loop tests the wrong
   // iteration.
@@ -99,12 +104,12 @@ module pb_xbar_pick
     end
 
     a_offer_stable :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
       offer_held_r |-> i_valid[core] && i_data[core] == offer_data_r && i_bank[core] == offer_bank_r)
     else $error("pb_xbar_pick: core %0d dropped or changed an offer before it was taken", core);
 
     a_ready_with_valid :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ready[core] |-> i_valid[core])
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) o_ready[core] |-> i_valid[core])
     else $error("pb_xbar_pick: core %0d taken without an offer", core);
   end
 `endif
