@@ -1,0 +1,15 @@
+// Classes of the top-level testbench
+
+package pb_top_tb_pkg;
+  import pb_pkg::*;
+
+  `include "pb_top_util.svh"
+  `include "pb_top_cfg.svh"
+  `include "pb_top_ref.svh"
+  `include "pb_top_core.svh"
+  `include "pb_top_fabric.svh"
+  `include "pb_top_apb.svh"
+  `include "pb_top_trace.svh"
+  `include "pb_top_env.svh"
+  `include "pb_top_tests.svh"
+endpackage

@@ -1,0 +1,12 @@
+// Top-level testbench, reduced build
+-f rtl/pb_l2_small.f
+-f dv/macros/macros.f
++incdir+dv/top
+dv/top/pb_l2_core_if.sv
+dv/top/pb_l2_fab_if.sv
+dv/top/pb_l2_apb_if.sv
+dv/top/pb_l2_core_checker.sv
+dv/top/pb_l2_fab_checker.sv
+dv/top/pb_l2_apb_checker.sv
+dv/top/pb_top_tb_pkg.sv
+dv/top/tb_pb_l2.sv
