@@ -5,22 +5,31 @@ Before design work started, the architecture of the block was reviewed by
 working concrete cases through it: operations meeting on the same state, full
 queues, errors and resets in mid-operation, and the throughput budgets. The
 findings DR-1 to DR-15 came from that review and SR-1 to SR-4 from a second
-one. Each fix below is part of the design as specified in *Interface* and
-*Microarchitecture*, and no requirement was eased to make a case pass.
+one. The protocol models then found one more case (PM-1), and the bank
+testbench and a reading of the bank RTL against the specification found the
+faults BT-1 to BT-7. Each fix below is part of the design as specified in
+*Interface* and *Microarchitecture*, and no requirement was eased to make a
+case pass.
 
-None of the covering tests exists yet. Each is planned in *Test plan*, and its
-status there is "planned, not written yet". The protocol model runs are
-described in *Protocol models*.
+The tests are named as in the ``tests.txt`` files, and the model runs and
+their results are those of *Protocol models*. A test passes when it passes at
+its listed seed in both simulators. A known issue is a test that is listed and
+run but fails or is marked ``known-issue``, and *Known issues* gives the
+reason. A planned test is described in *Test plan* but not written yet.
+
+Review findings
+---------------
 
 .. list-table::
    :header-rows: 1
-   :widths: 6 32 7 31 24
+   :widths: 6 28 7 26 20 13
 
    * - ID
      - Failing case
      - Severity
      - Fix
      - Covered by
+     - Status
    * - DR-1
      - A prefetch of X wins arbitration in the cycle that a ReadUnique of X
        allocates its tracker, misses the tracker, and returns old data that
@@ -29,15 +38,20 @@ described in *Protocol models*.
      - High
      - The MSHR and tracker match in T2 includes allocations made by
        operations ahead in the pipeline.
-     - ``tc_same_line_back_to_back`` (bank and top testbenches), pipeline
-       protocol model
+     - ``tc_same_line_back_to_back_bank``, ``tc_miss_miss_same_line``,
+       ``tc_write_prefetch_same_line`` (bank). ``tc_same_line_back_to_back``
+       (top). Model runs ``pipe_no_match_ahead`` and
+       ``pipe_prefetch_no_ahead``
+     - Bank tests and model runs pass. Top test is a known issue
    * - DR-2
      - A fetch takes X from the SVB, an InvalidateI for X then finds no entry
        and the write completes, and the old X reaches the L1-I afterwards.
      - High
      - SVB-hit data and InvalidateI snoops leave the port through one ordered
        queue.
-     - ``tc_svb_hit_vs_invalidate`` (top)
+     - ``tc_svb_hit_vs_invalidate`` (top). Model run
+       ``msg_unordered_iqueue``
+     - Model run passes. Top test is a known issue (no SVB)
    * - DR-3
      - A miss picks as victim a line whose external snoop is still collecting
        the owner's data, and the stale L2 copy is written back after the
@@ -45,6 +59,7 @@ described in *Protocol models*.
      - High
      - Ways whose line has an active tracker are not eligible as victims.
      - ``tc_victim_under_snoop`` (bank)
+     - Pass
    * - DR-4
      - A fetch that hits a pending SVB entry is counted as consumed, and the
        block is counted again when its data is consumed or invalidated.
@@ -52,6 +67,7 @@ described in *Protocol models*.
      - The claimed state. A claimed entry waits for its data and is counted
        once, and a kill or drop sends the fetch to the bank.
      - ``tc_claimed_entry_accounting`` (top)
+     - Planned
    * - DR-5
      - A stream reads a log line of another share before the write of that
        line and replays the previous lap.
@@ -60,12 +76,14 @@ described in *Protocol models*.
        each line carries its core number and a lap bit that the stream
        checks.
      - ``tc_log_read_behind_writer`` (top)
+     - Planned
    * - DR-6
      - A prefetched line with an uncorrectable granule is returned as good on
        an SVB hit.
      - High
      - Eight poison bits per SVB entry in flops, returned on a hit.
      - ``tc_svb_poison`` (top)
+     - Planned
    * - DR-7
      - A stuck correctable tag bit makes all operations on that set,
        fills included, replay forever.
@@ -73,6 +91,7 @@ described in *Protocol models*.
      - The pipeline stalls, decides on the corrected row and rewrites it
        without replay. A repeat after the rewrite is reported as hard.
      - ``tc_stuck_tag_bit`` (bank)
+     - Pass
    * - DR-8
      - While a log way is being added, a core masked to that way alone falls
        back to all non-log ways, fills the new way, and the log writer later
@@ -80,7 +99,8 @@ described in *Protocol models*.
      - High
      - The way is marked pending-log first, which removes it from all
        allocation including the fallback.
-     - ``tc_log_grow_masked_core`` (top)
+     - ``tc_log_grow_bank`` (bank). ``tc_log_grow_masked_core`` (top)
+     - Bank test passes. Top test planned
    * - DR-9
      - After a reset the fabric returns data for an ID whose MSHR is free or
        reused, so the line hangs at the home or is installed as the wrong
@@ -89,8 +109,9 @@ described in *Protocol models*.
      - The cores and the fabric endpoint are reset with the block. Data or a
        completion for an ID with no live MSHR is acknowledged, dropped and
        reported.
-     - ``tc_reset_reads_outstanding`` (top), ``tc_stray_fabric_response``
-       (bank)
+     - ``tc_stray_fabric_response`` (bank). ``tc_reset_reads_outstanding``
+       (top)
+     - Bank test passes. Top test is a known issue
    * - DR-10
      - A dropped or invalidated prefetch never gives back its place in the
        stream's allowance, and the stream slowly stops prefetching.
@@ -98,6 +119,7 @@ described in *Protocol models*.
      - The count of blocks ahead drops on each ending (consumed, discarded,
        invalidated, dropped).
      - ``tc_stream_allowance`` (top) and an assertion on the count
+     - Planned
    * - DR-11
      - A one-port SVB RAM spends two write and two read cycles per served
        block, halving the streaming rate, and a fill beat during a hit read
@@ -105,19 +127,23 @@ described in *Protocol models*.
      - High
      - The SVB data store has one read and one write port.
      - ``tc_svb_full_rate`` (top)
+     - Planned
    * - DR-12
      - Fetches that hit a block whose prefetch is still queued are sent to
        the bank as demand, doubling bank and lane traffic.
      - High
      - The fetch claims the entry and waits, and the port promotes the
        queued prefetch to demand priority.
-     - ``tc_late_prefetch_claim`` (top), duplicate reads expected zero
+     - ``tc_demand_meets_prefetch_mshr_bank`` (bank, the bank side of a
+       promotion). ``tc_late_prefetch_claim`` (top)
+     - Bank test passes. Top test planned
    * - DR-13
      - Fetch data, SVB fills, log data and drops on one lane per core exceed
        a beat per cycle, and demand data waits past 20 cycles.
      - High
      - A separate prefetch lane carries fills, drops and log data.
      - ``tc_loaded_latency`` (top)
+     - Known issue (no streaming)
    * - DR-14
      - An index update per logged miss on a one-port tag RAM needs about 2.5
        tag slots per fetch miss, aged requests then pre-empt demand and the
@@ -126,13 +152,16 @@ described in *Protocol models*.
      - A tag RAM with one read and one write port, one tag operation per
        cycle with data operations every second cycle, and aged requests
        joining the demand round robin.
-     - ``tc_loaded_latency`` (top), with the index update drop count
+     - ``tc_index_drop_bank`` and ``tc_aging`` (bank).
+       ``tc_loaded_latency`` (top), with the index update drop count
+     - Bank tests pass. Top test is a known issue (no streaming)
    * - DR-15
      - Sixteen writeback lines held about 54 cycles each allow 8.5 GB/s, so a
        copy loop with modified victims runs at 60% of the fabric rate.
      - Medium
      - 32 writeback lines.
      - ``tc_writeback_throughput`` (top)
+     - Known issue
    * - SR-1
      - A core re-reads a line whose modified data waits in the writeback
        buffer with its tag already invalid, and a new fabric read overtakes
@@ -140,7 +169,9 @@ described in *Protocol models*.
      - High
      - The MSHR owns its writeback until the fabric completes it, and its
        line match covers the victim line, so the read waits.
-     - ``tc_reread_writeback_buffer`` (bank), message protocol model
+     - ``tc_reread_writeback_buffer`` and ``tc_victim_reread`` (bank). Model
+       run ``msg_no_victim_match``
+     - Pass
    * - SR-2
      - A delayed WriteBack of X reaches the home after another cluster has
        taken X through a SnoopUnique, stored to it and written it back, and
@@ -149,7 +180,9 @@ described in *Protocol models*.
      - A SnoopUnique turns a WriteBack not yet sent into an Evict. A WriteBack
        already sent completes at the home without writing memory, because
        the block is no longer the owner.
-     - ``tc_stale_writeback_after_snoop`` (bank), message protocol model
+     - ``tc_stale_writeback_after_snoop`` and ``tc_late_writeback`` (bank).
+       Model run ``msg_no_home_owner_check``
+     - Pass
    * - SR-3
      - A fabric maintenance request is outstanding with nothing holding the
        line. Holding a tracker deadlocks against an external snoop, while
@@ -158,7 +191,10 @@ described in *Protocol models*.
      - The request is held in a CMO MSHR with a transaction of its own. Core
        requests to the line wait for it, and external snoops are answered
        from the present state without waiting.
-     - ``tc_cmo_outstanding_snoop`` (bank), message protocol model
+     - ``tc_cmo_outstanding_snoop``, ``tc_late_make_invalid`` and
+       ``tc_cmo_snoop_deadlock`` (bank). Model runs ``msg_cmo_released`` and
+       ``msg_cmo_holds_tracker``
+     - Pass
    * - SR-4
      - Endings of blocks issued by a stream's previous occupant change the
        count of blocks ahead of the stream that replaced it.
@@ -167,6 +203,117 @@ described in *Protocol models*.
        and the count is cleared then. Endings and log data of another
        generation do not touch the stream.
      - ``tc_stream_replacement_generation`` (top)
+     - Planned
+
+Protocol model finding
+----------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 28 7 26 20 13
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - Status
+   * - PM-1
+     - A core that owns X fetches X, and the fetch allocates a tracker to
+       downgrade it. Another core's ReadShared of X one cycle behind misses
+       that allocation, finds the owner in the unchanged row and allocates a
+       second tracker on X, so the owner is snooped twice.
+     - High
+     - The same rule as DR-1. The T2 match covers tracker allocations of the
+       operation one cycle ahead as well as MSHR allocations.
+     - ``tc_fetch_read_same_line`` (bank). Model run
+       ``pipe_no_tracker_ahead``
+     - Pass
+
+Faults found in the bank
+------------------------
+
+BT-1, BT-2, BT-5, BT-6 and BT-7 were found by the bank testbench. BT-3 and
+BT-4 were found by reading the bank RTL against the specification, and no test
+failed on them before the fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 28 7 26 20 13
+
+   * - ID
+     - Failing case
+     - Severity
+     - Rule of the design
+     - Covered by
+     - Status
+   * - BT-1
+     - An external snoop answered from the writeback buffer leaves the bank
+       while the push of the writeback it names is still held by
+       backpressure, so the buffer is asked for an entry it does not hold.
+     - High
+     - An answer from the writeback buffer (``SNRSP_WB_BUF``) leaves the bank
+       only after every writeback push queued before it has been taken by the
+       writeback buffer.
+     - ``rt_bank_mixed_1``, ``rt_bank_mixed_2`` and
+       ``tc_reset_mid_traffic_bank`` (bank)
+     - Pass
+   * - BT-2
+     - A ReadUnique that replays after a shared fill allocates a new MSHR and
+       sends its fabric read while the fill's CompAck is still held by
+       backpressure, so two transactions on one line are open at the home.
+     - High
+     - While an MSHR of a line owes its CompAck, an MSHR allocated for that
+       line holds its fabric request until the CompAck is transferred, and
+       core requests, victims and walker flushes stay off that line and way.
+     - ``rt_bank_mixed_1`` and ``rt_bank_mixed_2`` (bank).
+       ``tc_same_line_after_fill`` (top)
+     - Bank tests pass. Top test is a known issue, because the block still
+       sends a second request on the line in that case
+   * - BT-3
+     - A CboInval of a modified line wrote the data back before MakeInvalid,
+       where the specification discards it.
+     - Low
+     - A CboInval of a line present in the cluster drops modified data from
+       the array or the owner, pushes an Evict and then sends MakeInvalid.
+     - ``tc_cbo_ops_bank``, ``tc_cmo_outstanding_snoop`` and
+       ``tc_late_make_invalid`` (bank)
+     - Pass
+   * - BT-4
+     - A core WriteBack was decided while an MSHR held its line, against the
+       rule that every core request waits for an active MSHR on its line.
+     - Low
+     - A core WriteBack waits like every core request while an MSHR or a
+       tracker holds its line.
+     - ``rt_bank_mixed_1`` to ``_3`` and ``tc_data_ops_bank`` (bank). No
+       directed test targets the wait
+     - Pass
+   * - BT-5
+     - A SnoopUnique that meets a line with a WriteClean outstanding is
+       answered from the writeback buffer, so the L1-D copies and the tag
+       stay valid and the WriteClean becomes an Evict.
+     - High
+     - The writeback buffer answers an external snoop only when the tag
+       misses. A tag hit is answered from the tags, with data while a
+       WriteClean of the line is outstanding.
+     - ``rt_bank_mixed_3`` and ``tc_ext_snoop_states`` (bank)
+     - Pass
+   * - BT-6
+     - A fill pulsed the fill event twice.
+     - Low
+     - Each fill raises the fill event once.
+     - ``tc_bank_hit_latency`` (bank)
+     - Pass
+   * - BT-7
+     - The walker queue never aged, so under steady demand traffic to a set
+       a walker flush of that set never issued and was answered only once
+       the traffic stopped.
+     - High
+     - A walker queue head that has waited ``AGING_LIMIT`` cycles joins the
+       demand round robin, like an aged low-queue head.
+     - ``tc_walk_flush_bank`` and ``tc_log_grow_bank`` (bank),
+       ``tb_pb_bank_arb`` (unit)
+     - Pass
 
 Rules that complete the review
 ------------------------------
@@ -181,13 +328,16 @@ The fixes above rest on these rules of the design:
 * A Cbo operation is held in a CMO MSHR from its local step until the
   fabric completes the maintenance request, and the write that precedes it
   completes before that request is sent.
+* No second fabric request on a line is sent before the CompAck of the
+  previous read of that line has been transferred.
 * Streams carry a two-bit generation number, and prefetch and log read IDs
   carry it with the SVB entry or stream.
 * The hazard match is made in T2 against registered state that already holds
   the allocation of the operation one cycle ahead.
 * A correctable tag error is handled in place by a one-cycle stall and is
   never replayed through arbitration.
-* An aged low-queue head joins the demand round robin and does not pre-empt
-  demand.
+* An aged low-queue or walker head joins the demand round robin and does not
+  pre-empt demand.
 * External snoops have a separate queue and a reserved tracker in each bank and
-  never wait for an MSHR.
+  never wait for an MSHR. The writeback buffer answers one only on a tag miss,
+  and only once the push of the entry it names has reached the buffer.

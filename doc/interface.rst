@@ -984,20 +984,25 @@ memory does not yet hold.
    * - E, no L1-D has modified it
      - Any L1-D owner downgraded, no data, ``kept_shared`` = 1, cluster in S
      - Copies invalidated, no data, ``kept_shared`` = 0
-   * - M, or E with a modified L1-D copy
+   * - M, E with a modified L1-D copy, or E with a WriteClean of the line
+       outstanding
      - Data, ``kept_shared`` = 1, cluster in S and clean
      - Copies invalidated, data, ``kept_shared`` = 0
-   * - In the writeback buffer, WriteBack not yet sent
+   * - Not in the tags, in the writeback buffer, WriteBack not yet sent
      - Data from the buffer, ``kept_shared`` = 0, the WriteBack still goes
        out
      - Data from the buffer, ``kept_shared`` = 0, the WriteBack becomes an
        Evict
-   * - In the writeback buffer, WriteBack sent
+   * - Not in the tags, in the writeback buffer, WriteBack sent
      - Data from the buffer, ``kept_shared`` = 0
      - Data from the buffer, ``kept_shared`` = 0
-   * - In the writeback buffer as an Evict
+   * - Not in the tags, in the writeback buffer as an Evict
      - No data, ``kept_shared`` = 0
      - No data, ``kept_shared`` = 0
+
+The writeback buffer answers only for a line that the tags no longer hold. A
+line still in the tags is answered from them, also while a WriteClean of it
+is outstanding.
 
 A snoop does not wait for a read, write or maintenance transaction of the
 block. It can wait only for an operation on the same line that is collecting
@@ -1099,7 +1104,8 @@ operations decided before it.
      - The core answers the snoop with the data. The WriteBack, now from a
        core that is no longer the owner, is acknowledged and its data dropped.
    * - External snoop against the block's writeback
-     - Answered from the writeback buffer as in the snoop table. A SnoopUnique
+     - Answered from the writeback buffer as in the snoop table once the tags
+       no longer hold the line, otherwise from the tags. A SnoopUnique
        turns a WriteBack not yet sent into an Evict. A WriteBack already sent
        completes at the home without writing memory.
    * - Re-read of a line whose writeback is outstanding

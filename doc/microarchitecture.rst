@@ -50,6 +50,10 @@ Units
      - ``pb_coh``
      - per bank
      - Snoop trackers, back-invalidation, L1-D MESI, external snoops
+   * - Bank lanes
+     - ``pb_bank_lanes``
+     - per bank
+     - Response lane FIFOs toward each core, room reserved at issue
    * - Core port
      - ``pb_core_port``
      - ``NUM_CORES``
@@ -86,6 +90,21 @@ Units
      - ``pb_regs``
      - 1
      - APB slave, configuration, counters, error log, interrupt
+
+The larger units are split into modules of their own. The bank arbiter uses
+``pb_bank_queue`` and ``pb_bank_req_queue``, whose heads are held by
+``pb_bank_park``. The tag pipeline places its decision in ``pb_tag_decide``,
+its completions and walker steps in ``pb_tag_complete`` and the victim choice
+in ``pb_tag_victim``. ``pb_mshr`` holds eight ``pb_mshr_entry`` instances and
+``pb_bank_lanes`` one ``pb_bank_lane`` per core and lane. The core port is
+made of ``pb_port_fetch``, ``pb_port_data``, ``pb_port_snoop``,
+``pb_port_credit`` and the ordered queue ``pb_port_iside_queue``, the crossbar
+of ``pb_xbar_pick`` and ``pb_xbar_lane``, and the registers of
+``pb_regs_map`` (generated from the register table), ``pb_regs_counters`` and
+``pb_regs_errlog``. ``pb_bank_pkg``, ``pb_port_pkg`` and ``pb_fabric_pkg``
+hold the types internal to the bank, the core port and the fabric interface.
+The streaming units ``pb_svb``, ``pb_stream_engine`` and ``pb_log_writer`` are
+not built yet.
 
 The common cells are ``pb_fifo``, ``pb_rr_arb``, ``pb_lru``,
 ``pb_secded_enc`` and ``pb_secded_dec``, and the RAM wrappers ``pb_ram_1p``
@@ -239,12 +258,16 @@ read-modify-write of its set row.
    * - T3
      - Row write, data command, lane entry
 
-A row that an operation further ahead is still going to write is forwarded to
-the operation in T1, and this is the only bypass. The MSHR and tracker match in
-T2 compares against registered state, and an allocation registers at the end
-of T2, so the operation one cycle behind already sees it. Two operations on one
-line in consecutive cycles therefore never both allocate, and a prefetch right
-behind a write sees the write's tracker.
+When the operations in T1 and T2 work on the same set, the one in T1 is held
+for a cycle and A issues nothing, so back-to-back operations on one set cost a
+one-cycle bubble. Log reads and writes and the completion of a maintenance
+request read no tag row and are never held. An operation in T1 whose set is
+being written in T3, or was written in the cycle before, takes that row in
+place of the RAM row, and this forwarding is the only bypass. The MSHR and
+tracker match in T2 compares against registered state, and an allocation
+registers at the end of T2, so the operation one cycle behind already sees
+it. Two operations on one line in consecutive cycles therefore never both
+allocate, and a prefetch right behind a write sees the write's tracker.
 
 The data RAMs start one line access every two cycles (the data slot), beat 0
 half in the first cycle and beat 1 half in the second. An operation that needs
@@ -358,11 +381,15 @@ until that prefetch issues. For a prefetch already in an MSHR, the MSHR is
 promoted instead.
 
 An operation issues only if room is reserved in the lane FIFO that it will
-write and, for a data operation, only into a data slot. A request whose line is
+write and, for a data operation, only into a data slot. Each queue has at most
+one operation in the pipeline. Its head stays in the queue from issue until T2
+decides it or sends it back, so one queue issues at most once every three
+cycles, and other queues fill the cycles between. A request whose line is
 busy (an MSHR or tracker holds it as read line or victim line, including a
-writeback not yet completed) either joins the MSHR, for a read with fewer than
-four waiters, or goes back to wait at the head of its queue. A waiting head
-holds only the queue it heads.
+writeback not yet completed, or an MSHR of the line still owes its CompAck)
+either joins the MSHR, for a read with fewer than four waiters, or goes back
+to wait at the head of its queue until the line is released or 16 cycles
+pass. A waiting head holds only the queue it heads.
 
 Flow control and deadlock avoidance
 -----------------------------------
@@ -436,10 +463,17 @@ fill buffer, and asks the fabric interface to send CompAck.
 
 A CMO entry first runs its local step through a tracker (snoops to the L1-Ds
 and instruction side as the operation requires). It then pushes a WriteClean
-or WriteBack if modified data was found, waits for its completion, sends the
-maintenance request and waits for that completion before the core is answered.
-Core requests to the line wait throughout, and external snoops are answered
-from the present state.
+(CboClean) or WriteBack (CboFlush) if modified data was found, waits for its
+completion, sends the maintenance request and waits for that completion before
+the core is answered. A CboInval of a line present in the cluster drops any
+modified data, from the array or from the owner's answer, and pushes an Evict
+in place of the WriteBack. Core requests to the line wait throughout, and
+external snoops are answered from the present state.
+
+An MSHR that is allocated for a line while another MSHR of that line still
+owes its CompAck holds its fabric request until that CompAck has been
+transferred, and victims and walker flushes stay off that way until then.
+This keeps one fabric transaction per line at the home.
 
 With memory fills disabled, a prefetch that misses is answered with a drop and
 allocates nothing. A prefetch that finds an L1-D owner is dropped, and a
@@ -462,10 +496,16 @@ lane) with the same tag, and only the L1-D answer may carry data. Snoops enter
 a lane in T3 order, after the data of all earlier operations to that core, so
 a snoop never overtakes data that its bank sent earlier.
 
-An external snoop that meets the line in the writeback buffer is answered with
-``SNRSP_WB_BUF`` and the entry's ``wb_txn``. For a SnoopUnique it also sets
-``cancel_wb``, and the writeback buffer turns a WriteBack that it has not yet
-sent into an Evict. A WriteBack already sent is left to the home rule.
+An external snoop that misses in the tags while an MSHR still owns a writeback
+of the line is answered with ``SNRSP_WB_BUF`` and the entry's ``wb_txn``. For a
+SnoopUnique it also sets ``cancel_wb``, and the writeback buffer turns a
+WriteBack that it has not yet sent into an Evict. A WriteBack already sent is
+left to the home rule. The data pipeline holds such an answer until every
+writeback push queued before it has been taken by the writeback buffer, so
+the buffer always holds the entry that the answer names. A snoop that hits
+in the tags is answered from the tags, also while a WriteClean of the line is
+outstanding, and then carries the data from the array because memory does
+not hold it yet.
 
 Core port and crossbar
 ----------------------
@@ -493,7 +533,23 @@ The three lanes of each bank toward a core are drained by the port as follows:
 When an InvalidateI and an L1-D snoop are ready for the snoop pins in the same
 cycle, one of them waits, and a snoop waits for a snoop credit. Snoop answers
 are gathered into whole lines (``pb_bank_snoop_rsp_t``) and sent to the bank
-named in the tag.
+named in the snoop tag, which is ``{bank, tracker}``.
+
+The core port places SVB lines in the ordered output queue, and the SVB must
+keep these rules toward it:
+
+* A kill from the port takes effect before a lookup in the same cycle, so a
+  fetch looked up in the cycle that an InvalidateI enters the queue misses
+  the killed entry. A line reserved in that cycle would leave after the
+  InvalidateI and leave a stale copy in the L1-I.
+* At most one SVB line is reserved per cycle, either by a hit in the lookup
+  or by the data of a claimed entry. The port offers the claimed-entry path
+  only in cycles without a lookup.
+* The two beats of a reserved line are written in consecutive cycles, beat 0
+  first, and lines are filled in the order they were reserved.
+
+Until the SVB is built, ``pb_l2_top`` ties its answers low, so every lookup
+misses and every fetch goes to its bank.
 
 Streamed value buffer
 ---------------------

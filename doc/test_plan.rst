@@ -4,57 +4,83 @@ Test plan
 The block is verified against *Interface* at two levels. A bank testbench
 drives one ``pb_bank`` through the bank boundary given in *Microarchitecture*,
 and a top-level testbench drives ``pb_l2_top`` through its ports with models
-of the cores, the fabric and memory, and software on the APB. Both compare the
-block with one transaction-level reference model, written from the
-specification without reading the RTL. Where the two disagree, the
-specification decides which is fixed. The common cells have unit tests of
-their own, and the coherence protocol is model-checked as described in
-*Protocol models*.
+of the cores, the fabric and memory, and software on the APB. Each compares
+the block with a transaction-level reference model of its own, written from
+the specification. Where a model and the block disagree, the specification
+decides which is fixed. The common cells and each unit of the bank, the core
+port, the crossbar, the fabric interface, the registers and the maintenance
+engine have unit tests of their own, and the coherence protocol is
+model-checked as described in *Protocol models*.
+
+Running the tests
+-----------------
 
 Each test is self-checking, prints its progress, and ends with
-``PASS <name>`` or ``FAIL <name>: <reason>``. Tests are listed in the
-``tests.txt`` of their area with a fixed seed, and ``make test`` runs each in
-both simulators with assertions on. RAM macro models start from random contents
-chosen by the seed, so no test relies on initial values. A test that fails
-when it is first written stays in the list, marked as a known issue, and is
-recorded in *Known issues*.
+``PASS <name>`` or ``FAIL <name>: <reason>``. The tests of each area are
+listed in its ``tests.txt`` (``dv/<area>/tests.txt``, and
+``dv/bank/unit/tests.txt`` for the unit tests of the bank), one a line with
+the test name, the top module, the file list and the seed. A line that ends
+with ``known-issue`` marks a test that is run and reported but not counted,
+and every such test is listed in *Known issues*. A test that fails when it is
+first written stays in its list with that mark.
+
+``make test`` runs ``dv/run_tests.py`` on every list. The runner builds each
+top and file list once per simulator and runs every test on it in both
+simulators, Verilator 5.052 and the second simulator given in the tools
+folder, with assertions on. It passes ``+pb_test=<name>`` and
+``+pb_ram_seed=<seed>`` to both, so one testbench top serves all the tests of
+the bank and all those of the top level. The seed drives the stimulus and
+the start contents of the RAM models, and in Verilator every variable starts
+from a random value drawn from it, so no test relies on initial values. A test
+passes in a simulator when the simulator exits with 0 and the log holds its
+``PASS`` line and no failure line. A test that runs past 600 seconds fails.
+Set ``TESTS`` to run some tests only and ``JOBS`` to change how many run at
+once.
 
 Status
 ------
 
-Only common-cell unit tests are in the repository today, and their results
-come from ``make test``, not from this plan. Everything else in this plan is
-planned and not written yet, and no measurement has been made.
+The table gives the state of each test list. "Passes" means every test of the
+list passed at its listed seed in both simulators.
 
 .. list-table::
    :header-rows: 1
-   :widths: 26 50 24
+   :widths: 28 44 28
 
-   * - Test
-     - Checks
+   * - List
+     - Tests
      - Status
-   * - ``tb_pb_fifo``
-     - FIFO against a queue model, any depth
-     - In the repository
-   * - ``tb_pb_rr_arb``
-     - Round-robin grant, one-hot, fairness within N grants
-     - In the repository
-   * - ``tb_pb_lru``
-     - True LRU against a reference list, eligibility mask
-     - In the repository
-   * - ``tb_pb_secded``
-     - Every single-bit error, random double-bit errors, poison round trip
-     - In the repository
-   * - ``tb_pb_ram``
-     - RAM wrappers of each shape the design uses against an associative
-       model, same-address read and write
-     - Planned, not written yet
-   * - Bank testbench
-     - Directed and random tests below
-     - Planned, not written yet
-   * - Top-level testbench
-     - Directed and random tests below, measured targets
-     - Planned, not written yet
+   * - ``dv/common/tests.txt``
+     - ``tb_pb_fifo``, ``tb_pb_rr_arb``, ``tb_pb_lru``, ``tb_pb_secded``,
+       ``tb_pb_ram``
+     - Passes
+   * - ``dv/regs/tests.txt``
+     - ``regs_full``, ``regs_small``
+     - Passes
+   * - ``dv/maint/tests.txt``
+     - ``maint_full``, ``maint_small``
+     - Passes
+   * - ``dv/fabric/tests.txt``
+     - ``tb_pb_fabric_if`` on two seeds and on the reduced build
+     - Passes
+   * - ``dv/port/tests.txt``
+     - ``tb_pb_core_port`` and ``tb_pb_xbar``, each on two seeds and on the
+       reduced build
+     - Passes
+   * - ``dv/bank/unit/tests.txt``
+     - ``tb_pb_bank_arb``, ``tb_pb_tag_pipe``, ``tb_pb_bank_lanes``,
+       ``tb_pb_data_pipe``, ``tb_pb_mshr``, ``tb_pb_coh`` and their extra
+       seeds
+     - Passes
+   * - ``dv/bank/tests.txt``
+     - 33 directed and random tests of the bank testbench, listed below
+     - Passes
+   * - ``dv/top/tests.txt``
+     - 27 tests of the top-level testbench, listed below
+     - All marked ``known-issue``
+
+Tests named in this plan but in no list are planned and not written yet. Most
+of them need the streaming units.
 
 Testbenches
 -----------
@@ -91,10 +117,17 @@ The top-level testbench connects these models to ``pb_l2_top``:
 * An APB driver that programs the configuration, reads the counters and the
   error log, and starts maintenance commands.
 
-Reference model
-~~~~~~~~~~~~~~~
+Reference models
+~~~~~~~~~~~~~~~~
 
-The reference model works at the level of transactions. It keeps the memory
+The bank testbench has a reference model of one bank. It keeps the coherent
+memory image, the log lines whose writes were acknowledged, the index pointers
+and the poison known for each line, checks each returned line and grant,
+checks that every snoop the bank sends is needed, and fails a request that
+waits past a bound.
+
+The reference model of the top-level testbench works at the level of
+transactions. It keeps the memory
 image, in which each store and each write by another cluster creates a new
 version of a line, and checks that each fetch and load returns the
 current coherent version. It tracks what each core may hold and checks the
@@ -125,208 +158,341 @@ Three invariants are checked in each test:
 Directed tests
 --------------
 
-The directed tests below are planned and not written yet. A test named by a
-design review row covers the failing case of that row in *Design review*. The
-counterexamples of the protocol models become directed tests under the names
-given in *Protocol models* and are part of this plan. DR-13 and DR-14 are
-covered by ``tc_loaded_latency`` under measured targets.
+A test named by a design review row covers the failing case of that row in
+*Design review*. The counterexamples of the protocol models are directed tests
+of the bank testbench, and a case that needs both testbenches has a bank test
+whose name ends in ``_bank``. DR-13 and DR-14 are covered by
+``tc_loaded_latency`` under measured targets.
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 8 58
+   :widths: 32 8 42 18
 
    * - Test
      - Bench
      - Case
-   * - ``tc_same_line_back_to_back``
+     - Status
+   * - ``tc_bank_hit_latency``
+     - bank
+     - L2 hits from one core and from four at once, cycles from the fetch
+       queue to beat 0 on the lane, one fill event per fill
+     - Passes
+   * - ``tc_same_line_back_to_back_bank``, ``tc_same_line_back_to_back``
      - bank, top
-     - DR-1. Same-line pairs in consecutive cycles: write then prefetch, miss
+     - DR-1. Same-line pairs a few cycles apart: write then prefetch, miss
        then miss, write then fetch
+     - Bank passes, top known issue
+   * - ``tc_same_line_after_fill``
+     - top
+     - A store right behind a shared fill of the same line while the fabric
+       holds off CompAcks, one fabric transaction per line
+     - Known issue
+   * - ``tc_miss_miss_same_line``
+     - bank
+     - DR-1 model case. Two ReadShared misses of one line a cycle apart
+     - Passes
+   * - ``tc_write_prefetch_same_line``
+     - bank
+     - DR-1 model case. A ReadUnique and another core's prefetch a cycle apart
+     - Passes
+   * - ``tc_fetch_read_same_line``
+     - bank
+     - PM-1. The owner's fetch and another core's ReadShared a cycle apart
+     - Passes
    * - ``tc_svb_hit_vs_invalidate``
      - top
      - DR-2. SVB hit with an InvalidateI of the same line in each cycle before
        the first beat
+     - Known issue
    * - ``tc_victim_under_snoop``
      - bank
      - DR-3. External snoop on an owned line and a same-set miss that would
        pick it
+     - Passes
    * - ``tc_claimed_entry_accounting``
      - top
      - DR-4. Fetches claiming pending entries, stores killing claimed ones,
        block endings counted once
+     - Planned
    * - ``tc_log_read_behind_writer``
      - top
      - DR-5. A stream following a share one line behind its writer, and a
        wrapped share
+     - Planned
    * - ``tc_svb_poison``
      - top
      - DR-6. A poisoned line streamed into the SVB and fetched
+     - Planned
    * - ``tc_stuck_tag_bit``
      - bank
      - DR-7. Stuck correctable tag bit under traffic to its set, hard error
        reported, no livelock
+     - Passes
+   * - ``tc_log_grow_bank``
+     - bank
+     - DR-8. A way made pending-log under traffic with a core masked to that
+       way only, flushed, turned into a log way and never allocated again
+     - Passes
    * - ``tc_log_grow_masked_core``
      - top
-     - DR-8. Log way grown under traffic with a core masked to that way only
+     - DR-8. Log way grown through the registers under traffic
+     - Planned
    * - ``tc_reset_reads_outstanding``
      - top
      - DR-9. Reset with fabric reads outstanding
+     - Known issue
    * - ``tc_stray_fabric_response``
      - bank
-     - DR-9. Read data and completions for IDs with no live MSHR
+     - DR-9. Reset with reads outstanding, then read data and completions for
+       IDs with no live MSHR
+     - Passes
    * - ``tc_stream_allowance``
      - top
      - DR-10. Drops and invalidations of streamed blocks, count of blocks ahead
        returns to zero
+     - Planned
    * - ``tc_svb_full_rate``
      - top
      - DR-11. SVB hits at the pin rate with fills arriving
+     - Planned
    * - ``tc_late_prefetch_claim``
      - top
      - DR-12. Streaming at full rate, duplicate reads of one line counted
        (expected zero)
+     - Planned
    * - ``tc_writeback_throughput``
      - top
      - DR-15. Copy loop with modified victims, fabric utilization reported
+     - Known issue
    * - ``tc_reread_writeback_buffer``
      - bank
-     - SR-1. Re-read of a line whose WriteBack is outstanding
+     - SR-1. Re-read of a line whose WriteBack or Evict is outstanding
+     - Passes
+   * - ``tc_victim_reread``
+     - bank
+     - SR-1 model case. A load of a modified victim before its WriteBack
+       completes
+     - Passes
    * - ``tc_stale_writeback_after_snoop``
      - bank
      - SR-2. SnoopUnique against a WriteBack not yet sent and already sent
+     - Passes
+   * - ``tc_late_writeback``
+     - bank
+     - SR-2 model case. The cluster's WriteBack reaches the home after
+       another agent took the line
+     - Passes
    * - ``tc_cmo_outstanding_snoop``
      - bank
      - SR-3. External snoops and core requests while a maintenance request is
        outstanding, for each Cbo operation
+     - Passes
+   * - ``tc_late_make_invalid``
+     - bank
+     - SR-3 model case. A ReadUnique right behind a CboInval of a line the L2
+       does not hold
+     - Passes
+   * - ``tc_cmo_snoop_deadlock``
+     - bank
+     - SR-3 model case. An external snoop ordered at the home ahead of the
+       cluster's CleanShared
+     - Passes
    * - ``tc_stream_replacement_generation``
      - top
      - SR-4. Stream replaced while its blocks and log read are in flight
+     - Planned
+   * - ``tc_one_core``
+     - top
+     - One core, fetch and data traffic end to end
+     - Known issue
    * - ``tc_store_to_svb_line``
      - top
      - Store to a line held valid in an SVB, and to one whose prefetch is
        pending or claimed
+     - Planned
    * - ``tc_snoop_to_svb_line``
      - top
      - External SnoopUnique to a line held in an SVB or in mid-prefetch
+     - Planned
    * - ``tc_stale_pointer_overwritten``
      - top
      - Pointer into a log line overwritten by a later lap, stream ends and is
        counted
+     - Planned
    * - ``tc_stale_pointer_resized``
      - top
      - Pointer into a log way removed by a shrink, stream ends and is counted
+     - Planned
    * - ``tc_log_double_bit``
      - top
      - Double-bit error in a log line, stream ends silently, nothing poisoned
        reaches a core
-   * - ``tc_demand_meets_prefetch_mshr``
-     - bank, top
+     - Planned
+   * - ``tc_demand_meets_prefetch_mshr_bank``
+     - bank
      - Demand miss joining a prefetch MSHR before and after its request is
        sent, one fabric read
+     - Passes
+   * - ``tc_demand_meets_prefetch_mshr``
+     - top
+     - The same through a stream prefetch
+     - Planned
    * - ``tc_reset_streams_active``
      - top
      - Reset with streams, claims and log writes in flight, no pointer
        survives
-   * - ``tc_reset_alone``
+     - Planned
+   * - ``tc_reset_alone_bank``, ``tc_reset_alone``
      - bank, top
      - Reset pulses of one and several cycles with no traffic. Outputs low,
        credits only after the walk
-   * - ``tc_reset_mid_traffic``
+     - Bank passes, top known issue
+   * - ``tc_reset_mid_traffic_bank``, ``tc_reset_mid_traffic``
      - bank, top
      - Reset at random cycles under mixed traffic, the models reset with the
        block
-   * - ``tc_first_cycle_access``
+     - Bank passes, top known issue
+   * - ``tc_first_cycle_access_bank``, ``tc_first_cycle_access``
      - bank, top
      - A request in the first cycle it is allowed after each reset, on each
        channel
+     - Bank passes, top known issue
    * - ``tc_fetch_vs_store``
      - top
      - Fetch and ReadUnique of one line from two cores in each relative
        timing
-   * - ``tc_data_ops``
+     - Known issue
+   * - ``tc_data_ops_bank``, ``tc_data_ops``
      - bank, top
      - Each data operation and its answer, grant rules, Upgrade from a former
        sharer, WriteBack from a former owner
-   * - ``tc_cbo_ops``
+     - Bank passes, top known issue
+   * - ``tc_cbo_ops_bank``, ``tc_cbo_ops``
      - bank, top
-     - CboClean, CboFlush and CboInval on lines in each state
+     - CboClean, CboFlush and CboInval on lines in each state, modified data
+       discarded by CboInval
+     - Bank passes, top known issue
    * - ``tc_ext_snoop_states``
      - bank
      - SnoopShared and SnoopUnique against each line state of the snoop table,
        and against an outstanding read
+     - Passes
+   * - ``tc_log_ops_bank``
+     - bank
+     - Log reads and writes with and without a log way, a full set that never
+       takes the log way
+     - Passes
    * - ``tc_log_shrink_under_traffic``
      - top
      - Log way removed with log reads and writes in flight
+     - Planned
+   * - ``tc_walk_flush_bank``
+     - bank
+     - Set flushes under traffic, every line of the set leaves the cluster
+       once and modified ones are written back
+     - Passes
    * - ``tc_flush_all``
      - top
-     - Set/way flush under traffic, each modified line written back once
+     - Set/way flush of the whole cache after traffic, memory checked line
+       by line
+     - Known issue
    * - ``tc_aging``
      - bank
      - Low queue starved by demand, head served after joining the demand round
        robin
+     - Passes
+   * - ``tc_index_drop_bank``
+     - bank
+     - DR-14. Index updates at full rate beside demand fetch hits, drops
+       counted, an update to an absent line dropped
+     - Passes
    * - ``tc_index_drop``
-     - bank, top
-     - Full index update queues and retire reports beyond the log writer's
-       buffers, drops counted
+     - top
+     - Retire reports beyond the log writer's buffers, drops counted
+     - Planned
    * - ``tc_tag_errors``
      - bank
      - Single and double-bit tag errors, records and interrupt
-   * - ``tc_data_errors``
+     - Passes
+   * - ``tc_data_errors_bank``, ``tc_data_errors``
      - bank, top
      - Single and double-bit data errors and poisoned fills, poison on each
        response path
+     - Bank passes, top known issue
    * - ``tc_config_errors``
      - top
      - Empty way mask and oversized log share
+     - Planned
    * - ``tc_registers``
      - top
-     - Register map, reset values, unmapped addresses answered with PSLVERR
+     - Reset values of the identification registers, an unmapped address
+       answered with PSLVERR
+     - Known issue
 
 Random tests
 ------------
 
-Random tests run on fixed seeds, with random fabric latency and readiness,
-random error injection where noted, and assertions on. Each is listed in its
-``tests.txt`` on seeds 1, 2 and 3.
+Random tests run with random fabric latency and readiness, random lane
+backpressure, random error injection where noted, and assertions on. Each
+seed has a line of its own, named with a number at the end.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 10 60
+   :widths: 30 10 42 18
 
    * - Test
      - Bench
      - Traffic
-   * - ``rt_bank_mixed``
+     - Status
+   * - ``rt_bank_mixed_1`` to ``_3``
      - bank
      - All request classes of all cores on a few sets, walker and external
-       snoops, random lane backpressure
-   * - ``rt_top_coherence``
+       snoops, on seeds 1 and 2 in the full build and 3 in the reduced one
+     - Passes
+   * - ``rt_bank_errors``
+     - bank
+     - Mixed traffic with correctable errors flipped into the tag and data
+       rows of its sets, on seed 4
+     - Passes
+   * - ``rt_top_coherence_1`` to ``_3``, ``rt_top_coherence_small``
      - top
      - Fetches, loads, stores and Cbo operations from four cores on a small
-       pool of lines, with external snoops
-   * - ``rt_top_streaming``
+       pool of lines, with external snoops, on seeds 1 to 3 and seed 4 in
+       the reduced build
+     - Known issue
+   * - ``rt_top_streaming_1``
      - top
      - Generated call-graph traces with stores into code lines, streaming
        and logging enabled
-   * - ``rt_top_errors``
+     - Known issue
+   * - ``rt_top_errors_1``
      - top
-     - Mixed traffic with tag, data and log errors injected
-   * - ``rt_top_reset``
+     - Mixed traffic with poisoned memory and single-bit errors in the tag and
+       data arrays
+     - Known issue
+   * - ``rt_top_reset_1``, ``rt_top_reset_2``
      - top
      - Mixed traffic with resets at random cycles
+     - Known issue
 
-Traces come from two sources: a generator of call graphs with hammocks, and
-RISC-V programs built with ``gcc-riscv64-unknown-elf`` and run in an
-instruction-set simulator that logs committed instructions. Generated traces
-are made at test time from a seed, and any trace kept as a test input is
-committed in ``dv/cases/`` with the generator that made it.
+Call-graph traces with hammocks come from ``dv/cases/gen_callgraph.py`` and
+from the trace class of the top testbench, which makes them at test time from
+the seed. Any trace kept as a test input is committed in ``dv/cases/`` with
+the generator that made it. Traces of RISC-V programs built with
+``gcc-riscv64-unknown-elf`` and run in an instruction-set simulator are
+planned.
 
 Measured targets
 ----------------
 
+No target has been met yet. The tests exist in ``dv/top/tests.txt`` and are
+marked ``known-issue``, and every target except the L2-hit latency needs the
+streaming units. A run of ``tc_loaded_latency`` without streaming gave a
+99th percentile of 22 cycles, which *Known issues* lists.
+
 .. list-table::
    :header-rows: 1
-   :widths: 18 26 40 16
+   :widths: 16 24 40 20
 
    * - Target
      - Figure
@@ -338,7 +504,8 @@ Measured targets
      - One core, idle block. Cycles from the request's valid cycle to the
        first beat's valid cycle, for lines placed in the SVB by a stream and
        lines resident in the L2
-     - ``tc_unloaded_latency``
+     - ``tc_unloaded_latency_svb`` (SVB hit), ``tc_unloaded_latency`` (L2
+       hit)
    * - Loaded latency
      - 99th-percentile demand fetch hit latency at most 20 cycles
      - Four cores fetching and streaming at full rate with data traffic. Each
@@ -368,8 +535,9 @@ listed in *Known issues*.
 Cover points
 ------------
 
-The cover points are written as SystemVerilog cover properties and
-covergroups, and the coverage run reports each one:
+None of the cover points is written yet. They are planned as SystemVerilog
+cover properties and covergroups, and the coverage run will report each of
+these:
 
 * each SVB entry transition and each kind of block ending
 * each stream state transition, and each reason a stream ends (entry
@@ -405,9 +573,16 @@ covergroups, and the coverage run reports each one:
 Later checks
 ------------
 
+``make mutants`` is part of CI. It applies each active row of the mutant
+table (``dv/mutants/mutants.tsv``, 30 one-line RTL faults, each with the test
+that must catch it) to its own copy of the sources. The 19 rows of the common
+cells, the registers, the maintenance engine, the fabric interface, the
+writeback buffer, the core port and the crossbar are active. The 11 rows of
+the bank units stay pending until their tests pass, and they name
+``rt_bank_mixed_1``.
+
 When all units run at the top level, CI adds line and branch coverage with a
-90% goal and the cover points above, formal proofs at small sizes (ordering on
-the lanes, a single L1-D owner, nothing lost or duplicated in the MSHRs,
-trackers and SVB, and progress within the aging bound, each also written as a
-concurrent assertion), and 30 one-line RTL mutants, each caught by a named
-test. None of these runs yet.
+90% goal and the cover points above, and formal proofs at small sizes
+(ordering on the lanes, a single L1-D owner, nothing lost or duplicated in the
+MSHRs, trackers and SVB, and progress within the aging bound, each also
+written as a concurrent assertion). Neither runs yet.
