@@ -42,9 +42,8 @@ Features not yet built
        ``make pnr``
    * - Line and branch coverage, the cover points and the formal proofs are
        not in CI
-     - They join CI when all units run at the top level. The mutant rows of
-       the bank units are still pending, so ``make mutants`` runs only the
-       rows of the other units
+     - They join CI when all units run at the top level, which needs the
+       streaming units and top-level tests that run in CI
 
 Timing
 ------
@@ -57,7 +56,10 @@ Timing
      - Reason
    * - The full-size bank misses 450 MHz at the slow corner, with a worst
        slack of -541.9 ps and a total negative slack of -997,293 ps over
-       4,480 endpoints, as measured by ``make synth`` on one bank
+       4,480 endpoints, as measured by ``make synth`` when it synthesized
+       one bank in place of the top. Now that ``pb_l2_top`` is in the full
+       build, ``make synth`` synthesizes the whole top, and that run has not
+       been made
      - The worst paths are the T2 decision (MSHR and tracker match,
        allocation and new row), the A-stage issue path from the queues and the
        MSHR fill requests to the tag RAM read, and the fan-out of the data RAM
@@ -79,17 +81,17 @@ simulators.
      - Reason
    * - ``tc_same_line_after_fill``, and ``rt_top_coherence_1`` on some
        seeds
-     - The block sends a ReadUnique of a line before the CompAck of that
-       line's ReadShared has been transferred, when a store follows a shared
-       fill while the fabric holds off the CompAck. *Interface* allows one
-       fabric transaction per line, so this is a fault in the block. The
-       values returned stay correct
+     - The block sent a ReadUnique of a line before the CompAck of that
+       line's ReadShared had been transferred, when a store followed a shared
+       fill while the fabric held off the CompAck. The bank now holds such a
+       request until the CompAck is transferred, and the bank test of the
+       case passes. The top-level tests have not been rerun since
    * - ``tc_reset_alone``, ``tc_reset_mid_traffic`` and ``rt_top_reset_1``
      - After a reset of a single rising edge, concurrent assertions in the
-       maintenance engine, the core port and the writeback buffer fire on
-       messages that the reset cut. *Interface* allows a one-edge reset, so
-       these assertions are wrong and must be disabled for the edge after
-       reset. The checks of the reference model pass in the same runs
+       maintenance engine, the core port and the writeback buffer fired on
+       messages that the reset cut. Every design assertion is now disabled in
+       the first cycle after a reset. The top-level tests have not been rerun
+       since
    * - ``tc_loaded_latency``
      - The 99th percentile of demand fetch hit latency is 22 cycles against
        the target of 20 (median 10, worst 41), measured in the second
@@ -109,6 +111,25 @@ simulators.
        ``tc_flush_all``)
      - They have not yet passed in both simulators. The top level has only
        just joined the builds, and its Verilator runs are not complete
+   * - Every top-level test, in ``dv/top/tests_top.txt``
+     - The list is not read by ``make test`` or CI, because Verilator needs
+       about 18 minutes to build the reduced top, past the runner's limit of
+       600 s a test. You run it by hand with
+       ``make test TEST_LISTS=dv/top/tests_top.txt``
+
+CI
+--
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Issue
+     - Reason
+   * - ``.ci/run`` takes far longer than its aim of ten minutes
+     - Verilator builds the bank testbench in about four minutes and each
+       mutant of a bank unit in about two, and every test runs in both
+       simulators
 
 Simulator workarounds
 ---------------------

@@ -574,12 +574,13 @@ Later checks
 ------------
 
 ``make mutants`` is part of CI. It applies each active row of the mutant
-table (``dv/mutants/mutants.tsv``, 30 one-line RTL faults, each with the test
-that must catch it) to its own copy of the sources. The 19 rows of the common
-cells, the registers, the maintenance engine, the fabric interface, the
-writeback buffer, the core port and the crossbar are active. The 11 rows of
-the bank units stay pending until their tests pass, and they name
-``rt_bank_mixed_1``.
+table (``dv/mutants/mutants.tsv``, 32 one-line RTL faults, each with the test
+that must catch it) to its own copy of the sources. All rows are active: the
+common cells, the registers, the maintenance engine, the fabric interface, the
+writeback buffer, the core port, the crossbar and, since their tests pass, the
+bank units. Two rows were added for the coherence engine, which was written
+after the first draw. Row M11 is an equivalent fault, proved with the proof
+that the table names.
 
 When all units run at the top level, CI adds line and branch coverage with a
 90% goal and the cover points above, and formal proofs at small sizes
