@@ -131,6 +131,21 @@ CI
        mutant of a bank unit in about two, and every test runs in both
        simulators
 
+Mutants
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Issue
+     - Reason
+   * - Mutant M22 in the tag pipeline is waived
+     - It grants E on a read of a line that the cluster holds in S from the
+       fabric with no copy in any core. No test drives that case yet, so a
+       directed bank test that makes it and checks the grant is still to be
+       written
+
 Simulator workarounds
 ---------------------
 
