@@ -287,8 +287,8 @@ The registers themselves are described in *Registers*.
    * - ``o_pready``
      - out
      - 1
-     - Access completes. The block inserts no wait states once it is out
-       of reset
+     - Access completes. Every access takes three cycles in the access
+       phase, with two wait states, as *Registers* describes
    * - ``o_pslverr``
      - out
      - 1
