@@ -81,17 +81,20 @@ simulators.
      - Reason
    * - ``tc_same_line_after_fill``, and ``rt_top_coherence_1`` on some
        seeds
-     - The block sent a ReadUnique of a line before the CompAck of that
-       line's ReadShared had been transferred, when a store followed a shared
-       fill while the fabric held off the CompAck. The bank now holds such a
-       request until the CompAck is transferred, and the bank test of the
-       case passes. The top-level tests have not been rerun since
+     - The block sends a ReadUnique of a line before the CompAck of that
+       line's ReadShared has left the pins, when a store follows a shared fill
+       while the fabric holds off the CompAck. The bank holds such a request
+       only until the fabric interface has taken the CompAck, and the fabric
+       interface holds back only a request with the same ID. *Interface*
+       allows one fabric transaction per line, so this is a fault in the
+       block. The values returned stay correct, and the bank test of the case
+       passes
    * - ``tc_reset_alone``, ``tc_reset_mid_traffic`` and ``rt_top_reset_1``
      - After a reset of a single rising edge, concurrent assertions in the
        maintenance engine, the core port and the writeback buffer fired on
        messages that the reset cut. Every design assertion is now disabled in
-       the first cycle after a reset. The top-level tests have not been rerun
-       since
+       the first cycle after a reset, and these tests pass in the second
+       simulator. They stay marked until they pass in Verilator too
    * - ``tc_loaded_latency``
      - The 99th percentile of demand fetch hit latency is 22 cycles against
        the target of 20 (median 10, worst 41), measured in the second
@@ -109,8 +112,9 @@ simulators.
        ``tc_writeback_throughput``, ``tc_data_errors``, ``rt_top_errors_1``,
        ``tc_first_cycle_access``, ``rt_top_reset_2``, ``tc_registers``,
        ``tc_flush_all``)
-     - They have not yet passed in both simulators. The top level has only
-       just joined the builds, and its Verilator runs are not complete
+     - They pass in the second simulator, run by hand on the listed seeds.
+       They stay marked until they pass in Verilator too, whose build of the
+       top has not finished inside the runner's limit
    * - Every top-level test, in ``dv/top/tests_top.txt``
      - The list is not read by ``make test`` or CI, because Verilator needs
        about 18 minutes to build the reduced top, past the runner's limit of

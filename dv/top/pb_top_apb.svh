@@ -1,4 +1,4 @@
-// APB driver and the software sequences of the registers guide
+// APB driver and bring-up sequence
 
 class pb_top_apb;
   localparam int ACCESS_CYCLES_MAX = 64;

@@ -1,4 +1,4 @@
-// Model of one core: L1-I with next-line prefetch, MESI L1-D, snoop buffer
+// Core model
 
 class pb_top_core;
   localparam int L1I_SETS = 512;

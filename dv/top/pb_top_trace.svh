@@ -1,4 +1,4 @@
-// Fetch-line traces: call graphs with hammocks, and traces read from a file
+// Fetch-line traces
 
 class pb_top_trace;
   int functions;
