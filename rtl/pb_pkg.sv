@@ -545,14 +545,19 @@ package pb_pkg;
     logic uncorrectable;
   } pb_bank_events_t;
 
-  // Core events counted by the registers
+  // Core events counted by the registers. The port, the SVB, the stream
+  // engine and the log writer each drive their own fields, and the top ORs them.
   typedef struct packed {
     logic fetch;
     logic svb_hit;
     logic svb_claim_hit;
     logic stream_alloc;
-    logic stream_check_fail;
+    logic stream_end_check;
+    logic stream_end_bad;
+    logic stream_end_order;
+    logic stream_end_range;
     logic prefetch_issued;
+    logic prefetch_skipped;
     logic block_consumed;
     logic block_discarded;
     logic block_invalidated;
@@ -562,6 +567,35 @@ package pb_pkg;
     logic log_read;
     logic log_write;
     logic log_bad;
+    logic index_issued;
+    logic index_drop;
   } pb_core_events_t;
+
+  // Readable part of one core's log share, published by its log writer to
+  // every stream engine. Offsets count lines from the share's base.
+  typedef struct packed {
+    logic active;
+    logic wrapped;
+    logic lap;
+    logic [LOG_COUNT_W-1:0] pack_ptr;
+    logic [LOG_COUNT_W-1:0] ack_ptr;
+  } pb_log_window_t;
+
+  // How a streamed block ended, reported by the SVB to its stream engine
+  typedef enum logic [1:0] {
+    END_CONSUMED    = 2'd0,
+    END_DISCARDED   = 2'd1,
+    END_INVALIDATED = 2'd2,
+    END_DROPPED     = 2'd3
+  } pb_svb_end_e;
+
+  localparam int SVB_END_KINDS = 4;
+
+  typedef struct packed {
+    logic valid;
+    logic [STREAM_W-1:0] stream;
+    logic [STREAM_GEN_W-1:0] gen;
+    logic [SVB_W-1:0] entry;
+  } pb_svb_end_t;
 
 endpackage

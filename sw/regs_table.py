@@ -145,13 +145,17 @@ REGISTERS = [
 
 # Event counters: one per field of the event structures, in declaration order
 COUNTERS = [
-    Counters("CORE_COUNT", 0x200, 0x40, CORES, "core", [
+    Counters("CORE_COUNT", 0x200, 0x80, CORES, "core", [
         ("FETCH", "Fetch requests"),
         ("SVB_HIT", "Fetches served from a valid SVB entry"),
         ("SVB_CLAIM_HIT", "Fetches that claimed a pending SVB entry"),
         ("STREAM_ALLOC", "Streams allocated"),
-        ("STREAM_CHECK_FAIL", "Streams ended by the entry check"),
+        ("STREAM_END_CHECK", "Streams ended because the entry at the pointer differed from the miss"),
+        ("STREAM_END_BAD", "Streams ended by a log line with an uncorrectable error"),
+        ("STREAM_END_ORDER", "Streams ended by a log line of another core or lap"),
+        ("STREAM_END_RANGE", "Streams ended because the next log line was not readable"),
         ("PREFETCH_ISSUED", "Prefetches issued"),
+        ("PREFETCH_SKIPPED", "Log entries skipped because the line was already in the SVB"),
         ("BLOCK_CONSUMED", "Streamed blocks consumed"),
         ("BLOCK_DISCARDED", "Streamed blocks discarded by replacement"),
         ("BLOCK_INVALIDATED", "Streamed blocks invalidated"),
@@ -161,8 +165,10 @@ COUNTERS = [
         ("LOG_READ", "Log line reads"),
         ("LOG_WRITE", "Log line writes"),
         ("LOG_BAD", "Log lines with an uncorrectable error"),
+        ("INDEX_ISSUED", "Index updates sent toward the banks"),
+        ("INDEX_DROP", "Index updates dropped by the core's full queue"),
     ], "pb_core_events_t"),
-    Counters("BANK_COUNT", 0x400, 0x40, MAX_BANKS, "bank", [
+    Counters("BANK_COUNT", 0x400, 0x80, MAX_BANKS, "bank", [
         ("ACCESS", "Tag pipeline accesses"),
         ("HIT", "Hits"),
         ("MISS", "Misses"),

@@ -210,33 +210,39 @@ package pb_regs_map_pkg;
 
   // Counter address fields
   localparam int COUNT_EVENT_LSB = 2;
-  localparam int COUNT_EVENT_W = 4;
-  localparam int COUNT_INSTANCE_LSB = 6;
+  localparam int COUNT_EVENT_W = 5;
+  localparam int COUNT_INSTANCE_LSB = 7;
 
   // CORE_COUNT, one block per core
   localparam logic [11:0] CORE_COUNT_BASE = 12'h200;
-  localparam int CORE_COUNT_STRIDE = 64;
+  localparam int CORE_COUNT_STRIDE = 128;
   localparam int CORE_COUNT_INSTANCES = 4;
-  localparam int CORE_COUNT_EVENTS = 15;
+  localparam int CORE_COUNT_EVENTS = 21;
   localparam int CORE_COUNT_FETCH = 0;
   localparam int CORE_COUNT_SVB_HIT = 1;
   localparam int CORE_COUNT_SVB_CLAIM_HIT = 2;
   localparam int CORE_COUNT_STREAM_ALLOC = 3;
-  localparam int CORE_COUNT_STREAM_CHECK_FAIL = 4;
-  localparam int CORE_COUNT_PREFETCH_ISSUED = 5;
-  localparam int CORE_COUNT_BLOCK_CONSUMED = 6;
-  localparam int CORE_COUNT_BLOCK_DISCARDED = 7;
-  localparam int CORE_COUNT_BLOCK_INVALIDATED = 8;
-  localparam int CORE_COUNT_BLOCK_DROPPED = 9;
-  localparam int CORE_COUNT_LOG_ENTRY = 10;
-  localparam int CORE_COUNT_LOG_ENTRY_DROP = 11;
-  localparam int CORE_COUNT_LOG_READ = 12;
-  localparam int CORE_COUNT_LOG_WRITE = 13;
-  localparam int CORE_COUNT_LOG_BAD = 14;
+  localparam int CORE_COUNT_STREAM_END_CHECK = 4;
+  localparam int CORE_COUNT_STREAM_END_BAD = 5;
+  localparam int CORE_COUNT_STREAM_END_ORDER = 6;
+  localparam int CORE_COUNT_STREAM_END_RANGE = 7;
+  localparam int CORE_COUNT_PREFETCH_ISSUED = 8;
+  localparam int CORE_COUNT_PREFETCH_SKIPPED = 9;
+  localparam int CORE_COUNT_BLOCK_CONSUMED = 10;
+  localparam int CORE_COUNT_BLOCK_DISCARDED = 11;
+  localparam int CORE_COUNT_BLOCK_INVALIDATED = 12;
+  localparam int CORE_COUNT_BLOCK_DROPPED = 13;
+  localparam int CORE_COUNT_LOG_ENTRY = 14;
+  localparam int CORE_COUNT_LOG_ENTRY_DROP = 15;
+  localparam int CORE_COUNT_LOG_READ = 16;
+  localparam int CORE_COUNT_LOG_WRITE = 17;
+  localparam int CORE_COUNT_LOG_BAD = 18;
+  localparam int CORE_COUNT_INDEX_ISSUED = 19;
+  localparam int CORE_COUNT_INDEX_DROP = 20;
 
   // BANK_COUNT, one block per bank
   localparam logic [11:0] BANK_COUNT_BASE = 12'h400;
-  localparam int BANK_COUNT_STRIDE = 64;
+  localparam int BANK_COUNT_STRIDE = 128;
   localparam int BANK_COUNT_INSTANCES = 8;
   localparam int BANK_COUNT_EVENTS = 14;
   localparam int BANK_COUNT_ACCESS = 0;
