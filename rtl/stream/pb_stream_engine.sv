@@ -1,0 +1,525 @@
+// Stream engine of one core
+
+module pb_stream_engine
+  import pb_pkg::*;
+  import pb_stream_pkg::*;
+#(
+    parameter int CORE_ID = 0
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Configuration and log state
+    input logic                 i_stream_en,
+    input pb_log_share_t        i_shares   [NUM_CORES],
+    input logic           [1:0] i_log_ways,
+    input pb_log_window_t       i_windows  [NUM_CORES],
+
+    // Demand fetch with a valid index pointer
+    input logic          i_fetch_ptr_valid,
+    input pb_line_addr_t i_fetch_ptr_addr,
+    input pb_idx_ptr_t   i_fetch_ptr,
+
+    // Prefetch lane
+    input logic          i_pf_valid,
+    input pb_lane_beat_t i_pf_beat,
+
+    // Low channel toward the banks
+    output logic         o_low_valid,
+    output pb_bank_req_t o_low_req,
+    input  logic         i_low_ready,
+
+    // SVB allocation, skip check and endings
+    output logic                             o_alloc_valid,
+    output pb_line_addr_t                    o_alloc_addr,
+    output logic          [    STREAM_W-1:0] o_alloc_stream,
+    output logic          [STREAM_GEN_W-1:0] o_alloc_gen,
+    input  logic                             i_alloc_ready,
+    input  logic          [       SVB_W-1:0] i_alloc_entry,
+    output pb_line_addr_t                    o_probe_addr,
+    input  logic                             i_probe_hit,
+    input  pb_svb_end_t                      i_end         [SVB_END_KINDS],
+
+    output pb_core_events_t o_events
+);
+
+  localparam int LOW_SOURCES = STREAMS + 1;
+  localparam int PREFETCH_SOURCE = STREAMS;
+  localparam int PREFETCH_QUEUE_DEPTH = 2;
+  localparam int RANGE_OWED_W = 4;
+
+  localparam int PREFETCH_W = $bits(pb_stream_prefetch_t);
+
+  // Capacity and stream setup
+  pb_share_end_t                                            capacity;
+  logic                                                     fetch_ptr_valid;
+  logic                                                     setup_valid;
+  pb_stream_setup_t                                         setup;
+  logic                [                       STREAMS-1:0] replace;
+  logic                [                       STREAMS-1:0] setup_here;
+
+  // Least recently active stream
+  logic                [                       STREAMS-1:0] older_r            [          STREAMS];
+  logic                [                       STREAMS-1:0] older_nxt          [          STREAMS];
+  logic                [                       STREAMS-1:0] older_touched      [          STREAMS];
+  logic                [                       STREAMS-1:0] victim;
+  pb_stream_t                                               victim_idx;
+  logic                [                       STREAMS-1:0] stream_touch;
+
+  // Streams
+  pb_stream_view_t                                          views              [          STREAMS];
+  logic                [                       STREAMS-1:0] issue_req;
+  pb_log_entry_t                                            heads              [          STREAMS];
+  logic                [                       STREAMS-1:0] pop;
+  logic                [                       STREAMS-1:0] held;
+  logic                [                       STREAMS-1:0] staged;
+  logic                [                       STREAMS-1:0] block_issued;
+  logic                [                       STREAMS-1:0] block_alloc;
+  logic                [                       STREAMS-1:0] block_dropped;
+  logic                [                       STREAMS-1:0] read_req;
+  pb_log_line_t                                             read_line          [          STREAMS];
+  logic                [                       STREAMS-1:0] read_grant;
+  logic                [                       STREAMS-1:0] end_range;
+
+  // Log line check
+  logic                [                       STREAMS-1:0] line_valid;
+  pb_line_result_t                                          line_result;
+  logic                [             STREAM_FIFO_DEPTH-1:0] fifo_write;
+  pb_log_entry_t                                            fifo_data          [STREAM_FIFO_DEPTH];
+  logic                                                     check_log_bad;
+  logic                                                     check_end_check;
+  logic                                                     check_end_bad;
+  logic                                                     check_end_order;
+
+  // Probe stage
+  logic                [                       STREAMS-1:0] issue_grant;
+  logic                [                      STREAM_W-1:0] issue_idx;
+  logic                                                     issue_any;
+  logic                                                     issue_fire;
+  logic                                                     probe_valid_r;
+  pb_log_entry_t                                            probe_entry_r;
+  pb_stream_t                                               probe_stream_r;
+  pb_stream_gen_t                                           probe_gen_r;
+  logic                                                     probe_live;
+  logic                                                     probe_pause;
+  pb_stream_gen_t                                           probe_gen_now;
+  logic                                                     probe_stale;
+  logic                                                     probe_dup;
+  logic                                                     probe_skip;
+  logic                                                     probe_move;
+  logic                                                     probe_free;
+
+  // Allocation stage
+  logic                                                     alloc_valid_r;
+  pb_line_addr_t                                            alloc_addr_r;
+  pb_stream_t                                               alloc_stream_r;
+  pb_stream_gen_t                                           alloc_gen_r;
+  logic                                                     alloc_pause_r;
+  logic                                                     alloc_fire;
+  logic                                                     alloc_free;
+  logic                                                     alloc_drop;
+
+  // Prefetches waiting for the low channel
+  pb_stream_prefetch_t                                      prefetch_push;
+  logic                [                    PREFETCH_W-1:0] prefetch_head_bits;
+  pb_stream_prefetch_t                                      prefetch_head;
+  logic                                                     prefetch_full;
+  logic                                                     prefetch_empty;
+  logic                                                     prefetch_pop;
+  logic                [$clog2(PREFETCH_QUEUE_DEPTH+1)-1:0] prefetch_count;
+
+  // Low channel
+  logic                [                   LOW_SOURCES-1:0] low_request;
+  logic                [                   LOW_SOURCES-1:0] low_grant;
+  logic                [           $clog2(LOW_SOURCES)-1:0] low_idx;
+  logic                                                     low_any;
+  logic                                                     low_prefetch;
+  logic                                                     low_load;
+  logic                                                     low_valid_r;
+  pb_bank_req_t                                             low_req_r;
+  pb_bank_req_t                                             low_req_nxt;
+  pb_prefetch_id_t                                          read_id;
+
+  // Events
+  logic                [                  RANGE_OWED_W-1:0] range_owed_r;
+  logic                [                  RANGE_OWED_W-1:0] range_owed_nxt;
+  logic                [                  RANGE_OWED_W-1:0] range_sum;
+  pb_core_events_t                                          events_nxt;
+  pb_core_events_t                                          events_r;
+
+  assign capacity = pb_log_capacity(i_log_ways);
+  assign fetch_ptr_valid = i_fetch_ptr_valid && i_fetch_ptr.valid && i_stream_en;
+
+  // Look up the share of a new stream
+  pb_stream_lookup u_lookup (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_fetch_ptr_valid(fetch_ptr_valid),
+      .i_fetch_ptr_addr (i_fetch_ptr_addr),
+      .i_fetch_ptr      (i_fetch_ptr),
+      .i_fetch_stream   (victim_idx),
+      .i_shares         (i_shares),
+      .i_windows        (i_windows),
+      .i_capacity       (capacity),
+      .o_setup_valid    (setup_valid),
+      .o_setup          (setup)
+  );
+
+  // Make the touched streams most recent, in order of number
+  function automatic void make_recent(ref logic [STREAMS-1:0] older[STREAMS],
+                                      input logic [STREAMS-1:0] touch);
+    for (int stream = 0; stream < STREAMS; stream++) begin
+      if (touch[stream]) begin
+        older[stream] = '0;
+        for (int other = 0; other < STREAMS; other++) begin
+          if (other != stream) begin
+            older[other][stream] = 1'b1;
+          end
+        end
+      end
+    end
+  endfunction
+
+  // Apply this cycle's consumed block first, so that a pointer replaces the
+  // stream that is least recently active as it arrives
+  always_comb begin
+    older_touched = older_r;
+    make_recent(older_touched, stream_touch);
+  end
+
+  // Replace the least recently active stream
+  always_comb begin
+    victim_idx = '0;
+    for (int stream = 0; stream < STREAMS; stream++) begin
+      logic [STREAMS-1:0] self_mask;
+      self_mask = '0;
+      self_mask[stream] = 1'b1;
+      victim[stream] = ((older_touched[stream] | self_mask) == '1);
+      if (victim[stream]) begin
+        victim_idx = pb_stream_t'(stream);
+      end
+    end
+  end
+
+  assign replace = fetch_ptr_valid ? victim : '0;
+
+  // Order a consumed block's stream and a replaced stream of one cycle by
+  // number, the lower one older
+  always_comb begin
+    older_nxt = older_r;
+    make_recent(older_nxt, stream_touch | replace);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int stream = 0; stream < STREAMS; stream++) begin
+        for (int other = 0; other < STREAMS; other++) begin
+          older_r[stream][other] <= (stream < other);
+        end
+      end
+    end else begin
+      older_r <= older_nxt;
+    end
+  end
+
+  // Streams
+  for (genvar stream = 0; stream < STREAMS; stream++) begin : g_stream
+    assign setup_here[stream] = setup_valid && (setup.stream == pb_stream_t'(stream));
+    assign held[stream] = probe_valid_r && (probe_stream_r == pb_stream_t'(stream)) &&
+        (probe_gen_r == views[stream].gen);
+    assign staged[stream] = alloc_valid_r && (alloc_stream_r == pb_stream_t'(stream)) &&
+        (alloc_gen_r == views[stream].gen);
+    assign block_dropped[stream] = alloc_drop && (alloc_stream_r == pb_stream_t'(stream)) &&
+        (alloc_gen_r == views[stream].gen);
+    assign block_issued[stream] = probe_move && (probe_stream_r == pb_stream_t'(stream));
+    assign block_alloc[stream] = alloc_fire && (alloc_stream_r == pb_stream_t'(stream)) &&
+        (alloc_gen_r == views[stream].gen);
+
+    pb_stream #(
+        .STREAM_ID(stream)
+    ) u_stream (
+        .i_clk              (i_clk),
+        .i_rst_n            (i_rst_n),
+        .i_stream_en        (i_stream_en),
+        .i_replace          (replace[stream]),
+        .i_setup_valid      (setup_here[stream]),
+        .i_setup            (setup),
+        .i_windows          (i_windows),
+        .i_capacity         (capacity),
+        .i_line_valid       (line_valid[stream]),
+        .i_line_result      (line_result),
+        .i_fifo_write       (fifo_write),
+        .i_fifo_data        (fifo_data),
+        .o_issue_req        (issue_req[stream]),
+        .o_head             (heads[stream]),
+        .i_pop              (pop[stream]),
+        .i_held             (held[stream]),
+        .i_staged           (staged[stream]),
+        .i_held_pause       (probe_pause),
+        .i_block_issued     (block_issued[stream]),
+        .i_block_dropped    (block_dropped[stream]),
+        .i_block_alloc      (block_alloc[stream]),
+        .i_block_alloc_pause(alloc_pause_r),
+        .i_block_entry      (i_alloc_entry),
+        .o_read_req         (read_req[stream]),
+        .o_read_line        (read_line[stream]),
+        .i_read_grant       (read_grant[stream]),
+        .i_end              (i_end),
+        .o_view             (views[stream]),
+        .o_touch            (stream_touch[stream]),
+        .o_end_range        (end_range[stream])
+    );
+  end
+
+  // Check log lines and hand them to their streams
+  pb_stream_check u_check (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_pf_valid  (i_pf_valid),
+      .i_pf_beat   (i_pf_beat),
+      .i_views     (views),
+      .o_line_valid(line_valid),
+      .o_result    (line_result),
+      .o_fifo_write(fifo_write),
+      .o_fifo_data (fifo_data),
+      .o_log_bad   (check_log_bad),
+      .o_end_check (check_end_check),
+      .o_end_bad   (check_end_bad),
+      .o_end_order (check_end_order)
+  );
+
+  // Pick a stream to issue its head, taking turns
+  pb_rr_arb #(
+      .N(STREAMS)
+  ) u_issue_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (issue_req),
+      .i_advance  (issue_fire),
+      .o_grant    (issue_grant),
+      .o_grant_idx(issue_idx),
+      .o_any      (issue_any)
+  );
+
+  // Probe the SVB with the entry taken last cycle. An entry of a replaced or
+  // ended stream is dropped without a count. An entry whose line sits in the
+  // allocation stage is skipped too, because the SVB learns of that line
+  // only when its allocation completes.
+  assign o_probe_addr = probe_entry_r.addr;
+  assign probe_pause = !probe_entry_r.svb_hit;
+  assign probe_live = views[probe_stream_r].live;
+  assign probe_gen_now = views[probe_stream_r].gen;
+  assign probe_stale = !(probe_live && (probe_gen_now == probe_gen_r));
+  assign probe_dup = i_probe_hit || (alloc_valid_r && (alloc_addr_r == probe_entry_r.addr));
+  assign probe_skip = probe_valid_r && !probe_stale && probe_dup;
+  assign probe_move = probe_valid_r && !probe_stale && !probe_dup && i_stream_en && alloc_free;
+  assign probe_free = !probe_valid_r || probe_stale || probe_skip || probe_move;
+
+  assign issue_fire = issue_any && probe_free;
+  assign pop = issue_fire ? issue_grant : '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      probe_valid_r  <= 1'b0;
+      probe_entry_r  <= '0;
+      probe_stream_r <= '0;
+      probe_gen_r    <= '0;
+    end else if (issue_fire) begin
+      probe_valid_r  <= 1'b1;
+      probe_entry_r  <= heads[issue_idx];
+      probe_stream_r <= issue_idx;
+      probe_gen_r    <= views[issue_idx].gen;
+    end else if (probe_free) begin
+      probe_valid_r <= 1'b0;
+    end
+  end
+
+  // Ask the SVB for an entry, with room kept for the request behind it. The
+  // request waits in place while streaming is disabled, and it is dropped
+  // once its stream is replaced or ended.
+  assign alloc_drop = alloc_valid_r && ((alloc_gen_r != views[alloc_stream_r].gen) ||
+                                        views[alloc_stream_r].ended);
+  assign o_alloc_valid = alloc_valid_r && !alloc_drop && !prefetch_full && i_stream_en;
+  assign o_alloc_addr = alloc_addr_r;
+  assign o_alloc_stream = alloc_stream_r;
+  assign o_alloc_gen = alloc_gen_r;
+  assign alloc_fire = o_alloc_valid && i_alloc_ready;
+  assign alloc_free = !alloc_valid_r || alloc_fire || alloc_drop;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      alloc_valid_r  <= 1'b0;
+      alloc_addr_r   <= '0;
+      alloc_stream_r <= '0;
+      alloc_gen_r    <= '0;
+      alloc_pause_r  <= 1'b0;
+    end else if (probe_move) begin
+      alloc_valid_r  <= 1'b1;
+      alloc_addr_r   <= probe_entry_r.addr;
+      alloc_stream_r <= probe_stream_r;
+      alloc_gen_r    <= probe_gen_r;
+      alloc_pause_r  <= probe_pause;
+    end else if (alloc_fire || alloc_drop) begin
+      alloc_valid_r <= 1'b0;
+    end
+  end
+
+  // Queue the prefetch with its SVB entry
+  always_comb begin
+    prefetch_push = '0;
+    prefetch_push.addr = alloc_addr_r;
+    prefetch_push.id.stream = alloc_stream_r;
+    prefetch_push.id.gen = alloc_gen_r;
+    prefetch_push.id.entry = i_alloc_entry;
+  end
+
+  pb_fifo #(
+      .WIDTH(PREFETCH_W),
+      .DEPTH(PREFETCH_QUEUE_DEPTH)
+  ) u_prefetch_queue (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (alloc_fire),
+      .i_wdata(prefetch_push),
+      .o_full (prefetch_full),
+      .i_pop  (prefetch_pop),
+      .o_rdata(prefetch_head_bits),
+      .o_empty(prefetch_empty),
+      .o_count(prefetch_count)
+  );
+
+  assign prefetch_head = pb_stream_prefetch_t'(prefetch_head_bits);
+
+  // Share the low channel between log reads and prefetches, taking turns. No
+  // read starts in a cycle that replaces a stream, because it could be the
+  // replaced stream's.
+  assign low_request   = {!prefetch_empty, read_req & ~{STREAMS{fetch_ptr_valid}}};
+
+  pb_rr_arb #(
+      .N(LOW_SOURCES)
+  ) u_low_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (low_request),
+      .i_advance  (low_load),
+      .o_grant    (low_grant),
+      .o_grant_idx(low_idx),
+      .o_any      (low_any)
+  );
+
+  assign low_load = low_any && (!low_valid_r || i_low_ready);
+  assign read_grant = low_load ? low_grant[STREAMS-1:0] : '0;
+  assign low_prefetch = low_grant[PREFETCH_SOURCE];
+  assign prefetch_pop = low_load && low_prefetch;
+
+  // Build the request of the winner
+  always_comb begin
+    read_id = '0;
+    read_id.stream = pb_stream_t'(low_idx);
+    read_id.gen = views[pb_stream_t'(low_idx)].gen;
+
+    low_req_nxt = '0;
+    low_req_nxt.core = pb_core_t'(CORE_ID);
+    if (low_prefetch) begin
+      low_req_nxt.op   = RQ_PREFETCH;
+      low_req_nxt.id   = REQ_ID_W'(prefetch_head.id);
+      low_req_nxt.addr = prefetch_head.addr;
+    end else begin
+      low_req_nxt.op = RQ_LOG_READ;
+      low_req_nxt.id = REQ_ID_W'(read_id);
+      low_req_nxt.log_line = read_line[pb_stream_t'(low_idx)];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      low_valid_r <= 1'b0;
+      low_req_r   <= '0;
+    end else if (low_load) begin
+      low_valid_r <= 1'b1;
+      low_req_r   <= low_req_nxt;
+    end else if (i_low_ready) begin
+      low_valid_r <= 1'b0;
+    end
+  end
+
+  assign o_low_valid = low_valid_r;
+  assign o_low_req   = low_req_r;
+
+  // Owe one range ending per stream that ended this way, and pulse one a cycle
+  always_comb begin
+    range_sum = range_owed_r + RANGE_OWED_W'(setup_valid && !setup.ok);
+    for (int stream = 0; stream < STREAMS; stream++) begin
+      range_sum = range_sum + RANGE_OWED_W'(end_range[stream]);
+    end
+    range_owed_nxt = range_sum - RANGE_OWED_W'(range_sum != '0);
+  end
+
+  // Register the events
+  always_comb begin
+    events_nxt                  = '0;
+    events_nxt.stream_alloc     = fetch_ptr_valid;
+    events_nxt.stream_end_check = check_end_check;
+    events_nxt.stream_end_bad   = check_end_bad;
+    events_nxt.stream_end_order = check_end_order;
+    events_nxt.stream_end_range = (range_sum != '0);
+    events_nxt.prefetch_issued  = low_valid_r && i_low_ready && (low_req_r.op == RQ_PREFETCH);
+    events_nxt.prefetch_skipped = probe_skip;
+    events_nxt.log_read         = low_valid_r && i_low_ready && (low_req_r.op == RQ_LOG_READ);
+    events_nxt.log_bad          = check_log_bad;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      range_owed_r <= '0;
+      events_r     <= '0;
+    end else begin
+      range_owed_r <= range_owed_nxt;
+      events_r     <= events_nxt;
+    end
+  end
+
+  assign o_events = events_r;
+
+  logic unused_count;
+  assign unused_count = ^{prefetch_count, low_idx};
+
+`ifndef SYNTHESIS
+  // Skip the first cycle after a reset, whose past values are those of the reset
+  logic check_en_r;
+
+  always_ff @(posedge i_clk) check_en_r <= i_rst_n;
+
+  a_one_stream_per_replace :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) fetch_ptr_valid ? $onehot(
+      replace
+  ) : (replace == '0))
+  else $error("pb_stream_engine %0d: replacement of streams %b", CORE_ID, replace);
+
+  a_low_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+    o_low_valid && !i_low_ready |=> o_low_valid && $stable(
+      o_low_req
+  ))
+  else $error("pb_stream_engine %0d: low request changed before it was taken", CORE_ID);
+
+  a_alloc_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+    o_alloc_valid && !i_alloc_ready |=> alloc_drop || !i_stream_en ||
+      (o_alloc_valid && $stable(
+      {o_alloc_addr, o_alloc_stream, o_alloc_gen}
+  )))
+  else $error("pb_stream_engine %0d: SVB allocation withdrawn before it was taken", CORE_ID);
+
+  a_low_ops :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+    o_low_valid |-> o_low_req.op inside {RQ_PREFETCH, RQ_LOG_READ})
+  else $error("pb_stream_engine %0d: low request op %0d", CORE_ID, o_low_req.op);
+
+  a_range_owed_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+    int'(range_owed_r) + STREAMS + 1 < 2 ** RANGE_OWED_W)
+  else $error("pb_stream_engine %0d: %0d range endings owed", CORE_ID, range_owed_r);
+`endif
+
+endmodule
