@@ -4,10 +4,10 @@ Registers
 
 The register block ``pb_regs`` is how you configure, maintain and observe Phobos-L2 from
 software. It sits on a 32-bit APB slave port with a 12-bit byte address. It holds the per-core
-enables, way masks and log shares, starts maintenance commands, counts core and bank events, and
-records errors. It also drives the level interrupt ``o_irq``. The same map serves the full build
-(8 banks of 512 sets) and the reduced build (2 banks of 256 sets). Software reads ``GEOMETRY`` to
-size itself.
+enables, way masks and log shares, starts maintenance commands, counts core, bank and fabric
+interface events, and records errors. It also drives the level interrupt ``o_irq``. The same map
+serves the full build (8 banks of 512 sets) and the reduced build (2 banks of 256 sets). Software
+reads ``GEOMETRY`` to size itself.
 
 The register offsets and fields below come from one table, ``sw/regs_table.py``. The generator
 ``sw/gen_regs.py`` writes the C header ``sw/pb_l2_regs.h``, the RTL constant package
@@ -111,11 +111,16 @@ a log way.
 Reading the counters
 ~~~~~~~~~~~~~~~~~~~~
 
-Each core and each bank has one 32-bit counter per event, listed in the event tables above. A
-counter adds one for every cycle in which its event is signalled, and it wraps from 0xFFFFFFFF to
-zero. At 450 MHz a counter that counts every cycle wraps after about 9.5 seconds, so read the
-counters more often than that and take differences modulo 2\ :sup:`32`. Each read samples one
-counter, and reads of several counters are not a single snapshot.
+Each core, each bank and the fabric interface has one 32-bit counter per event, listed in the
+event tables above. A counter adds one for every cycle in which its event is signalled, and it
+wraps from 0xFFFFFFFF to zero. At 450 MHz a counter that counts every cycle wraps after about 9.5
+seconds, so read the counters more often than that and take differences modulo 2\ :sup:`32`. Each
+read samples one counter, and reads of several counters are not a single snapshot.
+
+``FABRIC_COUNT`` event ``WB_LINES`` is a level rather than an event. It adds the number of
+writeback buffer lines in use (0 to 32) every cycle, so its difference between two reads divided by
+the cycles between them is the mean occupancy of the buffer. It can wrap after about 0.3 seconds,
+so read it at least that often.
 
 Writing 1 to ``CTRL.COUNT_CLEAR`` clears every event counter and ``ERR_COUNT`` at the end of the
 second access cycle of that write. Events signalled from that cycle on are counted, and earlier
@@ -126,8 +131,9 @@ the reduced build) decode normally and read zero.
 Reading the error log
 ~~~~~~~~~~~~~~~~~~~~~
 
-Errors come from every bank, from ``NUM_TOP_ERR`` top-level sources (the core ports and the fabric
-interface, two by default) and from the configuration checks. When several sources report in the
+Errors come from every bank, from the fabric interface and from the configuration checks. The
+core ports report no error of their own, because a snoop answer that matches no snoop is caught
+by the bank's trackers and reported by the bank. When several sources report in the
 same cycle, the one with the highest priority is recorded and all of them are counted.
 
 .. list-table::
@@ -139,7 +145,7 @@ same cycle, the one with the highest priority is recorded and all of them are co
    * - Highest
      - Banks 0 to ``NUM_BANKS`` - 1, in bank order
    * -
-     - Top-level sources 0 to ``NUM_TOP_ERR`` - 1
+     - The fabric interface
    * -
      - Log share check of cores 0 to 3
    * - Lowest
@@ -164,8 +170,8 @@ arrives in the cycle of the clear, the bit stays set. A report reaches the error
 Block ports
 -----------
 
-The top level instantiates ``pb_regs`` with these ports. ``NUM_TOP_ERR`` is a parameter (default
-2).
+The top level instantiates ``pb_regs`` with these ports. ``NUM_TOP_ERR`` is 1, the fabric
+interface.
 
 .. list-table::
    :header-rows: 1
@@ -195,6 +201,10 @@ The top level instantiates ``pb_regs`` with these ports. ``NUM_TOP_ERR`` is a pa
    * - ``i_core_events[NUM_CORES]``, ``i_bank_events[NUM_BANKS]``
      - in
      - Event pulses (``pb_core_events_t``, ``pb_bank_events_t``)
+   * - ``i_fabric_events``
+     - in
+     - Event pulses and writeback buffer level of the fabric interface
+       (``pb_fabric_events_t``)
    * - ``i_bank_err_valid[NUM_BANKS]``, ``i_bank_err[NUM_BANKS]``
      - in
      - Error reports of the banks (``pb_err_rec_t``)
@@ -230,7 +240,8 @@ simulators of ``make test``. It keeps its own model of this guide and checks the
 - Maintenance commands and their refusals (busy, before the engine reacts, before ``INIT_DONE``,
   unknown operations, ranges and log way limits), the command pulses, ``DONE`` and ``ERROR``.
 - Every event counter under random pulses and with every event in every cycle, and a clear while
-  events run, to the exact cycle.
+  events run, to the exact cycle. The writeback buffer level is driven with random values and
+  with the full buffer.
 - Error capture with simultaneous sources and in consecutive cycles, priority, overflow, release,
   the interrupt status and enable, and ``o_irq``.
 - Both configuration checks, including a share that ends exactly at the capacity, a shrink that

@@ -184,6 +184,18 @@ COUNTERS = [
         ("DATA_CORRECTED", "Corrected data errors"),
         ("UNCORRECTABLE", "Uncorrectable errors"),
     ], "pb_bank_events_t"),
+    Counters("FABRIC_COUNT", 0x800, 0x80, 1, "fabric interface", [
+        ("REQ_READ", "ReadShared and ReadUnique requests sent for demand"),
+        ("REQ_PREFETCH", "Reads sent for stream prefetches"),
+        ("REQ_CMO", "CleanShared, CleanInvalid and MakeInvalid requests"),
+        ("REQ_WRITE", "WriteBack and WriteClean requests"),
+        ("REQ_EVICT", "Evict requests"),
+        ("REQ_AGED", "Prefetch reads and writebacks sent after waiting past the aging limit"),
+        ("SNOOP", "Snoops taken from the fabric"),
+        ("SNOOP_DATA", "Snoop responses that carry data"),
+        ("FABRIC_ID_ERROR", "Read data or completions with no live transaction"),
+        ("WB_LINES", "Writeback buffer lines in use, added every cycle"),
+    ], "pb_fabric_events_t"),
 ]
 
 ENUMS = [ERROR_KINDS, MAINT_OPS]

@@ -1,4 +1,5 @@
 rtl/pb_pkg.sv
+rtl/top/pb_fabric_pkg.sv
 rtl/top/pb_regs_map.sv
 rtl/top/pb_regs_counters.sv
 rtl/top/pb_regs_errlog.sv

@@ -2,9 +2,12 @@
 
 module tb_pb_regs;
   import pb_pkg::*;
+  import pb_fabric_pkg::*;
 
-  localparam int CORE_EVENTS = 15;
+  localparam int CORE_EVENTS = 21;
   localparam int BANK_EVENTS = 14;
+  localparam int FABRIC_EVENTS = 10;
+  localparam int FABRIC_WB_LINES = 9;
   localparam int MAP_BANKS = 8;
   localparam int SOURCES = NUM_BANKS + NUM_TOP_ERR + 2 * NUM_CORES;
   localparam int INIT_CYCLES = 1500;
@@ -34,7 +37,8 @@ module tb_pb_regs;
   localparam logic [11:0] R_ERR_IRQ_ENABLE = 12'h0E4;
   localparam logic [11:0] R_CORE_COUNT = 12'h200;
   localparam logic [11:0] R_BANK_COUNT = 12'h400;
-  localparam int COUNT_STRIDE = 'h40;
+  localparam logic [11:0] R_FABRIC_COUNT = 12'h800;
+  localparam int COUNT_STRIDE = 'h80;
   localparam logic [31:0] ID_VALUE = 32'h5042_0100;
   localparam logic [15:0] IRQ_KINDS = 16'h0FFE;
   localparam int CLEAR_BIT = 31;
@@ -46,19 +50,20 @@ module tb_pb_regs;
   localparam logic [2:0] OP_SHRINK = 3'd4;
 
   // Design under test
-  logic                               clk;
-  logic                               rst_n;
-  pb_cfg_t                            cfg;
-  logic                               maint_cmd_valid;
-  pb_maint_cmd_t                      maint_cmd;
-  pb_maint_status_t                   maint_status;
-  pb_core_events_t                    core_events     [  NUM_CORES];
-  pb_bank_events_t                    bank_events     [  NUM_BANKS];
-  logic             [  NUM_BANKS-1:0] bank_err_valid;
-  pb_err_rec_t                        bank_err        [  NUM_BANKS];
-  logic             [NUM_TOP_ERR-1:0] top_err_valid;
-  pb_err_rec_t                        top_err         [NUM_TOP_ERR];
-  logic                               irq;
+  logic                                clk;
+  logic                                rst_n;
+  pb_cfg_t                             cfg;
+  logic                                maint_cmd_valid;
+  pb_maint_cmd_t                       maint_cmd;
+  pb_maint_status_t                    maint_status;
+  pb_core_events_t                     core_events     [  NUM_CORES];
+  pb_bank_events_t                     bank_events     [  NUM_BANKS];
+  pb_fabric_events_t                   fabric_events;
+  logic              [  NUM_BANKS-1:0] bank_err_valid;
+  pb_err_rec_t                         bank_err        [  NUM_BANKS];
+  logic              [NUM_TOP_ERR-1:0] top_err_valid;
+  pb_err_rec_t                         top_err         [NUM_TOP_ERR];
+  logic                                irq;
 
   tb_pb_regs_apb apb (.clk(clk));
 
@@ -79,6 +84,7 @@ module tb_pb_regs;
       .i_maint_status(maint_status),
       .i_core_events(core_events),
       .i_bank_events(bank_events),
+      .i_fabric_events(fabric_events),
       .i_bank_err_valid(bank_err_valid),
       .i_bank_err(bank_err),
       .i_top_err_valid(top_err_valid),
@@ -104,9 +110,9 @@ module tb_pb_regs;
     logic             [NUM_CORES-1:0] stream_en;
     logic             [NUM_CORES-1:0] log_en;
     logic                             mem_fill_en;
-    logic             [         15:0] way_mask       [NUM_CORES];
-    logic             [         12:0] share_base     [NUM_CORES];
-    logic             [         13:0] share_lines    [NUM_CORES];
+    logic             [         15:0] way_mask       [    NUM_CORES];
+    logic             [         12:0] share_base     [    NUM_CORES];
+    logic             [         13:0] share_lines    [    NUM_CORES];
     logic             [          2:0] cmd_op;
     logic             [          3:0] cmd_way;
     logic             [          2:0] cmd_bank;
@@ -122,9 +128,10 @@ module tb_pb_regs;
     logic             [         15:0] irq_enable;
     logic             [NUM_CORES-1:0] log_blocked;
     logic             [NUM_CORES-1:0] mask_empty;
-    logic             [         31:0] core_count     [NUM_CORES] [CORE_EVENTS];
-    logic             [         31:0] bank_count     [NUM_BANKS] [BANK_EVENTS];
-    pb_maint_cmd_t                    expected_cmds  [        $];
+    logic             [         31:0] core_count     [    NUM_CORES] [CORE_EVENTS];
+    logic             [         31:0] bank_count     [    NUM_BANKS] [BANK_EVENTS];
+    logic             [         31:0] fabric_count   [FABRIC_EVENTS];
+    pb_maint_cmd_t                    expected_cmds  [            $];
     pb_maint_status_t                 status;
     longint                           clear_from;
     int                               mismatches;
@@ -208,6 +215,7 @@ module tb_pb_regs;
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
         for (int index = 0; index < BANK_EVENTS; index++) bank_count[bank][index] = '0;
       end
+      for (int index = 0; index < FABRIC_EVENTS; index++) fabric_count[index] = '0;
       cmd_op = '0;
       cmd_way = '0;
       cmd_bank = '0;
@@ -298,6 +306,11 @@ module tb_pb_regs;
           block = (offset - int'(R_BANK_COUNT)) / COUNT_STRIDE;
           if (offset >= int'(R_BANK_COUNT) && block < MAP_BANKS && index < BANK_EVENTS) begin
             if (block < NUM_BANKS) value = bank_count[block][index];
+            return 1'b1;
+          end
+          block = (offset - int'(R_FABRIC_COUNT)) / COUNT_STRIDE;
+          if (offset >= int'(R_FABRIC_COUNT) && block < 1 && index < FABRIC_EVENTS) begin
+            value = fabric_count[index];
             return 1'b1;
           end
           return 1'b0;
@@ -437,6 +450,7 @@ module tb_pb_regs;
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
         for (int index = 0; index < BANK_EVENTS; index++) bank_count[bank][index] = '0;
       end
+      for (int index = 0; index < FABRIC_EVENTS; index++) fabric_count[index] = '0;
     endfunction
   endclass
 
@@ -450,17 +464,23 @@ module tb_pb_regs;
       1: events.svb_hit = value;
       2: events.svb_claim_hit = value;
       3: events.stream_alloc = value;
-      4: events.stream_check_fail = value;
-      5: events.prefetch_issued = value;
-      6: events.block_consumed = value;
-      7: events.block_discarded = value;
-      8: events.block_invalidated = value;
-      9: events.block_dropped = value;
-      10: events.log_entry = value;
-      11: events.log_entry_drop = value;
-      12: events.log_read = value;
-      13: events.log_write = value;
-      default: events.log_bad = value;
+      4: events.stream_end_check = value;
+      5: events.stream_end_bad = value;
+      6: events.stream_end_order = value;
+      7: events.stream_end_range = value;
+      8: events.prefetch_issued = value;
+      9: events.prefetch_skipped = value;
+      10: events.block_consumed = value;
+      11: events.block_discarded = value;
+      12: events.block_invalidated = value;
+      13: events.block_dropped = value;
+      14: events.log_entry = value;
+      15: events.log_entry_drop = value;
+      16: events.log_read = value;
+      17: events.log_write = value;
+      18: events.log_bad = value;
+      19: events.index_issued = value;
+      default: events.index_drop = value;
     endcase
     return events;
   endfunction
@@ -487,15 +507,36 @@ module tb_pb_regs;
     return events;
   endfunction
 
+  // The last fabric event is the writeback buffer level, added every cycle
+  function automatic pb_fabric_events_t with_fabric_event(pb_fabric_events_t events, int index,
+                                                          int value);
+    /* verilator no_inline_task */
+    case (index)
+      0: events.req_read = 1'(value);
+      1: events.req_prefetch = 1'(value);
+      2: events.req_cmo = 1'(value);
+      3: events.req_write = 1'(value);
+      4: events.req_evict = 1'(value);
+      5: events.req_aged = 1'(value);
+      6: events.snoop = 1'(value);
+      7: events.snoop_data = 1'(value);
+      8: events.fabric_id_error = 1'(value);
+      default: events.wb_lines = WB_COUNT_W'(value);
+    endcase
+    return events;
+  endfunction
+
   // Clock
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
   // Drive random event pulses and count them
   always @(negedge clk) begin
-    pb_core_events_t core_word;
-    pb_bank_events_t bank_word;
-    logic            pulse;
+    pb_core_events_t   core_word;
+    pb_bank_events_t   bank_word;
+    pb_fabric_events_t fabric_word;
+    logic              pulse;
+    int                step;
     if (apb.cycle == model.clear_from) model.clear_counts();
     for (int core = 0; core < NUM_CORES; core++) begin
       core_word = '0;
@@ -515,6 +556,17 @@ module tb_pb_regs;
       end
       bank_events[bank] = bank_word;
     end
+    fabric_word = '0;
+    for (int index = 0; index < FABRIC_EVENTS; index++) begin
+      pulse = events_on && ($urandom_range(0, 99) < event_percent);
+      step  = int'(pulse);
+      if (index == FABRIC_WB_LINES && pulse) begin
+        step = (event_percent == 100) ? WB_LINES : $urandom_range(1, WB_LINES);
+      end
+      fabric_word = with_fabric_event(fabric_word, index, step);
+      model.fabric_count[index] = model.fabric_count[index] + 32'(step);
+    end
+    fabric_events = fabric_word;
   end
 
   // Model the maintenance engine
@@ -703,8 +755,9 @@ module tb_pb_regs;
   endtask
 
   task automatic sweep_counters();
-    sweep_range(R_CORE_COUNT, 12'h2FC);
-    sweep_range(R_BANK_COUNT, 12'h5FC);
+    sweep_range(R_CORE_COUNT, 12'h3FC);
+    sweep_range(R_BANK_COUNT, 12'h7FC);
+    sweep_range(R_FABRIC_COUNT, 12'h87C);
   endtask
 
   // Compare the configuration outputs with the model
@@ -835,6 +888,13 @@ module tb_pb_regs;
         12'h43C,
         12'h5C4,
         12'h600,
+        12'h254,
+        12'h258,
+        12'h7B4,
+        12'h800,
+        12'h824,
+        12'h828,
+        12'h880,
         12'hFFC,
         12'h011,
         12'h042,

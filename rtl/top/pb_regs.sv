@@ -2,6 +2,7 @@
 
 module pb_regs
   import pb_pkg::*;
+  import pb_fabric_pkg::*;
   import pb_regs_map_pkg::*;
 (
     input logic i_clk,
@@ -24,13 +25,14 @@ module pb_regs
     input  pb_maint_status_t i_maint_status,
 
     // Events and errors
-    input  pb_core_events_t                   i_core_events   [  NUM_CORES],
-    input  pb_bank_events_t                   i_bank_events   [  NUM_BANKS],
-    input  logic            [  NUM_BANKS-1:0] i_bank_err_valid,
-    input  pb_err_rec_t                       i_bank_err      [  NUM_BANKS],
-    input  logic            [NUM_TOP_ERR-1:0] i_top_err_valid,
-    input  pb_err_rec_t                       i_top_err       [NUM_TOP_ERR],
-    output logic                              o_irq
+    input  pb_core_events_t                     i_core_events   [  NUM_CORES],
+    input  pb_bank_events_t                     i_bank_events   [  NUM_BANKS],
+    input  pb_fabric_events_t                   i_fabric_events,
+    input  logic              [  NUM_BANKS-1:0] i_bank_err_valid,
+    input  pb_err_rec_t                         i_bank_err      [  NUM_BANKS],
+    input  logic              [NUM_TOP_ERR-1:0] i_top_err_valid,
+    input  pb_err_rec_t                         i_top_err       [NUM_TOP_ERR],
+    output logic                                o_irq
 );
 
   localparam int NUM_CFG_ERR = 2 * NUM_CORES;
@@ -50,7 +52,8 @@ module pb_regs
   typedef enum logic [1:0] {
     READ_MISC,
     READ_CORE_COUNT,
-    READ_BANK_COUNT
+    READ_BANK_COUNT,
+    READ_FABRIC_COUNT
   } read_source_e;
 
   // Check the map against the build
@@ -88,6 +91,7 @@ module pb_regs
   logic                                 misc_hit;
   int                                   core_offset;
   int                                   bank_offset;
+  int                                   fabric_offset;
   logic          [   COUNT_EVENT_W-1:0] read_event;
   word_t                                read_data;
   word_t                                prdata_nxt;
@@ -114,10 +118,10 @@ module pb_regs
   logic          [       NUM_CORES-1:0] log_en_r;
   logic                                 mem_fill_en_nxt;
   logic                                 mem_fill_en_r;
-  pb_way_mask_t                         way_mask_nxt       [           NUM_CORES];
-  pb_way_mask_t                         way_mask_r         [           NUM_CORES];
-  pb_log_share_t                        log_share_nxt      [           NUM_CORES];
-  pb_log_share_t                        log_share_r        [           NUM_CORES];
+  pb_way_mask_t                         way_mask_nxt       [             NUM_CORES];
+  pb_way_mask_t                         way_mask_r         [             NUM_CORES];
+  pb_log_share_t                        log_share_nxt      [             NUM_CORES];
+  pb_log_share_t                        log_share_r        [             NUM_CORES];
 
   // Configuration checks
   logic          [       NUM_CORES-1:0] share_fits;
@@ -127,14 +131,14 @@ module pb_regs
   logic          [       NUM_CORES-1:0] mask_empty;
   logic          [       NUM_CORES-1:0] mask_reported_r;
   logic          [     NUM_CFG_ERR-1:0] cfg_err_valid;
-  pb_err_rec_t                          cfg_err            [         NUM_CFG_ERR];
+  pb_err_rec_t                          cfg_err            [           NUM_CFG_ERR];
 
   // Configuration outputs
   logic          [       NUM_CORES-1:0] cfg_stream_en_r;
   logic          [       NUM_CORES-1:0] cfg_log_en_r;
   logic                                 cfg_mem_fill_en_r;
-  pb_way_mask_t                         cfg_way_mask_r     [           NUM_CORES];
-  pb_log_share_t                        cfg_log_share_r    [           NUM_CORES];
+  pb_way_mask_t                         cfg_way_mask_r     [             NUM_CORES];
+  pb_log_share_t                        cfg_log_share_r    [             NUM_CORES];
 
   // Maintenance
   logic          [  MAINT_CMD_OP_W-1:0] cmd_op;
@@ -156,8 +160,9 @@ module pb_regs
   logic                                 maint_error_r;
 
   // Counters and error log
-  word_t                                core_window        [CORE_COUNT_INSTANCES];
-  word_t                                bank_window        [BANK_COUNT_INSTANCES];
+  word_t                                core_window        [  CORE_COUNT_INSTANCES];
+  word_t                                bank_window        [  BANK_COUNT_INSTANCES];
+  word_t                                fabric_window      [FABRIC_COUNT_INSTANCES];
   logic                                 err_valid;
   logic                                 err_overflow;
   pb_err_rec_t                          err_record;
@@ -170,8 +175,8 @@ module pb_regs
   word_t                                ctrl_value;
   word_t                                log_status_value;
   word_t                                cfg_status_value;
-  word_t                                way_mask_value     [           NUM_CORES];
-  word_t                                log_share_value    [           NUM_CORES];
+  word_t                                way_mask_value     [             NUM_CORES];
+  word_t                                log_share_value    [             NUM_CORES];
   word_t                                maint_cmd_value;
   word_t                                maint_status_value;
   word_t                                err_status_value;
@@ -340,6 +345,7 @@ module pb_regs
   always_comb begin
     core_offset = int'(i_paddr) - int'(CORE_COUNT_BASE);
     bank_offset = int'(i_paddr) - int'(BANK_COUNT_BASE);
+    fabric_offset = int'(i_paddr) - int'(FABRIC_COUNT_BASE);
     read_event = i_paddr[COUNT_EVENT_LSB+:COUNT_EVENT_W];
 
     mapped_nxt = misc_hit;
@@ -358,6 +364,12 @@ module pb_regs
       mapped_nxt = 1'b1;
       read_source_nxt = READ_BANK_COUNT;
       read_instance_nxt = bank_offset[COUNT_INSTANCE_LSB+:INSTANCE_W];
+    end
+    if (i_paddr[COUNT_EVENT_LSB-1:0] == '0 && fabric_offset >= 0 &&
+        fabric_offset < FABRIC_COUNT_STRIDE * FABRIC_COUNT_INSTANCES &&
+        int'(read_event) < FABRIC_COUNT_EVENTS) begin
+      mapped_nxt = 1'b1;
+      read_source_nxt = READ_FABRIC_COUNT;
     end
   end
 
@@ -406,6 +418,7 @@ module pb_regs
         read_data |= bank_window[bank];
       end
     end
+    if (read_source_r == READ_FABRIC_COUNT) read_data |= fabric_window[0];
 
     prdata_nxt  = '0;
     pslverr_nxt = 1'b0;
@@ -605,11 +618,13 @@ module pb_regs
       .i_rst_n(i_rst_n),
       .i_core_events(i_core_events),
       .i_bank_events(i_bank_events),
+      .i_fabric_events(i_fabric_events),
       .i_clear(count_clear),
       .i_sample(access_start),
       .i_event(read_event),
       .o_core_window(core_window),
-      .o_bank_window(bank_window)
+      .o_bank_window(bank_window),
+      .o_fabric_window(fabric_window)
   );
 
   // Error log

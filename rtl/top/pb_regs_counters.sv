@@ -2,28 +2,33 @@
 
 module pb_regs_counters
   import pb_pkg::*;
+  import pb_fabric_pkg::*;
   import pb_regs_map_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,
 
     // Event pulses
-    input pb_core_events_t i_core_events[NUM_CORES],
-    input pb_bank_events_t i_bank_events[NUM_BANKS],
+    input pb_core_events_t   i_core_events  [NUM_CORES],
+    input pb_bank_events_t   i_bank_events  [NUM_BANKS],
+    input pb_fabric_events_t i_fabric_events,
 
     // Clear and read windows
     input  logic                     i_clear,
     input  logic                     i_sample,
     input  logic [COUNT_EVENT_W-1:0] i_event,
-    output logic [   MAP_DATA_W-1:0] o_core_window[CORE_COUNT_INSTANCES],
-    output logic [   MAP_DATA_W-1:0] o_bank_window[BANK_COUNT_INSTANCES]
+    output logic [   MAP_DATA_W-1:0] o_core_window  [  CORE_COUNT_INSTANCES],
+    output logic [   MAP_DATA_W-1:0] o_bank_window  [  BANK_COUNT_INSTANCES],
+    output logic [   MAP_DATA_W-1:0] o_fabric_window[FABRIC_COUNT_INSTANCES]
 );
 
   localparam int CORE_EVENTS = $bits(pb_core_events_t);
   localparam int BANK_EVENTS = $bits(pb_bank_events_t);
+  localparam int FABRIC_EVENTS = FABRIC_COUNT_EVENTS;
   localparam int COUNT_W = MAP_DATA_W;
 
   typedef logic [COUNT_W-1:0] count_t;
+  typedef logic [WB_COUNT_W-1:0] fabric_step_t;
 
   // Check the map against the event structures
   if (CORE_EVENTS != CORE_COUNT_EVENTS || NUM_CORES != CORE_COUNT_INSTANCES) begin : g_core_check
@@ -44,19 +49,37 @@ module pb_regs_counters
         BANK_EVENTS
     );
   end
+  if ($bits(
+          pb_fabric_events_t
+      ) != FABRIC_EVENTS - 1 + WB_COUNT_W || FABRIC_COUNT_INSTANCES != 1) begin : g_fabric_check
+    $error(
+        "fabric counters: map has %0d x %0d, design has %0d bits",
+        FABRIC_COUNT_INSTANCES,
+        FABRIC_EVENTS,
+        $bits(
+            pb_fabric_events_t
+        )
+    );
+  end
 
-  logic   [CORE_EVENTS-1:0] core_pulse_nxt [NUM_CORES];
-  logic   [CORE_EVENTS-1:0] core_pulse_r   [NUM_CORES];
-  logic   [BANK_EVENTS-1:0] bank_pulse_nxt [NUM_BANKS];
-  logic   [BANK_EVENTS-1:0] bank_pulse_r   [NUM_BANKS];
-  count_t                   core_count_nxt [NUM_CORES] [CORE_EVENTS];
-  count_t                   core_count_r   [NUM_CORES] [CORE_EVENTS];
-  count_t                   bank_count_nxt [NUM_BANKS] [BANK_EVENTS];
-  count_t                   bank_count_r   [NUM_BANKS] [BANK_EVENTS];
-  count_t                   core_window_nxt[NUM_CORES];
-  count_t                   core_window_r  [NUM_CORES];
-  count_t                   bank_window_nxt[NUM_BANKS];
-  count_t                   bank_window_r  [NUM_BANKS];
+  logic         [CORE_EVENTS-1:0] core_pulse_nxt    [    NUM_CORES];
+  logic         [CORE_EVENTS-1:0] core_pulse_r      [    NUM_CORES];
+  logic         [BANK_EVENTS-1:0] bank_pulse_nxt    [    NUM_BANKS];
+  logic         [BANK_EVENTS-1:0] bank_pulse_r      [    NUM_BANKS];
+  count_t                         core_count_nxt    [    NUM_CORES] [CORE_EVENTS];
+  count_t                         core_count_r      [    NUM_CORES] [CORE_EVENTS];
+  count_t                         bank_count_nxt    [    NUM_BANKS] [BANK_EVENTS];
+  count_t                         bank_count_r      [    NUM_BANKS] [BANK_EVENTS];
+  count_t                         core_window_nxt   [    NUM_CORES];
+  count_t                         core_window_r     [    NUM_CORES];
+  count_t                         bank_window_nxt   [    NUM_BANKS];
+  count_t                         bank_window_r     [    NUM_BANKS];
+  fabric_step_t                   fabric_step_nxt   [FABRIC_EVENTS];
+  fabric_step_t                   fabric_step_r     [FABRIC_EVENTS];
+  count_t                         fabric_count_nxt  [FABRIC_EVENTS];
+  count_t                         fabric_count_r    [FABRIC_EVENTS];
+  count_t                         fabric_window_nxt;
+  count_t                         fabric_window_r;
 
   // Number events in declaration order
   // The first field of a packed structure is its top bit, so event e is bit EVENTS-1-e.
@@ -71,6 +94,20 @@ module pb_regs_counters
         bank_pulse_nxt[bank][event_index] = i_bank_events[bank][BANK_EVENTS-1-event_index];
       end
     end
+  end
+
+  // Name the fabric steps, which add the buffer level as well as pulses
+  always_comb begin
+    fabric_step_nxt[FABRIC_COUNT_REQ_READ] = fabric_step_t'(i_fabric_events.req_read);
+    fabric_step_nxt[FABRIC_COUNT_REQ_PREFETCH] = fabric_step_t'(i_fabric_events.req_prefetch);
+    fabric_step_nxt[FABRIC_COUNT_REQ_CMO] = fabric_step_t'(i_fabric_events.req_cmo);
+    fabric_step_nxt[FABRIC_COUNT_REQ_WRITE] = fabric_step_t'(i_fabric_events.req_write);
+    fabric_step_nxt[FABRIC_COUNT_REQ_EVICT] = fabric_step_t'(i_fabric_events.req_evict);
+    fabric_step_nxt[FABRIC_COUNT_REQ_AGED] = fabric_step_t'(i_fabric_events.req_aged);
+    fabric_step_nxt[FABRIC_COUNT_SNOOP] = fabric_step_t'(i_fabric_events.snoop);
+    fabric_step_nxt[FABRIC_COUNT_SNOOP_DATA] = fabric_step_t'(i_fabric_events.snoop_data);
+    fabric_step_nxt[FABRIC_COUNT_FABRIC_ID_ERROR] = fabric_step_t'(i_fabric_events.fabric_id_error);
+    fabric_step_nxt[FABRIC_COUNT_WB_LINES] = i_fabric_events.wb_lines;
   end
 
   // Count the registered pulses
@@ -89,6 +126,11 @@ module pb_regs_counters
         if (i_clear) bank_count_nxt[bank][event_index] = '0;
       end
     end
+    for (int event_index = 0; event_index < FABRIC_EVENTS; event_index++) begin
+      fabric_count_nxt[event_index] = fabric_count_r[event_index] +
+          count_t'(fabric_step_r[event_index]);
+      if (i_clear) fabric_count_nxt[event_index] = '0;
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -105,11 +147,17 @@ module pb_regs_counters
           bank_count_r[bank][event_index] <= '0;
         end
       end
+      for (int event_index = 0; event_index < FABRIC_EVENTS; event_index++) begin
+        fabric_step_r[event_index]  <= '0;
+        fabric_count_r[event_index] <= '0;
+      end
     end else begin
-      core_pulse_r <= core_pulse_nxt;
-      bank_pulse_r <= bank_pulse_nxt;
-      core_count_r <= core_count_nxt;
-      bank_count_r <= bank_count_nxt;
+      core_pulse_r   <= core_pulse_nxt;
+      bank_pulse_r   <= bank_pulse_nxt;
+      core_count_r   <= core_count_nxt;
+      bank_count_r   <= bank_count_nxt;
+      fabric_step_r  <= fabric_step_nxt;
+      fabric_count_r <= fabric_count_nxt;
     end
   end
 
@@ -137,16 +185,27 @@ module pb_regs_counters
         end
       end
     end
+    fabric_window_nxt = fabric_window_r;
+    if (i_sample) begin
+      fabric_window_nxt = '0;
+      for (int event_index = 0; event_index < FABRIC_EVENTS; event_index++) begin
+        if (int'(i_event) == event_index) begin
+          fabric_window_nxt |= fabric_count_r[event_index];
+        end
+      end
+    end
   end
 
   // Window data is sampled before every read, so it needs no reset
   always_ff @(posedge i_clk) begin
-    core_window_r <= core_window_nxt;
-    bank_window_r <= bank_window_nxt;
+    core_window_r   <= core_window_nxt;
+    bank_window_r   <= bank_window_nxt;
+    fabric_window_r <= fabric_window_nxt;
   end
 
   // Drive the windows, with banks beyond this build reading zero
   assign o_core_window = core_window_r;
+  assign o_fabric_window[0] = fabric_window_r;
   for (genvar bank = 0; bank < BANK_COUNT_INSTANCES; bank++) begin : g_bank_window
     if (bank < NUM_BANKS) begin : g_present
       assign o_bank_window[bank] = bank_window_r[bank];
@@ -168,21 +227,25 @@ module pb_regs_counters
   // Keep the counters and pulses of the cycle before
   // The copies are flops because a past value of a continuous assignment is not sampled alike in
   // every simulator.
-  count_t                   core_before_r      [NUM_CORES] [CORE_EVENTS];
-  count_t                   bank_before_r      [NUM_BANKS] [BANK_EVENTS];
-  logic   [CORE_EVENTS-1:0] core_pulse_before_r[NUM_CORES];
-  logic   [BANK_EVENTS-1:0] bank_pulse_before_r[NUM_BANKS];
-  logic                     step_check_r;
+  count_t                         core_before_r       [    NUM_CORES] [CORE_EVENTS];
+  count_t                         bank_before_r       [    NUM_BANKS] [BANK_EVENTS];
+  logic         [CORE_EVENTS-1:0] core_pulse_before_r [    NUM_CORES];
+  logic         [BANK_EVENTS-1:0] bank_pulse_before_r [    NUM_BANKS];
+  count_t                         fabric_before_r     [FABRIC_EVENTS];
+  fabric_step_t                   fabric_step_before_r[FABRIC_EVENTS];
+  logic                           step_check_r;
 
   always_ff @(posedge i_clk) begin
     core_before_r <= core_count_r;
     bank_before_r <= bank_count_r;
     core_pulse_before_r <= core_pulse_r;
     bank_pulse_before_r <= bank_pulse_r;
+    fabric_before_r <= fabric_count_r;
+    fabric_step_before_r <= fabric_step_r;
     step_check_r <= i_rst_n & ~i_clear;
   end
 
-  // Every counter moves by its own pulse only
+  // Every counter moves by its own step only
   for (genvar core = 0; core < NUM_CORES; core++) begin : g_core_assert
     for (genvar event_index = 0; event_index < CORE_EVENTS; event_index++) begin : g_event
       a_core_step :
@@ -196,6 +259,11 @@ module pb_regs_counters
       assert property (step_check_r |-> bank_count_r[bank][event_index] ==
           bank_before_r[bank][event_index] + count_t'(bank_pulse_before_r[bank][event_index]));
     end
+  end
+  for (genvar event_index = 0; event_index < FABRIC_EVENTS; event_index++) begin : g_fabric_assert
+    a_fabric_step :
+    assert property (step_check_r |-> fabric_count_r[event_index] ==
+        fabric_before_r[event_index] + count_t'(fabric_step_before_r[event_index]));
   end
 `endif
 

@@ -260,6 +260,22 @@ package pb_regs_map_pkg;
   localparam int BANK_COUNT_DATA_CORRECTED = 12;
   localparam int BANK_COUNT_UNCORRECTABLE = 13;
 
+  // FABRIC_COUNT, one block per fabric interface
+  localparam logic [11:0] FABRIC_COUNT_BASE = 12'h800;
+  localparam int FABRIC_COUNT_STRIDE = 128;
+  localparam int FABRIC_COUNT_INSTANCES = 1;
+  localparam int FABRIC_COUNT_EVENTS = 10;
+  localparam int FABRIC_COUNT_REQ_READ = 0;
+  localparam int FABRIC_COUNT_REQ_PREFETCH = 1;
+  localparam int FABRIC_COUNT_REQ_CMO = 2;
+  localparam int FABRIC_COUNT_REQ_WRITE = 3;
+  localparam int FABRIC_COUNT_REQ_EVICT = 4;
+  localparam int FABRIC_COUNT_REQ_AGED = 5;
+  localparam int FABRIC_COUNT_SNOOP = 6;
+  localparam int FABRIC_COUNT_SNOOP_DATA = 7;
+  localparam int FABRIC_COUNT_FABRIC_ID_ERROR = 8;
+  localparam int FABRIC_COUNT_WB_LINES = 9;
+
   // Values of pb_err_kind_e
   localparam int VALUE_ERR_TAG_SINGLE = 1;
   localparam int VALUE_ERR_TAG_DOUBLE = 2;
