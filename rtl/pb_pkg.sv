@@ -89,8 +89,8 @@ package pb_pkg;
   localparam int MSHR_WAITERS = 4;
   localparam int LANE_DEPTH = 8;
 
-  // Top-level error sources besides the banks
-  localparam int NUM_TOP_ERR = 2;
+  // Top-level error sources besides the banks: the fabric interface
+  localparam int NUM_TOP_ERR = 1;
 
   // APB
   localparam int APB_ADDR_W = 12;

@@ -957,8 +957,8 @@ module tb_pb_core_port;
 
   task automatic follow_retire();
     pb_retire_t expected;
-    if (retire_out_valid != events.log_entry) begin
-      fail("log_entry event does not match the retire output");
+    if (events.log_entry) begin
+      fail("the port counted a log entry, which only the log writer counts");
     end
     if (retire_out_valid) begin
       if (retire_expect_q.size() == 0) begin

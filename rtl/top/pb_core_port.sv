@@ -272,11 +272,10 @@ module pb_core_port
   assign o_retire_valid = retire_valid_r;
   assign o_retire = retire_r;
 
-  // Count fetches and retire reports
+  // Count fetches. The log writer counts the retire reports it logs.
   always_comb begin
-    o_events           = '0;
-    o_events.fetch     = fetch_accepted;
-    o_events.log_entry = retire_valid_r;
+    o_events       = '0;
+    o_events.fetch = fetch_accepted;
   end
 
   logic unused_lanes;

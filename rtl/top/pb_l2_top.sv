@@ -58,9 +58,8 @@ module pb_l2_top
     output logic                  o_pslverr
 );
 
-  // Top-level error sources, in priority order
-  localparam int TOP_ERR_PORTS = 0;
-  localparam int TOP_ERR_FABRIC = 1;
+  // Top-level error sources besides the banks
+  localparam int TOP_ERR_FABRIC = 0;
 
   // Maintenance and configuration
   logic                                 init_done;
@@ -97,6 +96,8 @@ module pb_l2_top
   logic                                 index_valid         [  NUM_CORES];
   pb_bank_req_t                         index_req           [  NUM_CORES];
   logic                                 index_ready         [  NUM_CORES];
+  pb_log_window_t                       log_window          [  NUM_CORES];
+  pb_log_share_t                        log_shares          [  NUM_CORES];
 
   // Crossbar to the banks
   logic                                 bank_fetch_valid    [  NUM_BANKS] [NUM_CORES];
@@ -158,23 +159,66 @@ module pb_l2_top
   logic               [NUM_TOP_ERR-1:0] top_err_valid;
   pb_err_rec_t                          top_err             [NUM_TOP_ERR];
 
+  // Log shares as the stream engines take them
+  always_comb begin
+    for (int core = 0; core < NUM_CORES; core++) begin
+      log_shares[core] = cfg.log_share[core];
+    end
+  end
+
   // Core ports
   for (genvar core = 0; core < NUM_CORES; core++) begin : g_core
-    logic                           svb_lookup_valid;
-    logic          [FETCH_ID_W-1:0] svb_lookup_id;
-    pb_line_addr_t                  svb_lookup_addr;
-    logic                           svb_lookup_next_line;
-    logic                           svb_deliver_ready;
-    logic                           svb_retry_ready;
-    logic                           svb_kill_valid;
-    pb_line_addr_t                  svb_kill_addr;
-    logic                           pf_valid;
-    pb_lane_beat_t                  pf_beat;
-    logic                           fetch_ptr_valid;
-    pb_line_addr_t                  fetch_ptr_addr;
-    pb_idx_ptr_t                    fetch_ptr;
-    logic                           retire_valid;
-    pb_retire_t                     retire;
+    // Port and SVB
+    logic                                 svb_lookup_valid;
+    logic            [  FETCH_ID_W-1:0]   svb_lookup_id;
+    pb_line_addr_t                        svb_lookup_addr;
+    logic                                 svb_lookup_next_line;
+    logic                                 svb_hit;
+    logic                                 svb_claim;
+    logic                                 svb_deliver_ready;
+    logic                                 svb_deliver_valid;
+    logic                                 svb_beat_valid;
+    pb_fetch_rsp_t                        svb_beat;
+    logic                                 svb_retry_valid;
+    pb_fetch_req_t                        svb_retry;
+    logic                                 svb_retry_ready;
+    logic                                 svb_kill_valid;
+    pb_line_addr_t                        svb_kill_addr;
+
+    // Prefetch lane, pointers and retire reports
+    logic                                 pf_valid;
+    pb_lane_beat_t                        pf_beat;
+    logic                                 fetch_ptr_valid;
+    pb_line_addr_t                        fetch_ptr_addr;
+    pb_idx_ptr_t                          fetch_ptr;
+    logic                                 retire_valid;
+    pb_retire_t                           retire;
+
+    // SVB and stream engine
+    logic                                 alloc_valid;
+    pb_line_addr_t                        alloc_addr;
+    logic            [    STREAM_W-1:0]   alloc_stream;
+    logic            [STREAM_GEN_W-1:0]   alloc_gen;
+    logic                                 alloc_ready;
+    logic            [       SVB_W-1:0]   alloc_entry;
+    pb_line_addr_t                        probe_addr;
+    logic                                 probe_hit;
+    pb_svb_end_t                          svb_end       [SVB_END_KINDS];
+
+    // Low channel requesters
+    logic                                 engine_low_valid;
+    pb_bank_req_t                         engine_low_req;
+    logic                                 engine_low_ready;
+    logic                                 writer_low_valid;
+    pb_bank_req_t                         writer_low_req;
+    pb_line_t                             writer_low_line;
+    logic                                 writer_low_ready;
+
+    // Events of the four units
+    pb_core_events_t                      port_events;
+    pb_core_events_t                      svb_events;
+    pb_core_events_t                      engine_events;
+    pb_core_events_t                      writer_events;
 
     pb_core_port #(
         .CORE_ID(core)
@@ -203,14 +247,14 @@ module pb_l2_top
         .o_svb_lookup_id       (svb_lookup_id),
         .o_svb_lookup_addr     (svb_lookup_addr),
         .o_svb_lookup_next_line(svb_lookup_next_line),
-        .i_svb_hit             (1'b0),
-        .i_svb_claim           (1'b0),
+        .i_svb_hit             (svb_hit),
+        .i_svb_claim           (svb_claim),
         .o_svb_deliver_ready   (svb_deliver_ready),
-        .i_svb_deliver_valid   (1'b0),
-        .i_svb_beat_valid      (1'b0),
-        .i_svb_beat            ('0),
-        .i_svb_retry_valid     (1'b0),
-        .i_svb_retry           ('0),
+        .i_svb_deliver_valid   (svb_deliver_valid),
+        .i_svb_beat_valid      (svb_beat_valid),
+        .i_svb_beat            (svb_beat),
+        .i_svb_retry_valid     (svb_retry_valid),
+        .i_svb_retry           (svb_retry),
         .o_svb_retry_ready     (svb_retry_ready),
         .o_svb_kill_valid      (svb_kill_valid),
         .o_svb_kill_addr       (svb_kill_addr),
@@ -238,24 +282,118 @@ module pb_l2_top
         .i_xbar_lane_beat      (port_lane_beat[core]),
         .i_xbar_lane_bank      (port_lane_bank[core]),
         .o_xbar_lane_ready     (port_lane_ready[core]),
-        .o_events              (core_events[core])
+        .o_events              (port_events)
     );
 
-    // Hold the streaming channels idle. Until the SVB, stream engine and log
-    // writer are built, every lookup misses, nothing is prefetched or logged,
-    // and retire reports are only counted by the port.
-    assign low_valid[core] = 1'b0;
-    assign low_req[core] = '0;
-    assign low_line[core] = '0;
-    assign index_valid[core] = 1'b0;
-    assign index_req[core] = '0;
+    // Streamed value buffer
+    pb_svb #(
+        .CORE_ID(core)
+    ) u_svb (
+        .i_clk             (i_clk),
+        .i_rst_n           (i_rst_n),
+        .i_lookup_valid    (svb_lookup_valid),
+        .i_lookup_id       (svb_lookup_id),
+        .i_lookup_addr     (svb_lookup_addr),
+        .i_lookup_next_line(svb_lookup_next_line),
+        .o_hit             (svb_hit),
+        .o_claim           (svb_claim),
+        .i_deliver_ready   (svb_deliver_ready),
+        .o_deliver_valid   (svb_deliver_valid),
+        .o_beat_valid      (svb_beat_valid),
+        .o_beat            (svb_beat),
+        .o_retry_valid     (svb_retry_valid),
+        .o_retry           (svb_retry),
+        .i_retry_ready     (svb_retry_ready),
+        .i_kill_valid      (svb_kill_valid),
+        .i_kill_addr       (svb_kill_addr),
+        .i_pf_valid        (pf_valid),
+        .i_pf_beat         (pf_beat),
+        .i_alloc_valid     (alloc_valid),
+        .i_alloc_addr      (alloc_addr),
+        .i_alloc_stream    (alloc_stream),
+        .i_alloc_gen       (alloc_gen),
+        .o_alloc_ready     (alloc_ready),
+        .o_alloc_entry     (alloc_entry),
+        .i_probe_addr      (probe_addr),
+        .o_probe_hit       (probe_hit),
+        .o_end             (svb_end),
+        .o_events          (svb_events)
+    );
 
-    logic unused_stream;
-    assign unused_stream = ^{svb_lookup_valid, svb_lookup_id, svb_lookup_addr,
-                             svb_lookup_next_line, svb_deliver_ready, svb_retry_ready,
-                             svb_kill_valid, svb_kill_addr, pf_valid, pf_beat, fetch_ptr_valid,
-                             fetch_ptr_addr, fetch_ptr, retire_valid, retire, low_ready[core],
-                             index_ready[core]};
+    // Stream engine
+    pb_stream_engine #(
+        .CORE_ID(core)
+    ) u_stream_engine (
+        .i_clk            (i_clk),
+        .i_rst_n          (i_rst_n),
+        .i_stream_en      (cfg.stream_en[core]),
+        .i_shares         (log_shares),
+        .i_log_ways       (cfg.log_ways),
+        .i_windows        (log_window),
+        .i_fetch_ptr_valid(fetch_ptr_valid),
+        .i_fetch_ptr_addr (fetch_ptr_addr),
+        .i_fetch_ptr      (fetch_ptr),
+        .i_pf_valid       (pf_valid),
+        .i_pf_beat        (pf_beat),
+        .o_low_valid      (engine_low_valid),
+        .o_low_req        (engine_low_req),
+        .i_low_ready      (engine_low_ready),
+        .o_alloc_valid    (alloc_valid),
+        .o_alloc_addr     (alloc_addr),
+        .o_alloc_stream   (alloc_stream),
+        .o_alloc_gen      (alloc_gen),
+        .i_alloc_ready    (alloc_ready),
+        .i_alloc_entry    (alloc_entry),
+        .o_probe_addr     (probe_addr),
+        .i_probe_hit      (probe_hit),
+        .i_end            (svb_end),
+        .o_events         (engine_events)
+    );
+
+    // Log writer
+    pb_log_writer #(
+        .CORE_ID(core)
+    ) u_log_writer (
+        .i_clk         (i_clk),
+        .i_rst_n       (i_rst_n),
+        .i_log_en      (cfg.log_en[core]),
+        .i_share       (cfg.log_share[core]),
+        .i_log_ways    (cfg.log_ways),
+        .i_retire_valid(retire_valid),
+        .i_retire      (retire),
+        .o_low_valid   (writer_low_valid),
+        .o_low_req     (writer_low_req),
+        .o_low_line    (writer_low_line),
+        .i_low_ready   (writer_low_ready),
+        .i_pf_valid    (pf_valid),
+        .i_pf_beat     (pf_beat),
+        .o_index_valid (index_valid[core]),
+        .o_index_req   (index_req[core]),
+        .i_index_ready (index_ready[core]),
+        .o_window      (log_window[core]),
+        .o_events      (writer_events)
+    );
+
+    // Share the low channel between log writes and stream requests
+    pb_low_arb #(
+        .CORE_ID(core)
+    ) u_low_arb (
+        .i_clk             (i_clk),
+        .i_rst_n           (i_rst_n),
+        .i_writer_valid    (writer_low_valid),
+        .i_writer_req      (writer_low_req),
+        .i_writer_line     (writer_low_line),
+        .o_writer_ready    (writer_low_ready),
+        .i_engine_valid    (engine_low_valid),
+        .i_engine_req      (engine_low_req),
+        .o_engine_ready    (engine_low_ready),
+        .o_low_valid       (low_valid[core]),
+        .o_low_req         (low_req[core]),
+        .o_low_line        (low_line[core]),
+        .i_low_ready       (low_ready[core])
+    );
+
+    assign core_events[core] = port_events | svb_events | engine_events | writer_events;
   end
 
   // Crossbar
@@ -413,10 +551,6 @@ module pb_l2_top
       .o_err                (fabric_err)
   );
 
-  // The register map has no fabric interface counters
-  logic unused_fabric_events;
-  assign unused_fabric_events = ^fabric_events;
-
   // Maintenance engine
   pb_maint u_maint (
       .i_clk           (i_clk),
@@ -432,10 +566,8 @@ module pb_l2_top
       .i_walk_rsp      (walk_rsp)
   );
 
-  // Route top-level errors. The core ports report none, because unexpected
-  // snoop answers are caught by the trackers in the banks.
-  assign top_err_valid[TOP_ERR_PORTS] = 1'b0;
-  assign top_err[TOP_ERR_PORTS] = '0;
+  // Route top-level errors. Unexpected snoop answers are caught by the
+  // trackers in the banks, and log shares are checked by the registers.
   assign top_err_valid[TOP_ERR_FABRIC] = fabric_err_valid;
   assign top_err[TOP_ERR_FABRIC] = fabric_err;
 
@@ -457,6 +589,7 @@ module pb_l2_top
       .i_maint_status   (maint_status),
       .i_core_events    (core_events),
       .i_bank_events    (bank_events),
+      .i_fabric_events  (fabric_events),
       .i_bank_err_valid (bank_err_valid),
       .i_bank_err       (bank_err),
       .i_top_err_valid  (top_err_valid),
