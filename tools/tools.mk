@@ -3,10 +3,16 @@
 TEAM_TOOLS := gatesyn laypnr poppy eqcheck
 
 # Second simulator for make test
+# Every design module of the bench starts from a random two-state value drawn from the seed.
 # Its own messages end a run too, because the runner only knows the generic ones.
-TEST_SIMULATORS := \
-  --simulator 'poppy=poppy sim --cache {build} --build-threads 2 --timescale 1ns/1ps -f {filelist} --top {top} --seed {seed} +pb_ram_seed={seed} +pb_test={name}' \
-  --fail-pattern '^(ERROR|FATAL):'
+POPPY_SIM := poppy sim --cache {build} --build-threads 2 --timescale 1ns/1ps -f {filelist} \
+  --top {top} --seed {seed} --two-state=random:{seed} --two-state-module={dut} \
+  +pb_ram_seed={seed} +pb_test={name}
+POPPY_FAIL := --fail-pattern '^(ERROR|FATAL):'
+TEST_SIMULATORS := --simulator 'poppy=$(POPPY_SIM)' $(POPPY_FAIL)
+
+# Mutants run in the simulator that builds them in seconds
+MUTANT_SIMULATORS := --simulator 'poppy=$(POPPY_SIM)' $(POPPY_FAIL)
 
 # Synthesis lint for make elab
 # The macro models are read as trusted sources and the macros kept as black boxes, as synthesis sees them.
