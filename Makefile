@@ -19,8 +19,10 @@ VERILATOR_WAIVERS := dv/lint/verilator.vlt
 SLANG_WAIVERS := dv/lint/slang.f
 BUILD_DIR := build
 
-# Test settings
+# Test settings: runs at a time, and compile jobs and concurrent builds of the Verilator models
 JOBS ?= 4
+VERILATOR_JOBS ?= 2
+VERILATOR_BUILDS ?= 2
 TEST_TIMEOUT ?= 600
 TESTS ?=
 TEST_LISTS ?=
@@ -35,16 +37,17 @@ OPEN_TOOLS := $(VERILATOR) $(SLANG) $(VERIBLE_FORMAT) $(PYTHON) g++ perl
 
 include tools/tools.mk
 
-.PHONY: help ci lint test elab mutants model synth pnr check-tools format clean
+.PHONY: help ci lint test elab mutants model synth synth-bank pnr check-tools format clean
 
 help:
 	@echo "make ci           lint, test and elab, as CI runs them"
 	@echo "make lint         Verilator and slang on the full and small builds"
-	@echo "make test         every test in dv/*/tests.txt in both simulators (JOBS=$(JOBS), TESTS=name ...)"
+	@echo "make test         every test in dv/**/tests.txt in both simulators (JOBS=$(JOBS), TESTS=name ...)"
 	@echo "make elab         synthesis lint of every top in $(ELAB_TOPS)"
 	@echo "make mutants      the active rows of dv/mutants/mutants.tsv, each on its own copy (JOBS=$(JOBS))"
 	@echo "make model        protocol models (not part of CI)"
 	@echo "make synth        full-size synthesis and timing at the slow corner"
+	@echo "make synth-bank   one full-size bank (BANK_ID=0) with its own constraints"
 	@echo "make pnr          layout of the small build (not wired yet)"
 	@echo "make check-tools  every tool the flow needs, with its version"
 	@echo "make format       format the RTL with Verible"
@@ -97,7 +100,8 @@ test:
 	@echo "test: register map outputs against their table"
 	$(PYTHON) sw/gen_regs.py --check
 	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --build-dir $(BUILD_DIR)/test \
-	  --verilator $(VERILATOR) $(TEST_SIMULATORS) $(addprefix --list ,$(TEST_LISTS)) $(TESTS)
+	  --verilator $(VERILATOR) --verilator-jobs $(VERILATOR_JOBS) --builds $(VERILATOR_BUILDS) \
+	  $(TEST_SIMULATORS) $(addprefix --list ,$(TEST_LISTS)) $(TESTS)
 
 # Elaborate every listed top in both builds
 elab:
@@ -131,9 +135,10 @@ elab-%:
 	fi
 	exit $$status
 
-# Run each active mutant on its own copy of rtl/ and dv/
+# Run each active mutant on its own copy of rtl/ and dv/, in the simulator that builds fastest
 mutants:
-	@$(PYTHON) dv/mutants/run.py --jobs $(JOBS) --build-dir $(BUILD_DIR)/mutants --verilator $(VERILATOR)
+	@$(PYTHON) dv/mutants/run.py --jobs $(JOBS) --build-dir $(BUILD_DIR)/mutants --verilator $(VERILATOR) \
+	  $(MUTANT_SIMULATORS)
 
 model:
 	@test -f dv/murphi/run.sh || { echo "model: dv/murphi/run.sh is missing"; exit 1; }
@@ -157,12 +162,18 @@ SYNTH_STAND_IN_FILELIST = rtl/bank/bank.f
 SYNTH_STAND_IN_SDC = syn/pb_bank.sdc
 SYNTH_DIR = $(BUILD_DIR)/synth/full
 
-# Synthesize the full build and time it at the slow corner
-synth:
+# One full-size bank on its own, with the bank constraints
+synth-bank: SYNTH_DIR = $(BUILD_DIR)/synth/bank
+
+# Synthesize the full build, or one bank, and time it at the slow corner
+synth synth-bank:
 	@for lib in $(SYNTH_LIBS); do
 	  test -f $$lib || { echo "synth: library $$lib is missing"; exit 1; }
 	done
-	if grep -q '^[[:space:]]*rtl/top/$(SYNTH_TOP)\.sv' $(FILELIST_full); then
+	if [ $@ = synth-bank ]; then
+	  top=$(SYNTH_STAND_IN); overrides="$(SYNTH_STAND_IN_OVERRIDES)"
+	  filelist=$(SYNTH_STAND_IN_FILELIST); sdc=$(SYNTH_STAND_IN_SDC)
+	elif grep -q '^[[:space:]]*rtl/top/$(SYNTH_TOP)\.sv' $(FILELIST_full); then
 	  top=$(SYNTH_TOP); overrides=; filelist=$(FILELIST_full); sdc=syn/pb_l2.sdc
 	else
 	  top=$(SYNTH_STAND_IN); overrides="$(SYNTH_STAND_IN_OVERRIDES)"

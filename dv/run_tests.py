@@ -19,6 +19,11 @@ DEFAULT_LISTS = "dv/**/tests.txt"
 KNOWN_ISSUE = "known-issue"
 FAIL_PATTERNS = [r"^\s*FAIL\b", r"%Error", r"%Fatal", r"Assertion failed"]
 
+# Verilator's C++ output: statements per file and per function, and the compiler's optimization
+OUTPUT_SPLIT = 5000
+OUTPUT_SPLIT_CFUNCS = 1000
+OPTIMIZE = "-O2"
+
 
 @dataclasses.dataclass
 class Test:
@@ -47,11 +52,19 @@ def parse_arguments():
     parser.add_argument("--jobs", type=int, default=4, help="runs in parallel")
     parser.add_argument("--timeout", type=float, default=600.0,
                         help="wall-clock limit in seconds for one test in one simulator")
+    parser.add_argument("--build-timeout", type=float, default=1200.0,
+                        help="wall-clock limit in seconds for one Verilator model build")
     parser.add_argument("--build-dir", default="build/test")
     parser.add_argument("--verilator", default="verilator", help="Verilator command")
-    parser.add_argument("--verilator-jobs", type=int, default=2)
+    parser.add_argument("--verilator-jobs", type=int, default=2,
+                        help="threads and compile jobs of one Verilator build")
+    parser.add_argument("--builds", type=int, default=2,
+                        help="Verilator model builds at a time")
+    parser.add_argument("--no-verilator", action="store_true",
+                        help="run only the simulators given with --simulator")
     parser.add_argument("--simulator", action="append", default=[], metavar="LABEL=COMMAND",
-                        help="another simulator; COMMAND may use {name} {top} {filelist} {seed} {build}")
+                        help="another simulator; COMMAND may use {name} {top} {filelist} {seed} "
+                             "{build}, and {dut} for each design module that the top instantiates")
     parser.add_argument("--fail-pattern", action="append", default=[], metavar="REGEX",
                         help="a log line matching this fails the run")
     return parser.parse_args()
@@ -79,6 +92,48 @@ def read_lists(paths):
                     continue
                 tests.append(Test(words[0], words[1], words[2], seed, len(words) == 5, origin))
     return tests, errors
+
+
+def list_files(path, seen=None):
+    # Source files of a file list, with the lists it includes
+    seen = set() if seen is None else seen
+    if path in seen:
+        return []
+    seen.add(path)
+    files = []
+    with open(path, encoding="utf-8") as handle:
+        lines = [line.split("//", 1)[0].split() for line in handle]
+    words = [word for line in lines for word in line]
+    index = 0
+    while index < len(words):
+        word = words[index]
+        if word in ("-f", "-F") and index + 1 < len(words):
+            files += list_files(words[index + 1], seen)
+            index += 2
+            continue
+        if not word.startswith(("+", "-")):
+            files.append(word)
+        index += 1
+    return files
+
+
+def design_modules(test):
+    # Modules of the design that the bench top instantiates, found in the sources
+    design = set()
+    top_text = None
+    for path in list_files(test.filelist):
+        with open(path, encoding="utf-8", errors="replace") as handle:
+            text = handle.read()
+        for match in re.finditer(r"^\s*module\s+(\w+)", text, re.MULTILINE):
+            if path.startswith("rtl/"):
+                design.add(match.group(1))
+            if match.group(1) == test.top:
+                end = text.find("endmodule", match.end())
+                top_text = text[match.end():end if end >= 0 else len(text)]
+    if top_text is None:
+        return []
+    used = re.findall(r"^\s*(\w+)\s*(?:#\s*\(|\w+\s*\()", top_text, re.MULTILINE)
+    return sorted(set(used) & design)
 
 
 def read_log(path):
@@ -114,11 +169,11 @@ class Runner:
         self.arguments = arguments
         self.patterns = patterns
         self.processes = set()
-        self.model_locks = {}
         self.lock = threading.Lock()
 
-    def call(self, command, log_path, deadline):
+    def call(self, command, log_path, deadline, limit=None):
         # Run one command in its own process group so a time-out can end all of it
+        limit = self.arguments.timeout if limit is None else limit
         remaining = deadline - time.monotonic()
         if remaining <= 0:
             return "timeout"
@@ -140,7 +195,7 @@ class Runner:
             except subprocess.TimeoutExpired:
                 os.killpg(process.pid, signal.SIGKILL)
                 process.wait()
-                log.write(f"\nkilled after {self.arguments.timeout:.0f} s\n")
+                log.write(f"\nkilled after {limit:.0f} s\n")
                 return "timeout"
             finally:
                 with self.lock:
@@ -154,9 +209,10 @@ class Runner:
                 except ProcessLookupError:
                     pass
 
-    def result(self, status, log_path, what):
+    def result(self, status, log_path, what, limit=None):
+        limit = self.arguments.timeout if limit is None else limit
         if status == "timeout":
-            return f"{what} timed out after {self.arguments.timeout:.0f} s, see {log_path}"
+            return f"{what} timed out after {limit:.0f} s, see {log_path}"
         if isinstance(status, str):
             return status
         if status != 0:
@@ -165,41 +221,51 @@ class Runner:
             return f"{what} exit code {status}{detail}, see {log_path}"
         return None
 
-    def model_lock(self, model_dir):
-        with self.lock:
-            return self.model_locks.setdefault(model_dir, threading.Lock())
-
-    def run_verilator(self, test, directory):
-        # Share one model among the tests of a top and file list
+    def model_dir(self, test):
         stem = re.sub(r"[^A-Za-z0-9_.]+", "_", test.filelist)
-        model_dir = os.path.join(self.arguments.build_dir, "verilator", f"{test.top}.{stem}")
-        os.makedirs(model_dir, exist_ok=True)
+        return os.path.join(self.arguments.build_dir, "verilator", f"{test.top}.{stem}")
 
-        # Build, reusing the model when sources and options are unchanged
-        build = [
+    def build(self, test):
+        # Build the model that every test of this top and file list runs. Verilator would
+        # otherwise join the C++ into one file per job, and a few huge files compile slowly
+        # and one at a time, so keep the files apart and the functions short.
+        start = time.monotonic()
+        model_dir = self.model_dir(test)
+        build_log = model_dir + ".log"
+        jobs = str(self.arguments.verilator_jobs)
+        command = [
             self.arguments.verilator, "--binary", "--timing", "--assert",
-            "-j", str(self.arguments.verilator_jobs),
+            "-j", jobs,
+            "--output-groups", "0", "--output-split", str(OUTPUT_SPLIT),
+            "--output-split-cfuncs", str(OUTPUT_SPLIT_CFUNCS),
             "--timescale", "1ns/1ps",
             "--x-assign", "unique", "--x-initial", "unique",
             "--skip-identical",
-            "-MAKEFLAGS", "OPT_FAST=-O2", "-MAKEFLAGS", "OPT_GLOBAL=-O2",
+            "-MAKEFLAGS", f"OPT_FAST={OPTIMIZE}", "-MAKEFLAGS", f"OPT_GLOBAL={OPTIMIZE}",
             "--top-module", test.top, "-f", test.filelist,
             "-Mdir", model_dir, "-o", "sim",
         ]
-        build_log = os.path.join(directory, "verilator_build.log")
-        with self.model_lock(model_dir):
-            # Restart the clock, because waiting for another test's build is not this test's time
-            deadline = time.monotonic() + self.arguments.timeout
-            failure = self.result(self.call(build, build_log, deadline), build_log, "build")
+        try:
+            if not os.path.isfile(test.filelist):
+                return f"file list {test.filelist} not found ({test.origin})", 0.0
+            os.makedirs(model_dir, exist_ok=True)
+
+            # Reuse the model when sources and options are unchanged
+            limit = self.arguments.build_timeout
+            status = self.call(command, build_log, time.monotonic() + limit, limit)
+            failure = self.result(status, build_log, "build", limit)
 
             # Drop a model whose build failed, so that no half-built objects are reused
             if failure:
                 shutil.rmtree(model_dir, ignore_errors=True)
-                return failure
+        except (OSError, KeyError, ValueError) as error:
+            failure = f"build runner error: {error!r}"
+        return failure, time.monotonic() - start
 
+    def run_verilator(self, test, directory, deadline):
         # Run from a random initial state drawn from the seed
         run = [
-            os.path.join(model_dir, "sim"),
+            os.path.join(self.model_dir(test), "sim"),
             f"+verilator+seed+{test.seed}", "+verilator+rand+reset+2",
             f"+pb_ram_seed={test.seed}", f"+pb_test={test.name}",
         ]
@@ -212,7 +278,17 @@ class Runner:
         os.makedirs(work, exist_ok=True)
         fields = {"name": test.name, "top": test.top, "filelist": test.filelist,
                   "seed": test.seed, "build": work}
-        command = [word.format(**fields) for word in shlex.split(template)]
+
+        # Give a word that names {dut} once for each design module of the bench
+        command = []
+        for word in shlex.split(template):
+            if "{dut}" not in word:
+                command.append(word.format(**fields))
+                continue
+            modules = design_modules(test)
+            if not modules:
+                return f"no design module found in {test.top} of {test.filelist}"
+            command += [word.format(dut=module, **fields) for module in modules]
         log_path = os.path.join(directory, f"{label}.log")
         failure = self.result(self.call(command, log_path, deadline), log_path, "simulation")
         return failure or self.check(log_path, test)
@@ -221,16 +297,18 @@ class Runner:
         reason = check_log(log_path, test, self.patterns)
         return f"{reason}, see {log_path}" if reason else None
 
-    def run(self, test, label, template):
+    def run(self, test, label, template, build_failure=None):
         start = time.monotonic()
         deadline = start + self.arguments.timeout
         directory = os.path.join(self.arguments.build_dir, test.name)
-        os.makedirs(directory, exist_ok=True)
         try:
-            if not os.path.isfile(test.filelist):
+            os.makedirs(directory, exist_ok=True)
+            if build_failure:
+                failure = build_failure
+            elif not os.path.isfile(test.filelist):
                 failure = f"file list {test.filelist} not found ({test.origin})"
             elif template is None:
-                failure = self.run_verilator(test, directory)
+                failure = self.run_verilator(test, directory, deadline)
             else:
                 failure = self.run_template(test, directory, template, label, deadline)
         except (OSError, KeyError, ValueError) as error:
@@ -243,13 +321,16 @@ def main():
     patterns = [re.compile(text) for text in FAIL_PATTERNS + arguments.fail_pattern]
 
     # Collect the simulators
-    simulators = [("verilator", None)]
+    simulators = [] if arguments.no_verilator else [("verilator", None)]
     for entry in arguments.simulator:
         label, separator, template = entry.partition("=")
         if not separator or not label or not template.strip():
             print(f"--simulator '{entry}' is not LABEL=COMMAND", flush=True)
             return 2
         simulators.append((label, template))
+    if not simulators:
+        print("no simulator to run: --no-verilator needs a --simulator", flush=True)
+        return 2
 
     # Read the test lists
     lists = arguments.lists or sorted(glob.glob(DEFAULT_LISTS, recursive=True))
@@ -272,18 +353,58 @@ def main():
         print(f"no tests listed in {' '.join(lists) or DEFAULT_LISTS}", flush=True)
         return 1
 
-    # Start every test in every simulator
+    # Order the tests by the size of their bench, largest first, because those builds take
+    # longest
+    sizes = {}
+    for test in tests:
+        if test.filelist not in sizes:
+            try:
+                sizes[test.filelist] = len(list_files(test.filelist))
+            except OSError:
+                sizes[test.filelist] = 0
+    order = sorted(tests, key=lambda test: -sizes[test.filelist])
+    models = {}
+    for test in order:
+        models.setdefault((test.top, test.filelist), []).append(test)
+
     runner = Runner(arguments, patterns)
     print(f"running {len(tests)} tests in {len(simulators)} simulators, "
           f"{arguments.jobs} at a time", flush=True)
     results = {test.name: [] for test in tests}
     done = 0
     total = len(tests) * len(simulators)
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, arguments.jobs)) as pool:
-        futures = [pool.submit(runner.run, test, label, template)
-                   for test in tests for label, template in simulators]
-        try:
-            for future in concurrent.futures.as_completed(futures):
+    pool = concurrent.futures.ThreadPoolExecutor(max_workers=max(1, arguments.jobs))
+    builder = concurrent.futures.ThreadPoolExecutor(max_workers=max(1, arguments.builds))
+    try:
+        # Start the other simulators at once, and build one Verilator model for each top and
+        # file list. The Verilator runs of a model start when it is built, so that no run
+        # holds a slot while it waits.
+        running = set()
+        builds = {}
+        for test in order:
+            for label, template in simulators:
+                if template is not None:
+                    running.add(pool.submit(runner.run, test, label, template))
+        if any(template is None for _, template in simulators):
+            for (top, filelist), model_tests in models.items():
+                builds[builder.submit(runner.build, model_tests[0])] = model_tests
+                print(f"building the Verilator model of {top} from {filelist} "
+                      f"for {len(model_tests)} tests", flush=True)
+        running |= set(builds)
+
+        while running:
+            finished, running = concurrent.futures.wait(
+                running, return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in finished:
+                if future in builds:
+                    failure, seconds = future.result()
+                    model_tests = builds.pop(future)
+                    verdict = f"FAILED: {failure}" if failure else "built"
+                    print(f"[build] {model_tests[0].top} from {model_tests[0].filelist} "
+                          f"{verdict} ({seconds:.1f} s)", flush=True)
+                    for test in model_tests:
+                        running.add(pool.submit(runner.run, test, "verilator", None, failure))
+                    continue
                 outcome = future.result()
                 results[outcome.test].append(outcome)
                 done += 1
@@ -293,12 +414,14 @@ def main():
                 if not outcome.passed:
                     line += f": {outcome.reason}"
                 print(line, flush=True)
-        except KeyboardInterrupt:
-            runner.stop_all()
-            for future in futures:
-                future.cancel()
-            print("interrupted", flush=True)
-            return 130
+    except KeyboardInterrupt:
+        runner.stop_all()
+        pool.shutdown(wait=False, cancel_futures=True)
+        builder.shutdown(wait=False, cancel_futures=True)
+        print("interrupted", flush=True)
+        return 130
+    pool.shutdown()
+    builder.shutdown()
 
     # Sum up, with known issues ahead of the count
     passed = 0

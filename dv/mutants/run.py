@@ -35,7 +35,7 @@ PASSING = (KILLED, WAIVED, EQUIVALENT)
 NO_VERDICT_REASONS = [r"^build ", r"^simulation timed out", r"^file list ", r"^runner error",
                       r"^command not found", r"^cannot execute"]
 KILL_REASONS = [r"^simulation exit code", r"^log line", r"^no line 'PASS"]
-RESULT_LINE = re.compile(r"^\[\d+/\d+\] (PASS|FAIL) (\S+) in verilator \([\d.]+ s\)(?:: (.*))?$")
+RESULT_LINE = re.compile(r"^\[\d+/\d+\] (PASS|FAIL) (\S+) in (\S+) \([\d.]+ s\)(?:: (.*))?$")
 
 
 @dataclasses.dataclass
@@ -60,6 +60,11 @@ def parse_arguments():
     parser.add_argument("--verilator", default="verilator", help="Verilator command")
     parser.add_argument("--optimize", action="store_true",
                         help="compile the mutant models with the test runner's optimization")
+    parser.add_argument("--simulator", action="append", default=[], metavar="LABEL=COMMAND",
+                        help="run the tests in this simulator instead of Verilator, as the test "
+                             "runner's option of that name")
+    parser.add_argument("--fail-pattern", action="append", default=[], metavar="REGEX",
+                        help="a log line matching this fails the run, as in the test runner")
     parser.add_argument("--eqy", default="eqy", help="equivalence checker for the proofs")
     parser.add_argument("--proofs", default=PROOF_DIR, help="folder of the proofs, <id>.eqy")
     return parser.parse_args()
@@ -152,8 +157,8 @@ def judge(output, test):
         if not match or match.group(2) != test:
             continue
         if match.group(1) == "PASS":
-            return SURVIVED, "the test passed"
-        reason = match.group(3) or ""
+            return SURVIVED, f"the test passed in {match.group(3)}"
+        reason = match.group(4) or ""
         if any(re.search(pattern, reason) for pattern in NO_VERDICT_REASONS):
             return NO_VERDICT, reason
         if any(re.search(pattern, reason) for pattern in KILL_REASONS):
@@ -269,6 +274,14 @@ class Runner:
                    "--timeout", str(self.arguments.timeout), "--build-dir", "build",
                    "--verilator", verilator,
                    "--verilator-jobs", str(self.arguments.build_threads), test]
+
+        # Run in the given simulator alone, which builds in seconds where Verilator takes minutes
+        if self.arguments.simulator:
+            command.append("--no-verilator")
+            for entry in self.arguments.simulator:
+                command += ["--simulator", entry]
+            for pattern in self.arguments.fail_pattern:
+                command += ["--fail-pattern", pattern]
         _, output = self.call(command, work, 2 * self.arguments.timeout + 60)
         with open(os.path.join(work, "run.log"), "w", encoding="utf-8") as log:
             log.write(output)

@@ -82,10 +82,11 @@ bash .ci/run
 
 It installs the Debian packages it needs, checks every tool with `make check-tools`, runs
 `make lint`, `make test`, `make elab` and `make mutants`, and ends with one line that counts the
-tests plus lint, elab and mutants as one check each. `make ci` runs lint, test and elab without the
-install step. You can also run each target alone. `make test` runs every test listed in
-`dv/**/tests.txt` in both simulators. Set `TESTS` to run only some of them and `JOBS` to change
-how many run at once (the default is 4):
+tests plus lint, elab and mutants as one check each. It sizes the parallel runs to the machine,
+with `JOBS` and `VERILATOR_JOBS` set to the number of cores. `make ci` runs lint, test and elab
+without the install step. You can also run each target alone. `make test` runs every test listed
+in `dv/**/tests.txt`, the top-level tests included, in both simulators. Set `TESTS` to run only
+some of them and `JOBS` to change how many run at once (the default is 4):
 
 ```
 make test TESTS="tb_pb_fifo tb_pb_lru" JOBS=2
@@ -98,13 +99,21 @@ exits with 0 and its log holds the line `PASS <test name>` (or `PASS <top module
 that starts with `FAIL`, holds `%Error`, `%Fatal` or `Assertion failed`, or is an error line of
 the second simulator. A test that runs past 600 seconds in one simulator fails.
 
-Both simulators get the plusargs `+pb_ram_seed=<seed>` and `+pb_test=<test name>`, so one
-testbench top can serve several tests. In Verilator every variable starts from a random value
-drawn from the seed.
+Verilator builds one model for each top module and file list, and every test of that pair runs
+the same binary. The tests of the largest testbenches start first, because their builds take
+longest. A build has its own limit of 1200 seconds. `VERILATOR_JOBS` sets the compile jobs of one
+build (the default is 2) and `VERILATOR_BUILDS` how many builds run at once (the default is 2).
+The generated C++ is kept in many small files, so the compile jobs share the work evenly.
 
-`make model` runs the protocol models and `make synth` synthesizes and times the full build at
-the slow corner, both outside CI. `make pnr` is not wired yet (see [syn/README.rst](syn/README.rst)).
-The top-level tests run by hand with `make test TEST_LISTS=dv/top/tests_top.txt`.
+Both simulators get the plusargs `+pb_ram_seed=<seed>` and `+pb_test=<test name>`, so one
+testbench top can serve several tests. Both start the design from a random state drawn from the
+seed. In Verilator every variable starts from a random value, and the second simulator starts
+each design module that the testbench top instantiates from random two-state values.
+
+`make mutants` runs each mutant's test in the second simulator, which builds a testbench in
+seconds. `make model` runs the protocol models and `make synth` synthesizes and times the full
+build at the slow corner, both outside CI. `make pnr` is not wired yet (see
+[syn/README.rst](syn/README.rst)).
 
 ## Tools
 
