@@ -12,17 +12,20 @@ module fakeram7_64x28 (
   // Keep one copy of the model code for all instances
   /* verilator no_inline_module */
 
-  pb_macro_model_1p #(
+  pb_macro_model #(
       .DEPTH(64),
       .WIDTH(28),
       .KIND ("fakeram7_64x28")
   ) u_array (
-      .i_clk(clk),
-      .i_ce(ce_in),
-      .i_we(we_in),
-      .i_addr(addr_in),
-      .i_wdata(wd_in),
-      .o_rdata(rd_out)
+      .i_rd_clk (clk),
+      .i_rd_en  (ce_in && !we_in),
+      .i_rd_addr(addr_in),
+      .o_rd_data(rd_out),
+      .i_wr_clk (clk),
+      .i_wr_en  (ce_in && we_in),
+      .i_wr_addr(addr_in),
+      .i_wr_data(wd_in),
+      .i_wr_mask('1)
   );
 
   function automatic void inject(int addr, logic [27:0] bit_mask);

@@ -15,7 +15,7 @@ module fakeregfile_128x64 (
   // Keep one copy of the model code for all instances
   /* verilator no_inline_module */
 
-  pb_macro_model_1r1w #(
+  pb_macro_model #(
       .DEPTH(128),
       .WIDTH(64),
       .KIND ("fakeregfile_128x64")

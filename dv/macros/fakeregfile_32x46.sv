@@ -15,7 +15,7 @@ module fakeregfile_32x46 (
   // Keep one copy of the model code for all instances
   /* verilator no_inline_module */
 
-  pb_macro_model_1r1w #(
+  pb_macro_model #(
       .DEPTH(32),
       .WIDTH(46),
       .KIND ("fakeregfile_32x46")

@@ -15,7 +15,7 @@ module fakeregfile_64x64 (
   // Keep one copy of the model code for all instances
   /* verilator no_inline_module */
 
-  pb_macro_model_1r1w #(
+  pb_macro_model #(
       .DEPTH(64),
       .WIDTH(64),
       .KIND ("fakeregfile_64x64")

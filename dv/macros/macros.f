@@ -1,7 +1,6 @@
 dv/macros/pb_macro_sim_pkg.sv
 dv/macros/pb_ram_backdoor_pkg.sv
-dv/macros/pb_macro_model_1p.sv
-dv/macros/pb_macro_model_1r1w.sv
+dv/macros/pb_macro_model.sv
 dv/macros/fakeram7_64x21.sv
 dv/macros/fakeram7_64x25.sv
 dv/macros/fakeram7_64x28.sv

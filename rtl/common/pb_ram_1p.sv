@@ -23,8 +23,6 @@ module pb_ram_1p
   localparam int MACRO_ADDR_W = $clog2(MACRO_DEPTH);
   localparam int ROWS = USE_FLOPS ? 0 : ceil_div(DEPTH, MACRO_DEPTH);
   localparam int COLUMNS = USE_FLOPS ? 0 : ceil_div(WIDTH, MACRO_WIDTH);
-  localparam int ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
-  localparam int ROW_SLOTS = (ROWS > 1) ? 1 << ROW_W : 1;
   localparam int WIDE_W = COLUMNS * MACRO_WIDTH;
 
   // Read data is valid the cycle after a read and undefined after a write
@@ -53,63 +51,39 @@ module pb_ram_1p
     assign unused_reset = i_rst_n;
 
   end else begin : g_macro
-    logic [MACRO_ADDR_W+ROW_W-1:0] addr_wide;
-    logic [             ROW_W-1:0] row;
-    logic [      MACRO_ADDR_W-1:0] macro_addr;
-    logic [            WIDE_W-1:0] wdata_wide;
-    logic [            WIDE_W-1:0] rdata_wide [ROW_SLOTS];
-    logic [              ROWS-1:0] row_en;
-    logic [            WIDE_W-1:0] rdata_row;
+    logic [MACRO_ADDR_W-1:0] macro_addr;
+    logic [MACRO_ADDR_W-1:0] unused_wr_macro_addr;
+    logic [        ROWS-1:0] rd_row_en;
+    logic [        ROWS-1:0] wr_row_en;
+    logic [      WIDE_W-1:0] wdata_wide;
+    logic [      WIDE_W-1:0] rdata_wide           [ROWS];
+    logic [        ROWS-1:0] row_en;
 
-    // Split the address into macro row and word
-    always_comb begin
-      addr_wide = '0;
-      addr_wide[ADDR_W-1:0] = i_addr;
-    end
+    // Split the address, and select the row read last
+    pb_ram_rows #(
+        .ADDR_W      (ADDR_W),
+        .WIDTH       (WIDTH),
+        .MACRO_ADDR_W(MACRO_ADDR_W),
+        .ROWS        (ROWS),
+        .WIDE_W      (WIDE_W)
+    ) u_rows (
+        .i_clk          (i_clk),
+        .i_rst_n        (i_rst_n),
+        .i_rd_en        (i_en && !i_we),
+        .i_rd_addr      (i_addr),
+        .i_wr_en        (i_en && i_we),
+        .i_wr_addr      (i_addr),
+        .i_wr_data      (i_wdata),
+        .o_rd_row_en    (rd_row_en),
+        .o_rd_macro_addr(macro_addr),
+        .o_wr_row_en    (wr_row_en),
+        .o_wr_macro_addr(unused_wr_macro_addr),
+        .o_wr_data_wide (wdata_wide),
+        .i_row_rd_data  (rdata_wide),
+        .o_rd_data      (o_rdata)
+    );
 
-    assign row        = addr_wide[MACRO_ADDR_W+:ROW_W];
-    assign macro_addr = addr_wide[MACRO_ADDR_W-1:0];
-    assign wdata_wide = WIDE_W'(i_wdata);
-
-    always_comb begin
-      for (int unsigned row_idx = 0; row_idx < ROWS; row_idx++) begin
-        row_en[row_idx] = i_en && (row == ROW_W'(row_idx));
-      end
-    end
-
-    // Remember the row being read. The reset clears only this select. The
-    // array keeps its contents through reset, and a read issued during reset
-    // returns undefined data.
-    if (ROWS > 1) begin : g_row_select
-      logic [ROW_W-1:0] rd_row_r;
-      logic [ROW_W-1:0] rd_row_nxt;
-
-      assign rd_row_nxt = (i_en && !i_we) ? row : rd_row_r;
-
-      always_ff @(posedge i_clk) begin
-        if (!i_rst_n) begin
-          rd_row_r <= '0;
-        end else begin
-          rd_row_r <= rd_row_nxt;
-        end
-      end
-
-      assign rdata_row = rdata_wide[rd_row_r];
-    end else begin : g_one_row
-      assign rdata_row = rdata_wide[0];
-    end
-
-    assign o_rdata = rdata_row[WIDTH-1:0];
-
-    if (WIDE_W > WIDTH) begin : g_pad
-      logic unused_pad;
-      assign unused_pad = ^rdata_row[WIDE_W-1:WIDTH];
-    end
-
-    // Tie off the row slots past the last macro row
-    for (genvar row_idx = ROWS; row_idx < ROW_SLOTS; row_idx++) begin : g_unused_row
-      assign rdata_wide[row_idx] = '0;
-    end
+    assign row_en = rd_row_en | wr_row_en;
 
     // Tile the macros. The macro in row R and column C is the instance
     // g_macro.g_row[R].g_column[C].g_shape.u_macro. It holds words from

@@ -24,8 +24,6 @@ module pb_ram_1r1w
   localparam int MACRO_ADDR_W = $clog2(MACRO_DEPTH);
   localparam int ROWS = USE_FLOPS ? 0 : ceil_div(DEPTH, MACRO_DEPTH);
   localparam int COLUMNS = USE_FLOPS ? 0 : ceil_div(WIDTH, MACRO_WIDTH);
-  localparam int ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
-  localparam int ROW_SLOTS = (ROWS > 1) ? 1 << ROW_W : 1;
   localparam int WIDE_W = COLUMNS * MACRO_WIDTH;
 
   // A read and a write of the same word in one cycle return the old word, in
@@ -55,72 +53,36 @@ module pb_ram_1r1w
     assign unused_reset = i_rst_n;
 
   end else begin : g_macro
-    logic [MACRO_ADDR_W+ROW_W-1:0] rd_addr_wide;
-    logic [MACRO_ADDR_W+ROW_W-1:0] wr_addr_wide;
-    logic [             ROW_W-1:0] rd_row;
-    logic [             ROW_W-1:0] wr_row;
-    logic [      MACRO_ADDR_W-1:0] rd_macro_addr;
-    logic [      MACRO_ADDR_W-1:0] wr_macro_addr;
-    logic [            WIDE_W-1:0] wr_data_wide;
-    logic [            WIDE_W-1:0] rd_data_wide  [ROW_SLOTS];
-    logic [              ROWS-1:0] rd_row_en;
-    logic [              ROWS-1:0] wr_row_en;
-    logic [            WIDE_W-1:0] rd_data_row;
+    logic [MACRO_ADDR_W-1:0] rd_macro_addr;
+    logic [MACRO_ADDR_W-1:0] wr_macro_addr;
+    logic [        ROWS-1:0] rd_row_en;
+    logic [        ROWS-1:0] wr_row_en;
+    logic [      WIDE_W-1:0] wr_data_wide;
+    logic [      WIDE_W-1:0] rd_data_wide  [ROWS];
 
-    // Split the addresses into macro row and word
-    always_comb begin
-      rd_addr_wide = '0;
-      wr_addr_wide = '0;
-      rd_addr_wide[ADDR_W-1:0] = i_rd_addr;
-      wr_addr_wide[ADDR_W-1:0] = i_wr_addr;
-    end
-
-    assign rd_row        = rd_addr_wide[MACRO_ADDR_W+:ROW_W];
-    assign wr_row        = wr_addr_wide[MACRO_ADDR_W+:ROW_W];
-    assign rd_macro_addr = rd_addr_wide[MACRO_ADDR_W-1:0];
-    assign wr_macro_addr = wr_addr_wide[MACRO_ADDR_W-1:0];
-    assign wr_data_wide  = WIDE_W'(i_wr_data);
-
-    always_comb begin
-      for (int unsigned row_idx = 0; row_idx < ROWS; row_idx++) begin
-        rd_row_en[row_idx] = i_rd_en && (rd_row == ROW_W'(row_idx));
-        wr_row_en[row_idx] = i_wr_en && (wr_row == ROW_W'(row_idx));
-      end
-    end
-
-    // Remember the row being read. The reset clears only this select. The
-    // array keeps its contents through reset, and a read issued during reset
-    // returns undefined data.
-    if (ROWS > 1) begin : g_row_select
-      logic [ROW_W-1:0] rd_row_r;
-      logic [ROW_W-1:0] rd_row_nxt;
-
-      assign rd_row_nxt = i_rd_en ? rd_row : rd_row_r;
-
-      always_ff @(posedge i_clk) begin
-        if (!i_rst_n) begin
-          rd_row_r <= '0;
-        end else begin
-          rd_row_r <= rd_row_nxt;
-        end
-      end
-
-      assign rd_data_row = rd_data_wide[rd_row_r];
-    end else begin : g_one_row
-      assign rd_data_row = rd_data_wide[0];
-    end
-
-    assign o_rd_data = rd_data_row[WIDTH-1:0];
-
-    if (WIDE_W > WIDTH) begin : g_pad
-      logic unused_pad;
-      assign unused_pad = ^rd_data_row[WIDE_W-1:WIDTH];
-    end
-
-    // Tie off the row slots past the last macro row
-    for (genvar row_idx = ROWS; row_idx < ROW_SLOTS; row_idx++) begin : g_unused_row
-      assign rd_data_wide[row_idx] = '0;
-    end
+    // Split the addresses, and select the row read last
+    pb_ram_rows #(
+        .ADDR_W      (ADDR_W),
+        .WIDTH       (WIDTH),
+        .MACRO_ADDR_W(MACRO_ADDR_W),
+        .ROWS        (ROWS),
+        .WIDE_W      (WIDE_W)
+    ) u_rows (
+        .i_clk          (i_clk),
+        .i_rst_n        (i_rst_n),
+        .i_rd_en        (i_rd_en),
+        .i_rd_addr      (i_rd_addr),
+        .i_wr_en        (i_wr_en),
+        .i_wr_addr      (i_wr_addr),
+        .i_wr_data      (i_wr_data),
+        .o_rd_row_en    (rd_row_en),
+        .o_rd_macro_addr(rd_macro_addr),
+        .o_wr_row_en    (wr_row_en),
+        .o_wr_macro_addr(wr_macro_addr),
+        .o_wr_data_wide (wr_data_wide),
+        .i_row_rd_data  (rd_data_wide),
+        .o_rd_data      (o_rd_data)
+    );
 
     // Tile the macros. The macro in row R and column C is the instance
     // g_macro.g_row[R].g_column[C].g_shape.u_macro. It holds words from

@@ -1,9 +1,9 @@
-// Behavioral one-read-one-write macro
+// Behavioral RAM macro
 
-module pb_macro_model_1r1w #(
-    parameter  int    DEPTH  = 32,
+module pb_macro_model #(
+    parameter  int    DEPTH  = 64,
     parameter  int    WIDTH  = 32,
-    parameter  string KIND   = "fakeregfile",
+    parameter  string KIND   = "fakeram7",
     localparam int    ADDR_W = $clog2(DEPTH)
 ) (
     input  logic              i_rd_clk,
