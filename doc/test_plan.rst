@@ -117,6 +117,15 @@ The top-level testbench connects these models to ``pb_l2_top``:
 * An APB driver that programs the configuration, reads the counters and the
   error log, and starts maintenance commands.
 
+Fetch traffic is the number of fetch requests that the cores send to the
+block, demand and next-line alike, each counted as one line whether the SVB or
+a bank answers it. It equals the ``FETCH`` counters, which the tests check
+against the requests the core models sent. Fetch misses are the demand fetch
+requests, one for each L1-I miss that no next-line fetch in flight covers, and
+each is reported when it retires. The traffic target divides ``LOG_READ`` plus
+``LOG_WRITE`` by fetch traffic, and the discard target divides
+``BLOCK_DISCARDED`` by fetch misses, both summed over the four cores.
+
 Reference models
 ~~~~~~~~~~~~~~~~
 
@@ -154,6 +163,67 @@ Three invariants are checked in each test:
   discarded + invalidated + dropped on the counters of each core
 * prefetch never starves demand, which is checked by the aging assertion in
   each bank and by the loaded latency measurement
+
+Stream model
+~~~~~~~~~~~~
+
+The stream side of the top-level model keeps its own copy of each core's log
+and of the index. Each retire report of a logging core is appended to the
+core's log, which is placed in the share as *Interface*, section Logs, gives
+it, and it records an index update for the reported line with its log line
+and slot. A change of the share, a stop of logging by ``LOG_EN`` or by the
+configuration check, and a reset each start a new log for the core, because
+the writer restarts at the share's first line. A log line is readable from
+the report that fills it until the report that starts packing it again one
+lap later.
+
+When a demand fetch misses the SVB and is answered without a fabric read, the
+model takes the updates of that line sent since its last fabric read as the
+pointers the tag may hold. Each pointer is looked up in the share that holds
+it, and a stream is followed only if the entry there is readable, equals the
+miss address and lies in no line with an injected error. The model then
+issues what the engine must issue: the entries that follow in log order, at
+most ``BLOCKS_AHEAD`` blocks not yet ended, skipping a line it already holds
+for that core's SVB, and pausing after an entry whose hit bit is clear until
+that block is consumed. It crosses into the next log line only if that line
+was readable when four entries of the current one remained. A streamed answer
+ends a block as consumed, an InvalidateI at the core's pins ends it as
+invalidated, and the least recently used block is discarded when 32 are held.
+A fourth stream of a core is replaced by the next one, least recently active
+first, and streaming disabled for a core stops its streams.
+
+Because the index may drop updates, the prefetch lane may drop prefetches and
+the model sees the block only at the pins, the checks use this tolerance:
+
+* A streamed answer for a line is accepted when the line lies in the log of
+  some stream the model followed for that core, after the entry at its
+  pointer and no further than the entries the stream has taken, plus
+  ``BLOCKS_AHEAD``, plus eight, plus the number of blocks the stream has had
+  consumed. Any other streamed answer fails the test, and so does one while
+  the core has never had a stream. A fabric read with ``prefetch`` set must
+  fall in such a window of some core, and needs memory fills enabled.
+* A predicted block counts as never issued only when its stream is strict: its
+  pointer is the only candidate, it was sent at least 64 cycles before the
+  fetch, the log line it points into was filled at least 64 cycles before,
+  and the stream has crossed no log line that filled within 64 cycles of
+  being needed and has had no block discarded. Such a block fails the test
+  when a fetch of its line, sent 40 cycles or more after the model issued the
+  block, is answered without ``streamed``, unless the core saw an InvalidateI
+  for the line, the line was written, or the line was read from the fabric
+  between 64 cycles before the issue and the fetch. These are judged at the
+  end of the test, after the last invalidation has arrived. A fetch sent
+  less than 40 cycles after the issue overtook the prefetch, and the model
+  keeps the block, which then waits valid in the SVB.
+* At the end of each streaming test, the whole cache is flushed, which ends
+  every streamed block, and the counters of each core are read until
+  ``PREFETCH_ISSUED`` equals the sum of ``BLOCK_CONSUMED``,
+  ``BLOCK_DISCARDED``, ``BLOCK_INVALIDATED`` and ``BLOCK_DROPPED``, for at
+  most 20 reads 2,000 cycles apart. ``BLOCK_CONSUMED`` must equal the
+  streamed answers at the pins, which lie between ``SVB_HIT`` and ``SVB_HIT``
+  plus ``SVB_CLAIM_HIT``.
+
+Every streamed answer is also checked against the memory image like any
+other fetch, so a block that went stale in the SVB fails the value check.
 
 Directed tests
 --------------
@@ -305,43 +375,60 @@ whose name ends in ``_bank``. DR-13 and DR-14 are covered by
      - top
      - One core, fetch and data traffic end to end
      - Known issue
-   * - ``tc_store_to_svb_line``
+   * - ``tc_svb_store_held``
      - top
-     - Store to a line held valid in an SVB, and to one whose prefetch is
-       pending or claimed
-     - Planned
-   * - ``tc_snoop_to_svb_line``
+     - Another core's ReadUnique and Upgrade of lines held valid in an SVB.
+       The SVB copies are invalidated and counted, the next fetches return
+       the new values without ``streamed``, and untouched lines still stream
+     - Known issue
+   * - ``tc_svb_snoop_held``
      - top
-     - External SnoopUnique to a line held in an SVB or in mid-prefetch
-     - Planned
-   * - ``tc_stale_pointer_overwritten``
+     - External SnoopUnique to a line held valid in an SVB, and a SnoopShared
+       to another that stays in the SVB
+     - Known issue
+   * - ``tc_prefetch_store_race``, ``tc_prefetch_snoop_race``
      - top
-     - Pointer into a log line overwritten by a later lap, stream ends and is
-       counted
-     - Planned
-   * - ``tc_stale_pointer_resized``
+     - A store of another core, or an external write, to a line whose
+       prefetch is in flight, at offsets of 0 to 46 cycles after the stream
+       starts
+     - Known issue
+   * - ``tc_stale_pointer_wrap``
      - top
-     - Pointer into a log way removed by a shrink, stream ends and is counted
-     - Planned
-   * - ``tc_log_double_bit``
+     - Pointers into a four-line share that other lines have overwritten on
+       a later lap. The streams end by the entry check and are counted,
+       nothing is streamed, then a twenty-line loop wraps the share again and
+       again
+     - Known issue
+   * - ``tc_stale_pointer_resize``
      - top
-     - Double-bit error in a log line, stream ends silently, nothing poisoned
-       reaches a core
-     - Planned
+     - Logs shrunk, grown and disabled through the registers while four cores
+       stream. A share left past the capacity is reported, the sets of its
+       next log lines are filled with data that must stay intact, and the
+       moved shares start afresh
+     - Known issue
+   * - ``tc_log_double_error``
+     - top
+     - Double-bit errors in every written log line of a core. Streams reading
+       them end, ``LOG_BAD`` and the ending are counted, ``LOG_DOUBLE`` is
+       reported and no fetch is poisoned
+     - Known issue
    * - ``tc_demand_meets_prefetch_mshr_bank``
      - bank
      - Demand miss joining a prefetch MSHR before and after its request is
        sent, one fabric read
      - Passes
-   * - ``tc_demand_meets_prefetch_mshr``
+   * - ``tc_prefetch_promote``
      - top
-     - The same through a stream prefetch
-     - Planned
-   * - ``tc_reset_streams_active``
+     - The same through a stream prefetch with memory fills enabled and a
+       slow fabric. Each line only memory held is read from the fabric once
+       in a pass, and some of them are served by the stream
+     - Known issue
+   * - ``tc_stream_reset``
      - top
-     - Reset with streams, claims and log writes in flight, no pointer
-       survives
-     - Planned
+     - Reset with the streams of all four cores active, requests in the
+       first allowed cycle, nothing streamed until software brings streaming
+       up again, and streams allocated after that
+     - Known issue
    * - ``tc_reset_alone_bank``, ``tc_reset_alone``
      - bank, top
      - Reset pulses of one and several cycles with no traffic. Outputs low,
@@ -460,10 +547,11 @@ seed has a line of its own, named with a number at the end.
        pool of lines, with external snoops, on seeds 1 to 3 and seed 4 in
        the reduced build
      - Known issue
-   * - ``rt_top_streaming_1``
+   * - ``rt_top_streaming_1`` to ``_3``
      - top
-     - Generated call-graph traces with stores into code lines, streaming
-       and logging enabled
+     - The call-graph trace on all four cores with stores into code lines,
+       external reads and writes of code and data lines and fabric
+       backpressure, streaming and logging enabled, on seeds 1 to 3
      - Known issue
    * - ``rt_top_errors_1``
      - top

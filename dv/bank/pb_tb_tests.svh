@@ -28,6 +28,7 @@ class pb_tb_tests;
       "tc_reset_mid_traffic_bank": reset_mid_traffic();
       "tc_first_cycle_access_bank": first_cycle_access();
       "tc_data_ops_bank": data_ops();
+      "tc_shared_no_copy": shared_no_copy();
       "tc_cbo_ops_bank": cbo_ops();
       "tc_ext_snoop_states": ext_snoop_states();
       "tc_aging": aging();
@@ -774,6 +775,51 @@ class pb_tb_tests;
     r = env.cores[2].fetch(addr);
     env.wait_done(r);
     expect_answer(r, pb_pkg::LB_FETCH_DATA, pb_pkg::GRANT_NONE, "fetch of an own modified line");
+    env.drain();
+  endtask
+
+  // ReadShared of a line the cluster holds Shared from the fabric, with no copy in any core
+  task shared_no_copy();
+    pb_tb_req r;
+    pb_pkg::pb_line_addr_t addr;
+    int other;
+    setup();
+
+    // Shared from the fabric and dropped silently, then read by the same core and by another
+    knobs.grant_unique_pct = 0;
+    for (int core = 0; core < pb_pkg::NUM_CORES; core++) begin
+      addr = line(33, 1 + core);
+      other = (core + 1) % pb_pkg::NUM_CORES;
+      r = env.cores[core].data_op(pb_pkg::RQ_READ_SHARED, addr);
+      env.wait_done(r);
+      expect_answer(r, pb_pkg::LB_DATA, pb_pkg::GRANT_SHARED, "ReadShared of a line the fabric gave Shared");
+      env.cores[core].drop_clean(addr);
+      env.cycles(10);
+      r = env.cores[core].data_op(pb_pkg::RQ_READ_SHARED, addr);
+      env.wait_done(r);
+      expect_answer(r, pb_pkg::LB_DATA, pb_pkg::GRANT_SHARED, "ReadShared again by its only former holder");
+      env.cores[core].drop_clean(addr);
+      env.cycles(10);
+      r = env.cores[other].data_op(pb_pkg::RQ_READ_SHARED, addr);
+      env.wait_done(r);
+      expect_answer(r, pb_pkg::LB_DATA, pb_pkg::GRANT_SHARED, "ReadShared by another core after a silent drop");
+      pb_tb_log::info($sformatf("line %h: Shared from the fabric, read again by cores %0d and %0d as Shared", addr, core, other));
+    end
+
+    // Unique from the fabric and dropped silently: the only former holder may have E again
+    knobs.grant_unique_pct = 100;
+    for (int core = 0; core < pb_pkg::NUM_CORES; core++) begin
+      addr = line(33, 8 + core);
+      r = env.cores[core].data_op(pb_pkg::RQ_READ_SHARED, addr);
+      env.wait_done(r);
+      expect_answer(r, pb_pkg::LB_DATA, pb_pkg::GRANT_UNIQUE, "ReadShared of a line the fabric gave Unique");
+      env.cores[core].drop_clean(addr);
+      env.cycles(10);
+      r = env.cores[core].data_op(pb_pkg::RQ_READ_SHARED, addr);
+      env.wait_done(r);
+      expect_answer(r, pb_pkg::LB_DATA, pb_pkg::GRANT_UNIQUE, "ReadShared of a Unique line by its only former holder");
+      pb_tb_log::info($sformatf("line %h: Unique from the fabric, read again by core %0d as Unique", addr, core));
+    end
     env.drain();
   endtask
 

@@ -32,6 +32,8 @@ class pb_top_cfg;
   int snoop_delay_max = 6;
   int retire_delay_max = 4;
   int fetch_think_max = 2;
+  int miss_think_min = 0;
+  int miss_think_max = 0;
   int l1d_sets = 8;
   int l1d_ways = 2;
 

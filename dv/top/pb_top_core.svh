@@ -520,10 +520,10 @@ class pb_top_core;
     fetch_by_addr.delete(fetch.addr);
     ref_model.check_read(fetch.addr, fetch.value, fetch.t0, fetch.t_first, $sformatf(
                          "core %0d fetch response, ID %0d", index, id));
-    if (fetch.streamed) begin
-      streamed_responses++;
-      ref_model.check_streamed(index, fetch.addr, now);
-    end
+    record.fabric_read = fabric.read_between(fetch.addr, fetch.t0, fetch.t_first);
+    if (fetch.streamed) streamed_responses++;
+    ref_model.note_fetch(index, fetch.addr, fetch.next_line, fetch.streamed, fetch.t0, fetch.t_first,
+                         record.fabric_read);
     l1i_install(fetch.addr, fetch.value);
     ref_model.check_holders(fetch.addr, now, $sformatf("core %0d fetch response", index));
 
@@ -533,7 +533,6 @@ class pb_top_core;
     record.streamed = fetch.streamed;
     record.t0 = fetch.t0;
     record.latency = int'(fetch.t_first - fetch.t0);
-    record.fabric_read = fabric.read_between(fetch.addr, fetch.t0, fetch.t_first);
     latencies.push_back(record);
     last_fetch[fetch.addr] = fetch.value;
     last_latency[fetch.addr] = record.latency;
@@ -552,6 +551,7 @@ class pb_top_core;
       end
       trace_pos = (trace_pos + 1) % trace.size();
       trace_left--;
+      if (cfg.miss_think_max > 0) fetch_think = $urandom_range(cfg.miss_think_max, cfg.miss_think_min);
     end
   endfunction
 
@@ -684,6 +684,7 @@ class pb_top_core;
     case (snoop.kind)
       SNP_INVALIDATE_I: begin
         l1i_drop(snoop.addr);
+        ref_model.streams.on_invalidate(index, snoop.addr, now);
       end
       SNP_SHARED: begin
         if (state == MESI_M) begin
@@ -915,7 +916,7 @@ class pb_top_core;
       retire.addr = job.addr;
       retire.svb_hit = job.hit;
       retire_reports++;
-      ref_model.note_retire(index, job.addr, job.hit);
+      ref_model.note_retire(index, job.addr, job.hit, now);
     end
   endfunction
 

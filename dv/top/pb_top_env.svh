@@ -24,6 +24,7 @@ class pb_top_env;
     ref_model = new(cfg);
     fabric = new(cfg, ref_model, fab_vif);
     ref_model.fabric = fabric;
+    ref_model.streams.fabric = fabric;
     for (int core = 0; core < NUM_CORES; core++) begin
       cores[core] = new(core, cfg, ref_model, core_vif);
       cores[core].fabric = fabric;

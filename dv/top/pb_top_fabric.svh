@@ -71,6 +71,12 @@ class pb_top_fabric;
   bit ext_copy[pb_line_addr_t];
   bit locked[pb_line_addr_t];
   longint last_read[pb_line_addr_t];
+  longint read_times[pb_line_addr_t][$];
+  int prefetch_reads;
+
+  // Operations of the other agent asked for by a test
+  pb_line_addr_t ext_asked[$];
+  bit ext_asked_write[$];
 
   // Transactions of the block and of the other agent
   txn_t txns[int];
@@ -159,6 +165,8 @@ class pb_top_fabric;
     txn_by_line.delete();
     wait_list.delete();
     ext.delete();
+    ext_asked.delete();
+    ext_asked_write.delete();
     locked.delete();
     stray_acks.delete();
     dir.delete();
@@ -181,7 +189,7 @@ class pb_top_fabric;
   endfunction
 
   function bit idle();
-    return txns.size() == 0 && ext.size() == 0 && din_q.size() == 0 && comp_q.size() == 0
+    return txns.size() == 0 && ext.size() == 0 && ext_asked.size() == 0 && din_q.size() == 0 && comp_q.size() == 0
         && snoop_q.size() == 0 && !din_valid && !comp_valid && !snp_valid && stray_acks.size() == 0;
   endfunction
 
@@ -264,7 +272,15 @@ class pb_top_fabric;
     if ((req.op inside {FREQ_WRITEBACK, FREQ_WRITE_CLEAN, FREQ_EVICT}) != (id_fields.slot == TXN_WRITEBACK)) begin
       fail($sformatf("request %s with ID %0h in the wrong slot", req.op.name(), req.id));
     end
-    if (req.op inside {FREQ_READ_SHARED, FREQ_READ_UNIQUE}) last_read[req.addr] = now;
+    if (req.op inside {FREQ_READ_SHARED, FREQ_READ_UNIQUE}) begin
+      last_read[req.addr] = now;
+      read_times[req.addr].push_back(now);
+    end
+    if (req.prefetch) begin
+      prefetch_reads++;
+      if (req.op != FREQ_READ_SHARED) fail($sformatf("%s of line %0h has prefetch set", req.op.name(), req.addr));
+      ref_model.streams.on_fabric_prefetch(req.addr, now);
+    end
     cfg.note(
         req.addr, now, $sformatf(
         "fabric accepts %s ID %0h, home records %s", req.op.name(), req.id, dir_of(req.addr).name()
@@ -394,15 +410,31 @@ class pb_top_fabric;
     complete(id);
   endfunction
 
-  // Start an operation of the other agent
+  // Start an operation of the other agent, asked for by a test or at random
   function void start_ext();
-    ext_t op;
     pb_line_addr_t addr;
-    int id;
-    if (cfg.ext_pool.size() == 0 || ext.size() >= cfg.ext_outstanding_max) return;
+    if (ext.size() >= cfg.ext_outstanding_max) return;
+    if (ext_asked.size() > 0) begin
+      if (locked.exists(ext_asked[0])) return;
+      launch_ext(ext_asked.pop_front(), ext_asked_write.pop_front(), 0);
+      return;
+    end
+    if (cfg.ext_pool.size() == 0) return;
     if ($urandom_range(999) >= cfg.ext_rate) return;
     addr = cfg.ext_pool[$urandom_range(cfg.ext_pool.size()-1)];
     if (locked.exists(addr)) return;
+    launch_ext(addr, $urandom_range(99) < cfg.ext_write_pct, $urandom_range(99) < cfg.ext_poison_pct);
+  endfunction
+
+  // A read or write by another cluster, snooping the block when the home records a copy
+  function void ask_ext(pb_line_addr_t addr, bit write);
+    ext_asked.push_back(addr);
+    ext_asked_write.push_back(write);
+  endfunction
+
+  function void launch_ext(pb_line_addr_t addr, bit write, bit poison);
+    ext_t op;
+    int id;
     op.addr = addr;
     op.delivered = 0;
     op.sent = 0;
@@ -412,8 +444,8 @@ class pb_top_fabric;
     op.beats = 0;
     op.data = '0;
     op.late = 0;
-    op.write = $urandom_range(99) < cfg.ext_write_pct;
-    op.poison = $urandom_range(99) < cfg.ext_poison_pct;
+    op.write = write;
+    op.poison = poison;
     op.dir_before = dir_of(addr);
     op.snooped = (op.write || op.poison) ? op.dir_before != DIR_I : op.dir_before == DIR_OWNER;
     if (!op.snooped && $urandom_range(99) < cfg.ext_spurious_pct) op.snooped = 1;
@@ -427,6 +459,7 @@ class pb_top_fabric;
         id
     ));
     ext[id] = op;
+    cfg.note(addr, now, $sformatf("agent starts a %s, snooped %0d", op.write ? "write" : "read", op.snooped));
     if (op.snooped) begin
       snoop_job_t job;
       job.snoop.id = id[FAB_ID_W-1:0];

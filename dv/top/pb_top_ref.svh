@@ -20,6 +20,7 @@ class pb_top_ref;
   pb_top_cfg cfg;
   pb_top_core cores[NUM_CORES];
   pb_top_fabric fabric;
+  pb_top_stream_ref streams;
 
   // Memory image, one coherent value per line with its recent history
   version_t history[pb_line_addr_t][$];
@@ -42,6 +43,7 @@ class pb_top_ref;
 
   function new(pb_top_cfg cfg);
     this.cfg = cfg;
+    streams  = new(cfg, this);
   endfunction
 
   // Report a failed check
@@ -168,26 +170,29 @@ class pb_top_ref;
   endfunction
 
   // Retire reports and the miss sequence of each core
-  function void note_retire(int core, pb_line_addr_t addr, bit svb_hit);
+  function void note_retire(int core, pb_line_addr_t addr, bit svb_hit, longint now);
     misses[core].push_back(addr);
     miss_hit[core].push_back(svb_hit);
     if (cfg.log_en[core]) logged[addr] = 1'b1;
+    streams.note_retire(core, addr, svb_hit, now);
   endfunction
 
-  // A line a stream of this core may have placed in the SVB
-  function void check_streamed(int core, pb_line_addr_t addr, longint now);
-    if (!cfg.stream_en[core]) begin
+  // A fetch answer, streamed or not, as the stream model sees it
+  function void note_fetch(int core, pb_line_addr_t addr, bit next_line, bit streamed, longint t0,
+                           longint t_first, bit fabric_read);
+    if (streamed && !cfg.stream_en[core] && !streams.any_track(core)) begin
       fail($sformatf(
-           "core %0d fetch of line %0h at cycle %0d is streamed with streaming off", core, addr, now
+           "core %0d fetch of line %0h at cycle %0d is streamed with streaming off", core, addr, t_first
            ));
-    end else if (!logged.exists(addr)) begin
+    end else if (streamed && !logged.exists(addr)) begin
       fail($sformatf(
            "core %0d fetch of line %0h at cycle %0d is streamed, but no log holds the line",
            core,
            addr,
-           now
+           t_first
            ));
     end
+    streams.on_fetch(core, addr, next_line, streamed, t0, t_first, fabric_read);
   endfunction
 
   // After a reset, modified data in the cluster is lost and memory holds the value
@@ -198,6 +203,7 @@ class pb_top_ref;
       if (value != history[addr][$].value) add_version(addr, value, now, "reset");
     end
     inval_pending.delete();
+    streams.reset(now);
   endfunction
 
   // Class every retired miss by its pairs with the misses around it

@@ -8,6 +8,7 @@ package pb_top_tb_pkg;
   `include "pb_top_ref.svh"
   `include "pb_top_core.svh"
   `include "pb_top_fabric.svh"
+  `include "pb_top_stream_ref.svh"
   `include "pb_top_apb.svh"
   `include "pb_top_trace.svh"
   `include "pb_top_env.svh"

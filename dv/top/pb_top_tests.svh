@@ -1,5 +1,7 @@
 // Tests of the top-level testbench
 
+`include "pb_top_workload.svh"
+
 class pb_top_tests;
   localparam string TRACE_FILE = "dv/cases/callgraph_s1.trace";
   // Data RAM half and tag row as the backdoor sees them: a beat with its check bytes, and
@@ -64,6 +66,7 @@ class pb_top_tests;
       cfg.stream_en[core] = 1;
     end
     apb.bring_up(masks, 2, bases, lines, log_en, stream_en, mem_fill);
+    note_bring_up(mem_fill);
     $display("[test] cycle %0d: logs grown to two ways, logging and streaming on", env.cycle);
   endtask
 
@@ -137,6 +140,8 @@ class pb_top_tests;
     end
   endtask
 
+  `include "pb_top_stream_tests.svh"
+
   // Dispatch on the test name
   task run();
     case (name)
@@ -149,6 +154,15 @@ class pb_top_tests;
       "tc_unloaded_latency": unloaded_latency();
       "tc_unloaded_latency_svb": unloaded_latency_svb();
       "tc_svb_hit_vs_invalidate": svb_hit_vs_invalidate();
+      "tc_svb_store_held": svb_line_written(0);
+      "tc_svb_snoop_held": svb_line_written(1);
+      "tc_prefetch_store_race": prefetch_race(0);
+      "tc_prefetch_snoop_race": prefetch_race(1);
+      "tc_stale_pointer_wrap": stale_pointer_wrap();
+      "tc_stale_pointer_resize": stale_pointer_resize();
+      "tc_log_double_error": log_double_error();
+      "tc_prefetch_promote": prefetch_promote();
+      "tc_stream_reset": stream_reset();
       "tc_reset_reads_outstanding": reset_reads_outstanding();
       "tc_writeback_throughput": writeback_throughput();
       "tc_data_errors": data_errors();
@@ -161,14 +175,23 @@ class pb_top_tests;
       "tc_same_line_back_to_back": same_line_back_to_back();
       "tc_flush_all": flush_all();
       "tc_same_line_after_fill": same_line_after_fill();
-      "rt_top_streaming_1": streaming(0);
+      "rt_top_streaming_1", "rt_top_streaming_2", "rt_top_streaming_3": streaming(0);
       "tc_stream_coverage": streaming(1);
+      "tc_stream_coverage_callgraph": pb_top_workload::run_test(this);
+      "tc_stream_coverage_riscv": pb_top_workload::run_test(this);
+      "tc_log_traffic": pb_top_workload::run_test(this);
       "tc_loaded_latency": loaded_latency();
       default: fail($sformatf("no test named %s", name));
     endcase
     if (name inside {"tc_unloaded_latency", "tc_data_ops", "tc_cbo_ops", "tc_fetch_vs_store",
                      "tc_same_line_back_to_back", "tc_flush_all", "tc_same_line_after_fill"}) begin
       check_no_errors();
+    end
+    if (name inside {"tc_unloaded_latency_svb", "tc_svb_hit_vs_invalidate", "tc_svb_store_held",
+                     "tc_svb_snoop_held", "tc_prefetch_store_race", "tc_prefetch_snoop_race",
+                     "tc_stale_pointer_wrap", "tc_stale_pointer_resize", "tc_log_double_error",
+                     "tc_prefetch_promote", "tc_stream_reset"}) begin
+      finish_streaming();
     end
   endtask
 
@@ -256,6 +279,7 @@ class pb_top_tests;
     end
     $display("[test] L2 hit first beat: best %0d, worst %0d cycles over %0d fetches (target %0d)",
              best, worst, lines.size(), L2_HIT_TARGET);
+    $display("FIGURE l2_hit_first_beat %0d cycles target %0d", worst, L2_HIT_TARGET);
     if (worst > L2_HIT_TARGET)
       fail($sformatf("L2 hit first beat after %0d cycles, target %0d", worst, L2_HIT_TARGET));
   endtask
@@ -265,36 +289,6 @@ class pb_top_tests;
     lines.delete();
     for (int i = 0; i < count; i++) lines.push_back(pb_top_addr(base, i * pb_top_core::L1I_SETS));
   endfunction
-
-  // First beat of SVB hits on an idle block
-  task unloaded_latency_svb();
-    pb_line_addr_t lines[$];
-    int streamed;
-    int best;
-    int worst;
-    boot();
-    bring_up_streaming(0);
-    conflict_lines(24, code_base, lines);
-    env.cores[0].start_trace(lines, lines.size() * 3);
-    cfg.fetch_think_max = 20;
-    env.wait_quiet(200000);
-    streamed = 0;
-    best = 1000;
-    worst = 0;
-    foreach (env.cores[0].latencies[i]) begin
-      if (!env.cores[0].latencies[i].streamed) continue;
-      streamed++;
-      if (env.cores[0].latencies[i].latency < best) best = env.cores[0].latencies[i].latency;
-      if (env.cores[0].latencies[i].latency > worst) worst = env.cores[0].latencies[i].latency;
-    end
-    $display(
-        "[test] SVB hit first beat: best %0d, worst %0d cycles over %0d streamed fetches (target %0d)",
-        best, worst, streamed, SVB_HIT_TARGET);
-    if (streamed == 0) fail("no fetch was served from the SVB");
-    else if (best > SVB_HIT_TARGET)
-      fail($sformatf("SVB hit first beat after %0d cycles, target %0d", best, SVB_HIT_TARGET));
-    env.ref_model.report_misses();
-  endtask
 
   // DR-2: a store by another core against fetches that hit the SVB
   task svb_hit_vs_invalidate();
@@ -960,6 +954,16 @@ class pb_top_tests;
     end
     bring_up_streaming(0);
     for (int i = 0; i < 8 && !coverage; i++) pool.push_back(trace[i*37%trace.size()]);
+    if (!coverage) begin
+      // Another cluster reads and writes code and data lines, and the fabric holds back
+      for (int i = 0; i < 16; i++) pool.push_back(pb_top_addr(data_base, i * 3));
+      cfg.ext_pool = pool;
+      for (int i = 0; i < 8; i++) cfg.ext_pool.push_back(trace[(i*53+11)%trace.size()]);
+      cfg.ext_rate = 15;
+      cfg.req_ready_pct = 60 + $urandom_range(30);
+      cfg.dout_ready_pct = 60 + $urandom_range(30);
+      cfg.rsp_ready_pct = 60 + $urandom_range(30);
+    end
     foreach (env.cores[core]) begin
       env.cores[core].start_trace(trace, coverage ? 4 * trace.size() : 2 * trace.size());
       if (!coverage) env.cores[core].start_data(pool, 300, 20);
@@ -978,6 +982,8 @@ class pb_top_tests;
     check_streaming_counts(counts, coverage);
     check_demand_bound();
     env.ref_model.report_misses();
+    env.ref_model.streams.final_check();
+    env.ref_model.streams.report();
   endtask
 
   // Block endings add up, and the counters agree with the pins
@@ -1102,6 +1108,7 @@ class pb_top_tests;
       $display(
           "[test] %0d demand fetch hits: median %0d, 99th percentile %0d, worst %0d cycles (target %0d)",
           hits.size(), hits[hits.size()/2], p99, hits[$], LOADED_P99_TARGET);
+      $display("FIGURE loaded_p99_first_beat %0d cycles target %0d", p99, LOADED_P99_TARGET);
       if (p99 > LOADED_P99_TARGET)
         fail($sformatf("99th percentile demand fetch hit latency %0d cycles", p99));
     end

@@ -56,7 +56,8 @@ class pb_top_trace;
   endfunction
 endclass
 
-// Read a trace file of hexadecimal line addresses, one a line, # for comments
+// Read a trace file: a hexadecimal line address a line, with an optional count of the
+// consecutive lines that follow it, and # for comments
 function automatic bit pb_top_read_trace(string path, ref pb_line_addr_t trace[$]);
   int file;
   string text;
@@ -67,10 +68,17 @@ function automatic bit pb_top_read_trace(string path, ref pb_line_addr_t trace[$
       file
   )) begin
     pb_line_addr_t addr;
+    int count;
     text = "";
     if ($fgets(text, file) == 0) break;
     if (text.len() == 0 || text.getc(0) == "#" || text.getc(0) == "\n") continue;
-    if ($sscanf(text, "%h", addr) == 1) trace.push_back(addr);
+    count = 1;
+    if ($sscanf(text, "%h %d", addr, count) < 1) begin
+      $display("ERROR [trace] %s: cannot read the line '%s'", path, text);
+      $fclose(file);
+      return 0;
+    end
+    for (int i = 0; i < count; i++) trace.push_back(pb_top_addr(addr, i));
   end
   $fclose(file);
   return 1;

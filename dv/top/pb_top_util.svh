@@ -2,6 +2,7 @@
 
 typedef class pb_top_core;
 typedef class pb_top_fabric;
+typedef class pb_top_stream_ref;
 
 // L1-D states of a core model
 typedef enum {

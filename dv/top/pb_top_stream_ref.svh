@@ -1,0 +1,680 @@
+// Stream side of the reference model
+
+// Log of one core from one start of its writer
+class pb_top_log_epoch;
+  int core;
+  int number;
+  int base;
+  int lines;
+  bit active;
+  pb_line_addr_t addr[$];
+  bit hit[$];
+  longint line_full[$];
+  bit damaged[int];
+
+  function new(int core, int number, int base, int lines, bit active);
+    this.core = core;
+    this.number = number;
+    this.base = base;
+    this.lines = lines;
+    this.active = active;
+  endfunction
+
+  function int full_lines();
+    return addr.size() / LOG_ENTRIES_PER_LINE;
+  endfunction
+
+  // Log line number that holds entry seq
+  function int line_of(int seq);
+    return base + (seq / LOG_ENTRIES_PER_LINE) % lines;
+  endfunction
+
+  function bit holds_line(int log_line);
+    return lines > 0 && log_line >= base && log_line < base + lines;
+  endfunction
+
+  // Entry now held at a log line and slot, or -1 when none is written there
+  function int seq_at(int log_line, int slot);
+    int offset;
+    int newest;
+    int written;
+    if (!holds_line(log_line) || slot >= LOG_ENTRIES_PER_LINE) return -1;
+    offset = log_line - base;
+    newest = full_lines() - 1;
+    if (newest < offset) return -1;
+    written = offset + ((newest - offset) / lines) * lines;
+    return written * LOG_ENTRIES_PER_LINE + slot;
+  endfunction
+
+  // Written and not yet being packed again
+  function bit readable(int seq);
+    int written;
+    if (!active || seq < 0) return 0;
+    written = seq / LOG_ENTRIES_PER_LINE;
+    if (written >= full_lines()) return 0;
+    return addr.size() <= (written + lines) * LOG_ENTRIES_PER_LINE;
+  endfunction
+
+  // Cycle at which the line of entry seq was filled, or -1
+  function longint full_time(int seq);
+    int written;
+    written = seq / LOG_ENTRIES_PER_LINE;
+    return written < line_full.size() ? line_full[written] : -1;
+  endfunction
+
+  function void append(pb_line_addr_t line_addr, bit svb_hit, longint now);
+    addr.push_back(line_addr);
+    hit.push_back(svb_hit);
+    if (addr.size() % LOG_ENTRIES_PER_LINE == 0) begin
+      line_full.push_back(now);
+      damaged.delete(line_of(addr.size() - 1));
+    end
+  endfunction
+endclass
+
+// One index pointer update sent by a log writer
+typedef struct {
+  int core;
+  int log_line;
+  int slot;
+  longint sent;
+} pb_top_index_update_t;
+
+typedef class pb_top_stream_track;
+
+// A block the model expects a stream to have placed in the SVB
+class pb_top_stream_block;
+  pb_line_addr_t addr;
+  int seq;
+  longint issued;
+  longint last_use;
+  bit strict;
+  pb_top_stream_track track;
+
+  function new(pb_line_addr_t addr, int seq, longint issued, bit strict, pb_top_stream_track track);
+    this.addr = addr;
+    this.seq = seq;
+    this.issued = issued;
+    this.last_use = issued;
+    this.strict = strict;
+    this.track = track;
+  endfunction
+endclass
+
+// One stream the model follows, from one candidate pointer
+class pb_top_stream_track;
+  int core;
+  int number;
+  pb_line_addr_t miss_addr;
+  pb_top_log_epoch epoch;
+  int start_seq;
+  int next_seq;
+  longint started;
+  bit strict;
+  bit replaced;
+  bit finished;
+  int ahead;
+  int consumed;
+  int issued;
+  pb_top_stream_block paused_on;
+  longint need_time;
+  int need_line;
+
+  function new(int core, int number, pb_line_addr_t miss_addr, pb_top_log_epoch epoch, int seq,
+               longint now, bit strict);
+    this.core = core;
+    this.number = number;
+    this.miss_addr = miss_addr;
+    this.epoch = epoch;
+    this.start_seq = seq;
+    this.next_seq = seq + 1;
+    this.started = now;
+    this.strict = strict;
+    need_time = now;
+    need_line = seq % LOG_ENTRIES_PER_LINE >= LOG_ENTRIES_PER_LINE - BLOCKS_AHEAD - 1
+        ? seq / LOG_ENTRIES_PER_LINE + 1 : -1;
+  endfunction
+
+  // Entries the stream may have reached: those taken so far and a full allowance more
+  function bit in_window(pb_line_addr_t addr, int slack, output int seq);
+    int reach;
+    reach = next_seq + BLOCKS_AHEAD + slack;
+    for (int s = start_seq + 1; s < reach && s < epoch.addr.size(); s++) begin
+      if (epoch.addr[s] == addr) begin
+        seq = s;
+        return 1;
+      end
+    end
+    seq = -1;
+    return 0;
+  endfunction
+
+  function string describe();
+    return $sformatf(
+        "stream %0d of core %0d (miss %0h at cycle %0d, log of core %0d entry %0d)",
+        number,
+        core,
+        miss_addr,
+        started,
+        epoch.core,
+        start_seq
+    );
+  endfunction
+endclass
+
+class pb_top_stream_ref;
+  localparam int LOG_LINES_PER_WAY = NUM_BANKS * SETS_PER_BANK;
+  // Cycles after which a retire report or a filled log line is taken as seen by the block
+  localparam int SETTLE = 64;
+  // Cycles a prefetch may take from the model's issue to an SVB entry a fetch can find
+  localparam int PREFETCH_SETTLE = 40;
+  localparam int WINDOW_SLACK = 8;
+  localparam int UPDATES_KEPT = 8;
+  localparam int TRACKS_KEPT = 2048;
+
+  // A fetch that missed a block the model had predicted
+  typedef struct {
+    int core;
+    pb_line_addr_t addr;
+    longint issued;
+    longint seen;
+    string what;
+  } suspect_t;
+
+  pb_top_cfg cfg;
+  pb_top_ref ref_model;
+  pb_top_fabric fabric;
+
+  // Software view of the configuration
+  int share_base[NUM_CORES];
+  int share_lines[NUM_CORES];
+  int log_ways;
+  bit log_en[NUM_CORES];
+  bit stream_en[NUM_CORES];
+  bit mem_fill;
+
+  // Logs, newest epoch last, and the index updates of every line
+  pb_top_log_epoch epochs[NUM_CORES][$];
+  int epoch_count;
+  pb_top_index_update_t updates[pb_line_addr_t][$];
+
+  // Streams of each core, with the four that the engine holds now
+  pb_top_stream_track tracks[NUM_CORES][$];
+  pb_top_stream_track slots[NUM_CORES][STREAMS][$];
+  longint slot_active[NUM_CORES][STREAMS];
+  int track_count;
+
+  // Blocks the model takes as live in each SVB
+  pb_top_stream_block blocks[NUM_CORES][$];
+
+  // InvalidateI snoops seen at the pins, per core and line
+  longint invalidations[NUM_CORES][pb_line_addr_t][$];
+
+  suspect_t suspects[$];
+  int errors;
+  int streams_started;
+  int streams_strict;
+  int blocks_predicted;
+  int blocks_consumed;
+  int blocks_late;
+  int streamed_seen[NUM_CORES];
+  int streamed_unexplained;
+  int fabric_prefetches;
+  bit strict_checks;
+  bit quiet_checks;
+
+  function new(pb_top_cfg cfg, pb_top_ref ref_model);
+    this.cfg = cfg;
+    this.ref_model = ref_model;
+    strict_checks = 1;
+    reset(0);
+  endfunction
+
+  function void fail(string text);
+    errors++;
+    ref_model.errors++;
+    $display("ERROR [stream ref] %s", text);
+  endfunction
+
+  // A reset clears the streams, the SVBs, the pointers and the configuration
+  function void reset(longint now);
+    for (int core = 0; core < NUM_CORES; core++) begin
+      share_base[core] = 0;
+      share_lines[core] = 0;
+      log_en[core] = 0;
+      stream_en[core] = 0;
+      epochs[core].delete();
+      tracks[core].delete();
+      blocks[core].delete();
+      invalidations[core].delete();
+      for (int slot = 0; slot < STREAMS; slot++) begin
+        slots[core][slot].delete();
+        slot_active[core][slot] = 0;
+      end
+    end
+    log_ways = 0;
+    mem_fill = 0;
+    for (int core = 0; core < NUM_CORES; core++) begin
+      cfg.log_en[core] = 0;
+      cfg.stream_en[core] = 0;
+    end
+    updates.delete();
+    for (int core = 0; core < NUM_CORES; core++) restart_log(core);
+  endfunction
+
+  // Configuration as software writes it
+  function bit share_fits(int core);
+    return share_lines[core] > 0 && share_base[core] + share_lines[core] <= log_ways * LOG_LINES_PER_WAY;
+  endfunction
+
+  function pb_top_log_epoch current_epoch(int core);
+    return epochs[core][$];
+  endfunction
+
+  // The writer starts again at the share's first line with lap bit 0
+  function void restart_log(int core);
+    pb_top_log_epoch epoch;
+    epoch = new(core, epoch_count++, share_base[core], share_lines[core], log_en[core] && share_fits(core));
+    epochs[core].push_back(epoch);
+    if (epochs[core].size() > 4) void'(epochs[core].pop_front());
+  endfunction
+
+  function void set_share(int core, int base, int lines);
+    if (base == share_base[core] && lines == share_lines[core]) return;
+    share_base[core]  = base;
+    share_lines[core] = lines;
+    restart_log(core);
+  endfunction
+
+  function void set_log_en(int core, bit enable);
+    log_en[core] = enable;
+    refresh_activity(core);
+  endfunction
+
+  function void set_log_ways(int ways);
+    log_ways = ways;
+    for (int core = 0; core < NUM_CORES; core++) refresh_activity(core);
+  endfunction
+
+  // Streaming off stops the core's streams, whose issued blocks still end normally
+  function void set_stream_en(int core, bit enable);
+    stream_en[core] = enable;
+    if (!enable) begin
+      foreach (tracks[core][i]) tracks[core][i].replaced = 1;
+    end
+  endfunction
+
+  // Logging stopped and started again begins a new epoch, since the window restarts or resumes
+  function void refresh_activity(int core);
+    bit active;
+    active = log_en[core] && share_fits(core);
+    if (active == current_epoch(core).active) return;
+    if (!active) begin
+      current_epoch(core).active = 0;
+      foreach (tracks[core][i]) if (tracks[core][i].epoch == current_epoch(core)) tracks[core][i].strict = 0;
+    end else begin
+      restart_log(core);
+    end
+  endfunction
+
+  // A retire report as the core sends it
+  function void note_retire(int core, pb_line_addr_t addr, bit svb_hit, longint now);
+    pb_top_log_epoch epoch;
+    pb_top_index_update_t update;
+    int seq;
+    epoch = current_epoch(core);
+    if (!epoch.active) return;
+    seq = epoch.addr.size();
+    epoch.append(addr, svb_hit, now);
+    update.core = core;
+    update.log_line = epoch.line_of(seq);
+    update.slot = seq % LOG_ENTRIES_PER_LINE;
+    update.sent = now;
+    updates[addr].push_back(update);
+    if (updates[addr].size() > UPDATES_KEPT) void'(updates[addr].pop_front());
+  endfunction
+
+  // Log line that holds the newest entry of a line in a core's log, for error injection
+  function int newest_log_line(int core, pb_line_addr_t addr);
+    pb_top_log_epoch epoch;
+    epoch = current_epoch(core);
+    for (int seq = epoch.full_lines() * LOG_ENTRIES_PER_LINE - 1; seq >= 0; seq--) begin
+      if (epoch.addr[seq] == addr && epoch.readable(seq)) return epoch.line_of(seq);
+    end
+    return -1;
+  endfunction
+
+  // A double-bit error placed in a log line, until the writer rewrites it
+  function void damage(int log_line);
+    for (int core = 0; core < NUM_CORES; core++) begin
+      foreach (epochs[core][e]) if (epochs[core][e].holds_line(log_line)) epochs[core][e].damaged[log_line] = 1;
+    end
+  endfunction
+
+  // Epochs whose share holds a log line: the lowest core's current one first, older ones after
+  function void owners(int log_line, ref pb_top_log_epoch found[$], ref bit strict[$]);
+    found.delete();
+    strict.delete();
+    for (int core = 0; core < NUM_CORES; core++) begin
+      if (current_epoch(core).holds_line(log_line) && share_fits(core)) begin
+        found.push_back(current_epoch(core));
+        strict.push_back(1);
+        break;
+      end
+    end
+    for (int core = 0; core < NUM_CORES; core++) begin
+      foreach (epochs[core][e]) begin
+        if (epochs[core][e] == current_epoch(core) || !epochs[core][e].holds_line(log_line)) continue;
+        found.push_back(epochs[core][e]);
+        strict.push_back(0);
+      end
+    end
+  endfunction
+
+  // A fetch answered at the pins
+  function void on_fetch(int core, pb_line_addr_t addr, bit next_line, bit streamed, longint t0,
+                         longint t_first, bit fabric_read);
+    if (streamed) on_streamed(core, addr, t_first);
+    else on_unstreamed(core, addr, t0, t_first);
+    if (!streamed && !next_line && !fabric_read && stream_en[core]) start_stream(core, addr, t0, t_first);
+  endfunction
+
+  // A streamed answer ends a block as consumed, or must fall in the window of a stream
+  function void on_streamed(int core, pb_line_addr_t addr, longint now);
+    pb_top_stream_block block;
+    streamed_seen[core]++;
+    if (!stream_en[core] && !any_track(core)) begin
+      fail($sformatf("core %0d fetch of line %0h at cycle %0d is streamed with no stream ever started",
+                     core, addr, now));
+      return;
+    end
+    block = find_block(core, addr);
+    if (block != null) begin
+      end_block(block, now, "consumed");
+      blocks_consumed++;
+      return;
+    end
+    if (!explained(core, addr)) begin
+      streamed_unexplained++;
+      fail($sformatf(
+           "core %0d fetch of line %0h at cycle %0d is streamed, but no stream of the core could have prefetched it",
+           core, addr, now));
+    end
+  endfunction
+
+  function bit any_track(int core);
+    return tracks[core].size() > 0;
+  endfunction
+
+  // The line lies in the window of some stream of the core
+  function bit explained(int core, pb_line_addr_t addr);
+    int seq;
+    foreach (tracks[core][i]) begin
+      if (tracks[core][i].in_window(addr, WINDOW_SLACK + tracks[core][i].consumed, seq)) return 1;
+    end
+    return 0;
+  endfunction
+
+  // An answer without streamed for a block the model holds
+  function void on_unstreamed(int core, pb_line_addr_t addr, longint t0, longint now);
+    pb_top_stream_block block;
+    block = find_block(core, addr);
+    if (block == null) return;
+    if (block.issued + PREFETCH_SETTLE > t0) begin
+      // The fetch ran ahead of the prefetch, whose block then waits in the SVB
+      blocks_late++;
+      return;
+    end
+    if (block.strict && block.track.strict && strict_checks) begin
+      suspect_t suspect;
+      suspect.core = core;
+      suspect.addr = addr;
+      suspect.issued = block.issued;
+      suspect.seen = now;
+      suspect.what = block.track.describe();
+      suspects.push_back(suspect);
+    end
+    end_block(block, now, "missed");
+  endfunction
+
+  function pb_top_stream_block find_block(int core, pb_line_addr_t addr);
+    foreach (blocks[core][i]) if (blocks[core][i].addr == addr) return blocks[core][i];
+    return null;
+  endfunction
+
+  // A block leaves the SVB; its stream may issue again
+  function void end_block(pb_top_stream_block block, longint now, string how);
+    pb_top_stream_track track;
+    int core;
+    track = block.track;
+    core = track.core;
+    foreach (blocks[core][i]) begin
+      if (blocks[core][i] == block) begin
+        blocks[core].delete(i);
+        break;
+      end
+    end
+    cfg.note(block.addr, now, $sformatf("stream model: block of core %0d %s", core, how));
+    if (track.replaced) return;
+    track.ahead--;
+    if (how == "consumed") begin
+      track.consumed++;
+      touch_slot(track, now);
+      if (track.paused_on == block) track.paused_on = null;
+    end
+    advance(track, now);
+  endfunction
+
+  // An InvalidateI kills the core's SVB entry of the line
+  function void on_invalidate(int core, pb_line_addr_t addr, longint now);
+    pb_top_stream_block block;
+    invalidations[core][addr].push_back(now);
+    block = find_block(core, addr);
+    if (block != null) end_block(block, now, "invalidated");
+  endfunction
+
+  // A fabric read made for a prefetch must be a line some stream could issue
+  function void on_fabric_prefetch(pb_line_addr_t addr, longint now);
+    fabric_prefetches++;
+    if (!mem_fill) begin
+      fail($sformatf("fabric read of line %0h at cycle %0d has prefetch set with memory fills off", addr, now));
+      return;
+    end
+    for (int core = 0; core < NUM_CORES; core++) if (explained(core, addr)) return;
+    fail($sformatf("fabric prefetch read of line %0h at cycle %0d, which no stream could issue", addr, now));
+  endfunction
+
+  // The newest pointer the tag of a line can hold, and the older ones a dropped update leaves
+  function void candidates(pb_line_addr_t addr, longint t0, ref pb_top_index_update_t found[$],
+                           output bit settled);
+    longint filled;
+    found.delete();
+    settled = 1;
+    if (!updates.exists(addr)) return;
+    filled = -1;
+    if (fabric.read_times.exists(addr)) begin
+      foreach (fabric.read_times[addr][i]) if (fabric.read_times[addr][i] < t0) filled = fabric.read_times[addr][i];
+    end
+    foreach (updates[addr][i]) begin
+      if (updates[addr][i].sent < filled || updates[addr][i].sent > t0) continue;
+      found.push_front(updates[addr][i]);
+    end
+    if (found.size() > 0 && found[0].sent + SETTLE > t0) settled = 0;
+    if (filled >= 0 && filled + SETTLE > t0) settled = 0;
+  endfunction
+
+  // A demand fetch that missed the SVB and hit the L2 starts a stream from its pointer
+  function void start_stream(int core, pb_line_addr_t addr, longint t0, longint now);
+    pb_top_index_update_t found[$];
+    bit settled;
+    int slot;
+    candidates(addr, t0, found, settled);
+    if (found.size() == 0) return;
+
+    // The engine replaces its least recently active stream
+    slot = 0;
+    for (int s = 1; s < STREAMS; s++) if (slot_active[core][s] < slot_active[core][slot]) slot = s;
+    foreach (slots[core][slot][i]) slots[core][slot][i].replaced = 1;
+    slots[core][slot].delete();
+    slot_active[core][slot] = now;
+    if (!settled) begin
+      // A pointer still on its way leaves the engine's choice of stream open
+      foreach (tracks[core][i]) tracks[core][i].strict = 0;
+    end
+
+    foreach (found[c]) begin
+      pb_top_log_epoch owner_epochs[$];
+      bit owner_strict[$];
+      owners(found[c].log_line, owner_epochs, owner_strict);
+      foreach (owner_epochs[e]) begin
+        pb_top_stream_track track;
+        int seq;
+        bit strict;
+        seq = owner_epochs[e].seq_at(found[c].log_line, found[c].slot);
+        if (!owner_epochs[e].readable(seq) || owner_epochs[e].addr[seq] != addr) continue;
+        if (owner_epochs[e].damaged.exists(found[c].log_line)) continue;
+        strict = settled && c == 0 && owner_strict[e] && owner_epochs[e].full_time(seq) + SETTLE <= t0;
+        track = new(core, track_count++, addr, owner_epochs[e], seq, now, strict);
+        tracks[core].push_back(track);
+        if (tracks[core].size() > TRACKS_KEPT) void'(tracks[core].pop_front());
+        slots[core][slot].push_back(track);
+        streams_started++;
+        streams_strict += strict;
+        cfg.note(addr, now, $sformatf("stream model: %s%s", track.describe(), strict ? ", strict" : ""));
+        advance(track, now);
+      end
+    end
+  endfunction
+
+  function void touch_slot(pb_top_stream_track track, longint now);
+    for (int slot = 0; slot < STREAMS; slot++) begin
+      foreach (slots[track.core][slot][i]) if (slots[track.core][slot][i] == track) slot_active[track.core][slot] = now;
+    end
+  endfunction
+
+  // Issue what the stream would issue now: up to four blocks ahead, pausing after a clear hit bit
+  function void advance(pb_top_stream_track track, longint now);
+    pb_top_log_epoch epoch;
+    epoch = track.epoch;
+    while (!track.finished && !track.replaced && track.ahead < BLOCKS_AHEAD && track.paused_on == null) begin
+      int seq;
+      int written;
+      pb_top_stream_block block;
+      bit strict;
+      seq = track.next_seq;
+      written = seq / LOG_ENTRIES_PER_LINE;
+
+      // The next log line is read once four or fewer entries remain
+      if (seq % LOG_ENTRIES_PER_LINE == LOG_ENTRIES_PER_LINE - BLOCKS_AHEAD - 1) begin
+        track.need_time = now;
+        track.need_line = written + 1;
+      end
+
+      // Cross into that line only if it was readable when the stream asked for it
+      if (seq % LOG_ENTRIES_PER_LINE == 0) begin
+        longint full;
+        longint asked;
+        full  = epoch.full_time(seq);
+        asked = track.need_line == written ? track.need_time : now;
+        if (full < 0 || !epoch.readable(seq) || full > asked + SETTLE
+            || epoch.damaged.exists(epoch.line_of(seq))) begin
+          track.finished = 1;
+          break;
+        end
+        if (full + SETTLE > asked) track.strict = 0;
+      end
+      if (!epoch.readable(seq)) begin
+        track.finished = 1;
+        break;
+      end
+      track.next_seq++;
+
+      // An entry already in the SVB is skipped
+      if (find_block(track.core, epoch.addr[seq]) != null) continue;
+      strict = track.strict && !owned_elsewhere(epoch.addr[seq]);
+      make_room(track.core, now);
+      block = new(epoch.addr[seq], seq, now, strict, track);
+      blocks[track.core].push_back(block);
+      blocks_predicted++;
+      track.issued++;
+      track.ahead++;
+      if (!epoch.hit[seq]) track.paused_on = block;
+    end
+  endfunction
+
+  // A prefetch of a line that an L1-D owns is dropped
+  function bit owned_elsewhere(pb_line_addr_t addr);
+    for (int core = 0; core < NUM_CORES; core++) begin
+      if (ref_model.cores[core] == null) continue;
+      if (ref_model.cores[core].l1d_state_of(addr) inside {MESI_E, MESI_M}) return 1;
+    end
+    return 0;
+  endfunction
+
+  // A full SVB replaces its least recently used valid block, which ends as discarded
+  function void make_room(int core, longint now);
+    int victim;
+    if (blocks[core].size() < SVB_BLOCKS) return;
+    victim = -1;
+    foreach (blocks[core][i]) begin
+      if (blocks[core][i].issued + PREFETCH_SETTLE > now) continue;
+      if (victim < 0 || blocks[core][i].last_use < blocks[core][victim].last_use) victim = i;
+    end
+    if (victim < 0) victim = 0;
+    blocks[core][victim].track.strict = 0;
+    end_block(blocks[core][victim], now, "discarded");
+  endfunction
+
+  // A suspect stands unless an invalidation, a write or a refill of the line explains it
+  function bit excused(suspect_t suspect);
+    if (invalidations[suspect.core].exists(suspect.addr)) begin
+      foreach (invalidations[suspect.core][suspect.addr][i]) begin
+        longint at;
+        at = invalidations[suspect.core][suspect.addr][i];
+        if (at + SETTLE >= suspect.issued && at <= suspect.seen + 4 * SETTLE) return 1;
+      end
+    end
+    if (ref_model.history.exists(suspect.addr)) begin
+      foreach (ref_model.history[suspect.addr][i]) begin
+        longint at;
+        at = ref_model.history[suspect.addr][i].start;
+        if (at + SETTLE >= suspect.issued && at <= suspect.seen + SETTLE) return 1;
+      end
+    end
+    if (fabric.read_times.exists(suspect.addr)) begin
+      foreach (fabric.read_times[suspect.addr][i]) begin
+        if (fabric.read_times[suspect.addr][i] + SETTLE >= suspect.issued
+            && fabric.read_times[suspect.addr][i] <= suspect.seen) return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  // Predicted blocks that never reached the SVB, judged once the invalidations are in
+  function void final_check();
+    int missed;
+    missed = 0;
+    foreach (suspects[i]) begin
+      if (excused(suspects[i])) continue;
+      missed++;
+      if (missed <= 8) begin
+        fail($sformatf(
+             "core %0d fetch of line %0h at cycle %0d missed the SVB, but %s predicted its prefetch at cycle %0d",
+             suspects[i].core, suspects[i].addr, suspects[i].seen, suspects[i].what,
+             suspects[i].issued));
+      end
+    end
+    if (missed > 8) fail($sformatf("%0d predicted prefetches in all never reached the SVB", missed));
+    suspects.delete();
+  endfunction
+
+  function void report();
+    int streamed;
+    streamed = 0;
+    foreach (streamed_seen[core]) streamed += streamed_seen[core];
+    $display(
+        "[stream ref] %0d streams followed (%0d strict), %0d blocks predicted, %0d consumed as predicted, %0d late, %0d streamed answers, %0d fabric prefetch reads",
+        streams_started, streams_strict, blocks_predicted, blocks_consumed, blocks_late, streamed,
+        fabric_prefetches);
+  endfunction
+endclass
