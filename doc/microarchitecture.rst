@@ -93,9 +93,11 @@ Units
 
 The larger units are split into modules of their own. The bank arbiter uses
 ``pb_bank_queue`` and ``pb_bank_req_queue``, whose heads are held by
-``pb_bank_park``. The tag pipeline places its decision in ``pb_tag_decide``,
-its completions and walker steps in ``pb_tag_complete`` and the victim choice
-in ``pb_tag_victim``. ``pb_mshr`` holds eight ``pb_mshr_entry`` instances and
+``pb_bank_park``. The tag pipeline keeps its RAM in ``pb_tag_ram``, chooses
+the victim in ``pb_tag_victim`` and places its decision in ``pb_tag_decide``,
+which takes core requests and external snoops from ``pb_tag_core_op`` and
+completions, fills and walker steps from ``pb_tag_complete``. The data
+pipeline keeps each half of the line in a ``pb_data_ram``. ``pb_mshr`` holds eight ``pb_mshr_entry`` instances and
 ``pb_bank_lanes`` one ``pb_bank_lane`` per core and lane. The core port is
 made of ``pb_port_fetch``, ``pb_port_data``, ``pb_port_snoop``,
 ``pb_port_credit`` and the ordered queue ``pb_port_iside_queue``, the crossbar
@@ -103,8 +105,11 @@ of ``pb_xbar_pick`` and ``pb_xbar_lane``, and the registers of
 ``pb_regs_map`` (generated from the register table), ``pb_regs_counters`` and
 ``pb_regs_errlog``. ``pb_bank_pkg``, ``pb_port_pkg`` and ``pb_fabric_pkg``
 hold the types internal to the bank, the core port and the fabric interface.
-The streaming units ``pb_svb``, ``pb_stream_engine`` and ``pb_log_writer`` are
-not built yet.
+The SVB keeps its data in ``pb_svb_data``, the stream engine runs four
+``pb_stream`` instances with the log line check ``pb_stream_check`` and the
+share lookup ``pb_stream_lookup``, and ``pb_low_arb`` shares a core's low
+channel between its log writer and its stream engine. ``pb_stream_pkg`` and
+``pb_log_pkg`` hold their internal types.
 
 The common cells are ``pb_fifo``, ``pb_rr_arb``, ``pb_lru``,
 ``pb_secded_enc`` and ``pb_secded_dec``, and the RAM wrappers ``pb_ram_1p``
@@ -248,37 +253,52 @@ read-modify-write of its set row.
      - Work
    * - A
      - Arbitration among requests whose lane room is reserved (and, for data
-       operations, whose data slot is free), tag RAM read issued
+       operations, whose data slot is free), lane room reserved, chosen
+       operation registered
+   * - A1
+     - Tag RAM read
    * - T1
      - Row out, pending-row bypass, SECDED check in parallel with the tag
-       compare on the raw row
+       compare on the raw row, MSHR and tracker match of the line, ways
+       allowed by the configuration
    * - T2
-     - Decision: hit or miss, MSHR and tracker match, victim, new row, MSHR
-       or tracker allocation
+     - Decision: hit or miss, victim, new row, MSHR or tracker allocation
    * - T3
-     - Row write, data command, lane entry
+     - Row write, data command, lane entry, allocations and feedback
+       applied in the MSHRs, trackers and queues
 
-When the operations in T1 and T2 work on the same set, the one in T1 is held
-for a cycle and A issues nothing, so back-to-back operations on one set cost a
-one-cycle bubble. Log reads and writes and the completion of a maintenance
-request read no tag row and are never held. An operation in T1 whose set is
+When the operation in T1 works on the same set as the one in T2, it is held
+and A issues nothing, so back-to-back operations on one set cost a one-cycle
+bubble. It is held one cycle more when the operation on its set in T3
+allocates, merges into or completes an MSHR or tracker. Log reads and writes
+and the completion of a maintenance request read no tag row and are never
+held. An operation in T1 whose set is
 being written in T3, or was written in the cycle before, takes that row in
-place of the RAM row, and this forwarding is the only bypass. The MSHR and
-tracker match in T2 compares against registered state, and an allocation
-registers at the end of T2, so the operation one cycle behind already sees
-it. Two operations on one line in consecutive cycles therefore never both
-allocate, and a prefetch right behind a write sees the write's tracker.
+place of the RAM row, and this forwarding is the only bypass.
+
+The MSHR and tracker match of the line is made in T1 against registered state
+and registered for T2. A decision reaches the MSHRs, trackers and queues from
+T3, and no operation on its set leaves T1 before a change of an MSHR or
+tracker has been applied, so the match that T2 uses includes every allocation
+made by the operations ahead. Two operations on one line therefore never both
+allocate, and a prefetch behind a write sees the write's tracker. T2 takes the free MSHRs and trackers as they are in its own
+cycle. The MSHRs count the allocation in T3 as made, and a tracker being
+allocated in T3 counts as busy, so the operation in T2 retries if it needs
+that tracker.
 
 The data RAMs start one line access every two cycles (the data slot), beat 0
 half in the first cycle and beat 1 half in the second. An operation that needs
-the data array issues only when its T3 falls on a slot start. Tag-only
+the data array issues only when its T3 falls on a slot start, which A ensures
+by not issuing a data operation behind another one in A1. Tag-only
 operations (index updates, coherence completions without data, snoops that
 move no data, directory updates, walker steps) use the other cycles.
 
-When T1 finds a correctable tag error, the pipeline stalls for one cycle, T2
-decides on the corrected row and T3 writes it back. The operation is not
-replayed through arbitration. If the next read of that row after the rewrite
-shows a correctable error again, it is reported as ``ERR_TAG_HARD``.
+The victim of a miss is chosen in T1 on the raw row. When T1 finds a tag
+error, the pipeline stalls for one cycle, in which T2 compares the tag and
+chooses the victim again on the corrected row, with uncorrectable ways taken as
+invalid. T2 then decides on that row and T3 writes it back. The operation is
+not replayed through arbitration. If the next read of that row after the
+rewrite shows a correctable error again, it is reported as ``ERR_TAG_HARD``.
 
 Fetch paths
 ~~~~~~~~~~~
@@ -298,22 +318,26 @@ Cycle 0 is the cycle in which the request is valid at the core pins.
    * - 3
      - A
    * - 4
-     - T1
+     - A1
    * - 5
-     - T2
+     - T1
    * - 6
-     - T3, data RAM beat-0 half read
+     - T2
    * - 7
-     - Beat-1 half read, beat-0 correction
+     - T3, data RAM beat-0 half read
    * - 8
-     - Beat 0 into the fetch lane
+     - Beat-1 half read, beat-0 correction
    * - 9
-     - Response crossbar
+     - Beat 0 into the fetch lane
    * - 10
-     - Beat 0 on the pins, beat 1 follows in cycle 11
+     - Response crossbar
+   * - 11
+     - Beat 0 on the pins, beat 1 follows in cycle 12
 
-A data-slot misalignment can add one cycle in A. The nominal ten cycles leave
-four cycles of margin against the target for stages that timing may need.
+The bank's part, from the fetch queue to beat 0 on the lane, takes 7 cycles
+(``tc_bank_hit_latency``), and a data-slot misalignment can add one cycle in A.
+An unloaded hit measured at the core pins (``tc_unloaded_latency``) takes 10
+cycles against the target of 14.
 
 .. list-table:: SVB hit
    :header-rows: 1
@@ -381,9 +405,11 @@ until that prefetch issues. For a prefetch already in an MSHR, the MSHR is
 promoted instead.
 
 An operation issues only if room is reserved in the lane FIFO that it will
-write and, for a data operation, only into a data slot. Each queue has at most
-one operation in the pipeline. Its head stays in the queue from issue until T2
-decides it or sends it back, so one queue issues at most once every three
+write and, for a data operation, only into a data slot. The lanes take the
+reservation a cycle after issue, and the room that the arbiter and the snoop
+check see already counts a reservation on its way. Each queue has at most one
+operation in the pipeline. Its head stays in the queue from issue until the
+decision reaches it from T3, so one queue issues at most once every five
 cycles, and other queues fill the cycles between. A request whose line is
 busy (an MSHR or tracker holds it as read line or victim line, including a
 writeback not yet completed, or an MSHR of the line still owes its CompAck)
@@ -459,7 +485,9 @@ as an Evict. The MSHR owns that writeback until the fabric completes it, and
 its line match covers the victim line until then. A request to the victim line
 therefore waits instead of reading stale memory. The fill writes the tag and
 data arrays once the victim has left, answers the first requester from the
-fill buffer, and asks the fabric interface to send CompAck.
+fill buffer, and asks the fabric interface to send CompAck. The MSHR holds
+the line until the fabric interface reports that the CompAck has left on the
+fabric pins.
 
 A CMO entry first runs its local step through a tracker (snoops to the L1-Ds
 and instruction side as the operation requires). It then pushes a WriteClean
@@ -471,8 +499,8 @@ in place of the WriteBack. Core requests to the line wait throughout, and
 external snoops are answered from the present state.
 
 An MSHR that is allocated for a line while another MSHR of that line still
-owes its CompAck holds its fabric request until that CompAck has been
-transferred, and victims and walker flushes stay off that way until then.
+owes its CompAck holds its fabric request until that CompAck has left on the
+fabric pins, and victims and walker flushes stay off that way until then.
 This keeps one fabric transaction per line at the home.
 
 With memory fills disabled, a prefetch that misses is answered with a drop and
@@ -548,8 +576,6 @@ keep these rules toward it:
 * The two beats of a reserved line are written in consecutive cycles, beat 0
   first, and lines are filled in the order they were reserved.
 
-Until the SVB is built, ``pb_l2_top`` ties its answers low, so every lookup
-misses and every fetch goes to its bank.
 
 Streamed value buffer
 ---------------------
@@ -671,6 +697,50 @@ the stream. Otherwise each ending lowers the count of blocks ahead by one, so
 the allowance cannot leak. A stream becomes most recently active when it is
 allocated and when one of its blocks is consumed.
 
+A paused stream resumes when its paused block is consumed. If that block ends
+in any other way, the stream stays paused until it is replaced. When no SVB
+entry is free, the stream waits with its request held. The four streams take
+turns for the SVB and for the low channel, round robin.
+
+A pointer replaces the least recently active stream in the cycle it arrives,
+and a block consumed in that cycle already counts. When two streams become
+active in one cycle, the lower-numbered one counts as older. The shares,
+windows and log capacity are sampled when the pointer arrives, and the first
+log read leaves about four cycles later. The next log line is read once four
+or fewer entries remain, counting entries taken from the FIFO that have no SVB
+entry yet, and this holds while paused too. If that line is not readable, the
+stream ends there and its last entries are never issued. While streaming is
+disabled, log reads and SVB requests wait. An ending counts only if that SVB
+entry still holds one of the stream's blocks, because a 2-bit generation
+repeats after four replacements. A waiting SVB request whose stream was
+replaced or ended is withdrawn.
+
+A stream that ends is counted once by its cause.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Counter
+     - Cause
+   * - ``STREAM_END_CHECK``
+     - The entry at the pointer differs from the miss address
+   * - ``STREAM_END_BAD``
+     - A log line came back with ``log_bad`` set
+   * - ``STREAM_END_ORDER``
+     - A later log line carries another core number or the wrong lap bit
+   * - ``STREAM_END_RANGE``
+     - No share holds the pointer's line, or the line the stream needs is not
+       readable
+
+The SVB gives the stream engine three services. An allocation takes an entry
+for a prefetch (an invalid entry first, otherwise the least recently used valid
+one, whose block ends as discarded) and makes it pending with the line, stream
+and generation. A probe tells whether a line is held in any state but killed,
+so the engine skips the entry. The ending reports carry the stream,
+generation and entry of each block that ends, at most one of each kind per
+cycle.
+
 Log writer
 ----------
 
@@ -686,6 +756,17 @@ A line becomes readable when the bank acknowledges its write
 (``LB_LOG_ACK``), and stays readable until the writer starts packing into it
 again. Until the writer first wraps, lines past the newest acknowledged one are
 not readable. All stream engines see these limits for all shares.
+
+Each writer publishes its window (``pb_log_window_t``) as offsets from the
+share's base. ``pack_ptr`` is the line being packed and ``ack_ptr`` the oldest
+line sent and not yet acknowledged, equal to ``pack_ptr`` when none is
+outstanding. Acknowledgments can return out of order, because consecutive
+lines go to different banks, so ``ack_ptr`` advances only over acknowledged
+lines in order. A line at offset ``o`` is readable when the window is active,
+``o`` lies outside the circular range from ``ack_ptr`` to ``pack_ptr``
+inclusive, and either the writer has wrapped or ``o`` is below ``ack_ptr``.
+A line below ``pack_ptr`` was written in the current lap, one above it in the
+previous lap.
 
 For each entry it packs, the writer sends an index update ``{line address,
 pointer}`` into its eight-entry queue, which drops new updates when full. The
@@ -725,8 +806,11 @@ has an uncorrectable error.
 
 To grow the logs, the engine sets ``log_pending``, which makes way
 ``15 - log_ways`` the pending-log way and removes it from all allocation,
-including the empty-mask fallback. It then flushes that way in all sets of
-all banks, and only then raises ``log_ways`` and clears ``log_pending``. To
+including the empty-mask fallback. Its first flush leaves at least
+``SETTLE_CYCLES`` = 4 cycles after ``log_pending`` rises, so that the
+pending-log way has reached every tag pipeline and no allocation decided
+before it can still land in that way. It then flushes that way in all sets of all banks, and only then
+raises ``log_ways`` and clears ``log_pending``. To
 shrink the logs, ``log_ways`` is lowered at once. The way's tag entries are
 already invalid, so it simply becomes allocatable. A log read or write that
 reaches a bank for a way that is no longer a log way is answered without
@@ -862,6 +946,10 @@ ports. Arrays are indexed by core ``c`` and lane ``l`` (``pb_lane_e``).
      - out, in, out
      - ``pb_fab_id_t``
      - CompAck to send
+   * - ``i_comp_ack_done_valid``, ``i_comp_ack_done``
+     - in
+     - 1, ``pb_mshr_t``
+     - A CompAck of this MSHR has left on the fabric pins
    * - ``i_walk_valid``, ``o_walk_ready``, ``i_walk``
      - in, out, in
      - ``pb_walk_req_t``

@@ -26,10 +26,13 @@ rtl/bank/pb_bank_park.sv
 rtl/bank/pb_bank_queue.sv
 rtl/bank/pb_bank_req_queue.sv
 rtl/bank/pb_bank_arb.sv
+rtl/bank/pb_tag_ram.sv
 rtl/bank/pb_tag_victim.sv
+rtl/bank/pb_tag_core_op.sv
 rtl/bank/pb_tag_complete.sv
 rtl/bank/pb_tag_decide.sv
 rtl/bank/pb_tag_pipe.sv
+rtl/bank/pb_data_ram.sv
 rtl/bank/pb_data_pipe.sv
 rtl/bank/pb_mshr_entry.sv
 rtl/bank/pb_mshr.sv

@@ -12,6 +12,10 @@ module tb_pb_bank #(
   initial bank_if.i_clk = 1'b0;
   always #5 bank_if.i_clk = ~bank_if.i_clk;
 
+  // The testbench fabric takes a CompAck at the bank port, so it leaves the pins there
+  pb_txn_id_t comp_ack_txn;
+  assign comp_ack_txn = pb_txn_id_t'(bank_if.o_comp_ack[TXN_ID_W-1:0]);
+
   // Bank under test
   pb_bank #(
       .BANK_ID(BANK_ID)
@@ -58,6 +62,8 @@ module tb_pb_bank #(
       .o_comp_ack_valid     (bank_if.o_comp_ack_valid),
       .i_comp_ack_ready     (bank_if.i_comp_ack_ready),
       .o_comp_ack           (bank_if.o_comp_ack),
+      .i_comp_ack_done_valid(bank_if.o_comp_ack_valid && bank_if.i_comp_ack_ready),
+      .i_comp_ack_done      (comp_ack_txn.mshr),
       .i_walk_valid         (bank_if.i_walk_valid),
       .o_walk_ready         (bank_if.o_walk_ready),
       .i_walk               (bank_if.i_walk),

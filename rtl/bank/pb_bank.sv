@@ -48,6 +48,8 @@ module pb_bank
     output logic               o_comp_ack_valid,
     input  logic               i_comp_ack_ready,
     output pb_fab_id_t         o_comp_ack,
+    input  logic               i_comp_ack_done_valid,
+    input  pb_mshr_t           i_comp_ack_done,
     input  logic               i_walk_valid,
     output logic               o_walk_ready,
     input  pb_walk_req_t       i_walk,
@@ -70,8 +72,11 @@ module pb_bank
 
   // Lane room
   pb_lane_room_t lane_room[NUM_CORES][NUM_LANES];
+  pb_lane_room_t issue_room[NUM_CORES][NUM_LANES];
   logic resv_valid;
   pb_bk_lane_resv_t resv;
+  logic resv_valid_r;
+  pb_bk_lane_resv_t resv_r;
   logic lane_push_valid;
   pb_bk_lane_push_t lane_push;
   logic snoop_push_valid;
@@ -129,8 +134,38 @@ module pb_bank
   logic coh_err_valid;
   pb_err_rec_t coh_err;
 
-  // Wake waiting requests on a release or a CompAck, which frees a filled line
-  assign wake = mshr_release || coh_release || (o_comp_ack_valid && i_comp_ack_ready);
+  // Wake waiting requests on a release or on a CompAck leaving the fabric
+  // pins, which frees a filled line
+  assign wake = mshr_release || coh_release || i_comp_ack_done_valid;
+
+  // Reserve the lane room a cycle after issue, and count the reservation on its
+  // way against the room that the arbiter and the snoop check see. The lanes
+  // update their room through an adder that the arbiter path cannot also hold.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      resv_valid_r <= 1'b0;
+    end else begin
+      resv_valid_r <= resv_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (resv_valid) begin
+      resv_r <= resv;
+    end
+  end
+
+  always_comb begin
+    for (int core = 0; core < NUM_CORES; core++) begin
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        issue_room[core][lane] = lane_room[core][lane];
+        if (resv_valid_r && (resv_r.core == pb_core_t'(core)) &&
+            (resv_r.lane == pb_lane_e'(lane))) begin
+          issue_room[core][lane] = lane_room[core][lane] - pb_lane_room_t'(resv_r.beats);
+        end
+      end
+    end
+  end
 
   pb_bank_arb u_arb (
       .i_clk            (i_clk),
@@ -162,7 +197,7 @@ module pb_bank
       .i_coh_req_valid  (coh_req_valid),
       .i_coh_req        (coh_req),
       .o_coh_req_take   (coh_req_take),
-      .i_lane_room      (lane_room),
+      .i_lane_room      (issue_room),
       .o_resv_valid     (resv_valid),
       .o_resv           (resv),
       .i_stall          (stall),
@@ -206,7 +241,7 @@ module pb_bank
       .o_lane_push         (lane_push),
       .o_snoop_push_valid  (snoop_push_valid),
       .o_snoop_push        (snoop_push),
-      .i_lane_room         (lane_room),
+      .i_lane_room         (issue_room),
       .o_dcmd_valid        (dcmd_valid),
       .o_dcmd              (dcmd),
       .o_dcmd_line         (dcmd_line),
@@ -222,40 +257,42 @@ module pb_bank
   pb_mshr #(
       .BANK_ID(BANK_ID)
   ) u_mshr (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_cfg           (i_cfg),
-      .i_look          (look),
-      .o_look          (mshr_look),
-      .i_alloc_valid   (mshr_alloc_valid),
-      .i_alloc         (mshr_alloc),
-      .i_merge_valid   (mshr_merge_valid),
-      .i_merge         (mshr_merge),
-      .i_wb_done_valid (mshr_wb_done_valid),
-      .i_wb_done       (mshr_wb_done),
-      .i_promote_valid (i_promote_valid),
-      .i_promote       (i_promote),
-      .o_req_valid     (mshr_req_valid),
-      .o_req           (mshr_req),
-      .i_req_take      (mshr_req_take),
-      .i_fb_valid      (fb_valid),
-      .i_fb            (fb),
-      .i_fab_data_valid(i_fab_data_valid),
-      .i_fab_data      (i_fab_data),
-      .i_fab_comp_valid(i_fab_comp_valid),
-      .i_fab_comp      (i_fab_comp),
-      .o_fab_req_valid (o_fab_req_valid),
-      .i_fab_req_ready (i_fab_req_ready),
-      .o_fab_req       (o_fab_req),
-      .o_comp_ack_valid(o_comp_ack_valid),
-      .i_comp_ack_ready(i_comp_ack_ready),
-      .o_comp_ack      (o_comp_ack),
-      .i_fill_idx      (fill_idx),
-      .o_fill_line     (fill_line),
-      .o_release       (mshr_release),
-      .o_events        (mshr_events),
-      .o_err_valid     (mshr_err_valid),
-      .o_err           (mshr_err)
+      .i_clk                (i_clk),
+      .i_rst_n              (i_rst_n),
+      .i_cfg                (i_cfg),
+      .i_look               (look),
+      .o_look               (mshr_look),
+      .i_alloc_valid        (mshr_alloc_valid),
+      .i_alloc              (mshr_alloc),
+      .i_merge_valid        (mshr_merge_valid),
+      .i_merge              (mshr_merge),
+      .i_wb_done_valid      (mshr_wb_done_valid),
+      .i_wb_done            (mshr_wb_done),
+      .i_promote_valid      (i_promote_valid),
+      .i_promote            (i_promote),
+      .o_req_valid          (mshr_req_valid),
+      .o_req                (mshr_req),
+      .i_req_take           (mshr_req_take),
+      .i_fb_valid           (fb_valid),
+      .i_fb                 (fb),
+      .i_fab_data_valid     (i_fab_data_valid),
+      .i_fab_data           (i_fab_data),
+      .i_fab_comp_valid     (i_fab_comp_valid),
+      .i_fab_comp           (i_fab_comp),
+      .o_fab_req_valid      (o_fab_req_valid),
+      .i_fab_req_ready      (i_fab_req_ready),
+      .o_fab_req            (o_fab_req),
+      .o_comp_ack_valid     (o_comp_ack_valid),
+      .i_comp_ack_ready     (i_comp_ack_ready),
+      .o_comp_ack           (o_comp_ack),
+      .i_comp_ack_done_valid(i_comp_ack_done_valid),
+      .i_comp_ack_done      (i_comp_ack_done),
+      .i_fill_idx           (fill_idx),
+      .o_fill_line          (fill_line),
+      .o_release            (mshr_release),
+      .o_events             (mshr_events),
+      .o_err_valid          (mshr_err_valid),
+      .o_err                (mshr_err)
   );
 
   pb_coh #(
@@ -313,8 +350,8 @@ module pb_bank
   pb_bank_lanes u_lanes (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
-      .i_resv_valid      (resv_valid),
-      .i_resv            (resv),
+      .i_resv_valid      (resv_valid_r),
+      .i_resv            (resv_r),
       .o_room            (lane_room),
       .i_push_valid      (lane_push_valid),
       .i_push            (lane_push),

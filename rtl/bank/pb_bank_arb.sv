@@ -115,6 +115,18 @@ module pb_bank_arb
   logic          [$clog2(DEMAND_N)-1:0] demand_idx;
   logic          [   $clog2(LOW_N)-1:0] low_idx;
 
+  // Room of one lane of a core, none for a lane code past the array
+  function automatic pb_lane_room_t lane_room(pb_core_t core, pb_lane_e lane);
+    pb_lane_room_t room;
+    room = '0;
+    for (int index = 0; index < NUM_LANES; index++) begin
+      if (lane == pb_lane_e'(index)) begin
+        room = i_lane_room[core][index];
+      end
+    end
+    return room;
+  endfunction
+
   // Build an op from a core request
   function automatic pb_bk_op_t req_op(pb_bank_req_t req, pb_bk_src_e kind, pb_core_t core,
                                        logic hurry);
@@ -374,7 +386,7 @@ module pb_bank_arb
     present[SRC_COH_Q]   = i_coh_req_valid;
     for (int source = 0; source < SOURCES; source++) begin
       cand_ready[source] = present[source] &&
-          (int'(i_lane_room[cand_op[source].core][cand_op[source].lane]) >=
+          (int'(lane_room(cand_op[source].core, cand_op[source].lane)) >=
            int'(cand_op[source].resv_beats)) && !(cand_op[source].data_slot && i_slot_busy);
     end
   end
@@ -456,7 +468,9 @@ module pb_bank_arb
     end
   end
 
-  // Drive the issued op and its line
+  // Drive the issued op and its line. The line is taken from the winner of the
+  // demand or low class alone, because no op of a higher class carries one, so
+  // the line does not wait for the fill and completion requests.
   always_comb begin
     o_issue = '0;
     o_issue_line = '0;
@@ -466,7 +480,8 @@ module pb_bank_arb
       end
     end
     for (int queue = NUM_CORES; queue < CORE_QUEUES; queue++) begin
-      if (issue_onehot[queue]) begin
+      if (demand_any ? demand_grant[queue] :
+          (queue >= 2 * NUM_CORES) && low_grant[queue-2*NUM_CORES]) begin
         o_issue_line = o_issue_line | head_line[queue];
       end
     end
@@ -522,6 +537,10 @@ module pb_bank_arb
   // Skip the first cycle after a reset, whose past values are those of the reset
   logic check_en_r;
 
+  // Room of the issued op's lane, as a signal so that the check samples it
+  pb_lane_room_t issue_room;
+  assign issue_room = lane_room(o_issue.core, o_issue.lane);
+
   always_ff @(posedge i_clk) check_en_r <= i_rst_n;
 
   // One winner at most
@@ -530,7 +549,7 @@ module pb_bank_arb
 
   // Issue only with room and a free data slot
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
-      o_issue_valid |-> int'(i_lane_room[o_issue.core][o_issue.lane]) >= int'(o_issue.resv_beats))
+      o_issue_valid |-> int'(issue_room) >= int'(o_issue.resv_beats))
   else $error("pb_bank_arb: issue without lane room");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)

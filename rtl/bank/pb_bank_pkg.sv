@@ -389,6 +389,17 @@ package pb_bank_pkg;
     return !(op inside {BOP_INDEX_UPDATE, BOP_WALK_INIT, BOP_WALK_CLEAR, BOP_CMO_DONE});
   endfunction
 
+  // Reads of a line, which may join an MSHR
+  function automatic logic pb_bk_is_read(pb_bk_op_e op);
+    return op inside {BOP_FETCH, BOP_READ_SHARED, BOP_READ_UNIQUE, BOP_UPGRADE, BOP_PREFETCH};
+  endfunction
+
+  // Requests of the cores, which count as accesses
+  function automatic logic pb_bk_is_core_op(pb_bk_op_e op);
+    return op inside {BOP_FETCH, BOP_READ_SHARED, BOP_READ_UNIQUE, BOP_UPGRADE, BOP_WRITEBACK,
+                      BOP_CBO_CLEAN, BOP_CBO_FLUSH, BOP_CBO_INVAL, BOP_PREFETCH};
+  endfunction
+
   // Operations that never read or write a tag row
   function automatic logic pb_bk_tagless(pb_bk_op_e op);
     return op inside {BOP_LOG_READ, BOP_LOG_WRITE, BOP_CMO_DONE};

@@ -92,12 +92,10 @@ module pb_data_pipe
   // Array ports
   logic half0_en;
   logic half0_we;
-  pb_data_row_t half0_addr;
   half_t half0_wdata;
   half_t half0_rdata;
   logic half1_en;
   logic half1_we;
-  pb_data_row_t half1_addr;
   half_t half1_wdata;
   half_t half1_rdata;
 
@@ -247,51 +245,54 @@ module pb_data_pipe
   // Drive the half RAMs: reads in D0 and D1, writes of both halves in D1. The
   // enables are held off in reset, so the macros never see an unknown access.
   always_comb begin
-    half0_en   = 1'b0;
-    half0_we   = 1'b0;
-    half0_addr = i_cmd.row;
-    half1_en   = 1'b0;
-    half1_we   = 1'b0;
-    half1_addr = stage1_cmd_r.row;
+    half0_en = 1'b0;
+    half0_we = 1'b0;
+    half1_en = 1'b0;
+    half1_we = 1'b0;
     if (!i_rst_n) begin
       half0_en = 1'b0;
       half1_en = 1'b0;
     end else if (stage1_valid_r && stage1_write_r) begin
-      half0_en   = 1'b1;
-      half0_we   = 1'b1;
-      half0_addr = stage1_cmd_r.row;
-      half1_en   = 1'b1;
-      half1_we   = 1'b1;
+      half0_en = 1'b1;
+      half0_we = 1'b1;
+      half1_en = 1'b1;
+      half1_we = 1'b1;
     end else begin
       half0_en = i_cmd_valid && i_cmd.array_read;
       half1_en = stage1_valid_r && stage1_cmd_r.array_read;
     end
   end
 
-  pb_ram_1p #(
-      .DEPTH(BANK_LINES),
-      .WIDTH(DATA_HALF_W)
+  // Address beat 0 from the command in D0, or from the held row of a D1 write
+  pb_data_ram #(
+      .DIRECT_READ(1'b1)
   ) u_half0 (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_en   (half0_en),
-      .i_we   (half0_we),
-      .i_addr (half0_addr),
-      .i_wdata(half0_wdata),
-      .o_rdata(half0_rdata)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_en        (half0_en),
+      .i_we        (half0_we),
+      .i_direct_row(i_cmd.row),
+      .i_held_load (i_cmd_valid),
+      .i_held_row  (i_cmd.row),
+      .i_held_use  (i_cmd_valid && i_cmd.array_write),
+      .i_wdata     (half0_wdata),
+      .o_rdata     (half0_rdata)
   );
 
-  pb_ram_1p #(
-      .DEPTH(BANK_LINES),
-      .WIDTH(DATA_HALF_W)
+  // Address beat 1 always from the held row of D1
+  pb_data_ram #(
+      .DIRECT_READ(1'b0)
   ) u_half1 (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_en   (half1_en),
-      .i_we   (half1_we),
-      .i_addr (half1_addr),
-      .i_wdata(half1_wdata),
-      .o_rdata(half1_rdata)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_en        (half1_en),
+      .i_we        (half1_we),
+      .i_direct_row('0),
+      .i_held_load (i_cmd_valid),
+      .i_held_row  (i_cmd.row),
+      .i_held_use  (1'b1),
+      .i_wdata     (half1_wdata),
+      .o_rdata     (half1_rdata)
   );
 
   // Check and correct each granule as it leaves the array

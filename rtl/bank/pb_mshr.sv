@@ -34,6 +34,8 @@ module pb_mshr
     output logic              o_comp_ack_valid,
     input  logic              i_comp_ack_ready,
     output pb_fab_id_t        o_comp_ack,
+    input  logic              i_comp_ack_done_valid,
+    input  pb_mshr_t          i_comp_ack_done,
     input  pb_mshr_t          i_fill_idx,
     output pb_line_t          o_fill_line,
     output logic              o_release,
@@ -89,6 +91,7 @@ module pb_mshr
   pb_bk_mshr_req_t entry_req[ENTRIES];
   entry_vec_t entry_in_flight;
   entry_vec_t entry_ack_pending;
+  entry_vec_t entry_ack_due;
   pb_core_t entry_core[ENTRIES];
   pb_line_t entry_fill_line[ENTRIES];
   entry_vec_t entry_release;
@@ -103,6 +106,7 @@ module pb_mshr
   entry_vec_t read_comp_sel;
   entry_vec_t wb_comp_sel;
   entry_vec_t ack_sent_sel;
+  entry_vec_t ack_done_sel;
   entry_vec_t take_sel;
   entry_vec_t fb_sel;
 
@@ -111,10 +115,12 @@ module pb_mshr
   entry_vec_t read_match;
   entry_vec_t wb_match;
   entry_vec_t ack_match;
+  entry_vec_t alloc_ack_match;
   pb_mshr_t read_idx;
   pb_mshr_t wb_idx;
   count_t prefetch_count;
   count_t maint_count;
+  entry_vec_t taken;
 
   // Requests into the arbiter
   entry_vec_t req_urgent;
@@ -186,6 +192,7 @@ module pb_mshr
       wb_comp_sel[entry] = comp_taken && (comp_txn.slot == TXN_WRITEBACK) &&
           (comp_txn.mshr == pb_mshr_t'(entry));
       ack_sent_sel[entry] = ack_accept && !ack_stray_r && (ack_idx_r == pb_mshr_t'(entry));
+      ack_done_sel[entry] = i_comp_ack_done_valid && (i_comp_ack_done == pb_mshr_t'(entry));
     end
   end
 
@@ -210,6 +217,7 @@ module pb_mshr
         .i_read_comp         (read_comp_sel[entry]),
         .i_wb_comp           (wb_comp_sel[entry]),
         .i_ack_sent          (ack_sent_sel[entry]),
+        .i_ack_done          (ack_done_sel[entry]),
         .i_req_take          (take_sel[entry]),
         .i_fb_valid          (fb_sel[entry]),
         .i_fb_retry          (i_fb.retry),
@@ -234,6 +242,7 @@ module pb_mshr
         .o_req               (entry_req[entry]),
         .o_in_flight         (entry_in_flight[entry]),
         .o_ack_pending       (entry_ack_pending[entry]),
+        .o_ack_due           (entry_ack_due[entry]),
         .o_core              (entry_core[entry]),
         .o_fill_line         (entry_fill_line[entry]),
         .o_release           (entry_release[entry])
@@ -249,16 +258,19 @@ module pb_mshr
       wb_match[entry] = entry_wb_live[entry] && !skip[entry] &&
           (entry_wb_addr[entry] == i_look.addr);
       ack_match[entry] = entry_ack_pending[entry] && (entry_addr[entry] == i_look.addr);
+      alloc_ack_match[entry] = entry_ack_pending[entry] && (entry_addr[entry] == i_alloc.addr);
     end
   end
 
   assign read_idx = first_entry(read_match);
   assign wb_idx   = first_entry(wb_match);
 
-  // Count the live prefetch and maintenance entries
+  // Count the live prefetch and maintenance entries, and the one being
+  // allocated now, because the next decision comes a cycle before that
+  // allocation shows in the entries
   always_comb begin
-    prefetch_count = '0;
-    maint_count = '0;
+    prefetch_count = count_t'(i_alloc_valid && (i_alloc.kind == MK_PREFETCH));
+    maint_count = count_t'(i_alloc_valid && (i_alloc.kind == MK_MAINT));
     for (int entry = 0; entry < ENTRIES; entry++) begin
       if (entry_valid[entry] && (entry_kind[entry] == MK_PREFETCH)) begin
         prefetch_count = prefetch_count + 1'b1;
@@ -267,6 +279,7 @@ module pb_mshr
         maint_count = maint_count + 1'b1;
       end
     end
+    taken = entry_valid | alloc_sel;
   end
 
   // Answer the lookup. A writeback match names its own entry, because an
@@ -287,8 +300,8 @@ module pb_mshr
         o_look.ack_ways[entry_way[entry]] = 1'b1;
       end
     end
-    o_look.free = !(&entry_valid);
-    o_look.free_idx = first_entry(~entry_valid);
+    o_look.free = !(&taken);
+    o_look.free_idx = first_entry(~taken);
     o_look.prefetch_ok = int'(prefetch_count) < MSHR_PREFETCH_MAX;
     o_look.maint_ok = int'(maint_count) < MSHR_MAINT_MAX;
     o_look.ack_wait = |(ack_match & ~skip);
@@ -330,7 +343,7 @@ module pb_mshr
       if (!i_rst_n) begin
         ack_block_r[entry] <= '0;
       end else if (alloc_sel[entry]) begin
-        ack_block_r[entry] <= ack_match;
+        ack_block_r[entry] <= alloc_ack_match;
       end else begin
         ack_block_r[entry] <= ack_block_r[entry] & entry_ack_pending;
       end
@@ -419,7 +432,7 @@ module pb_mshr
 
   // Load a CompAck, entries first, never the one already waiting
   assign ack_accept = ack_valid_r && i_comp_ack_ready;
-  assign ack_candidates = entry_ack_pending &
+  assign ack_candidates = entry_ack_due &
       ~((ack_valid_r && !ack_stray_r) ? (entry_vec_t'(1) << ack_idx_r) : '0);
   assign ack_load = (!ack_valid_r || i_comp_ack_ready) && ((|ack_candidates) || !stray_empty);
   assign stray_pop = ack_load && !(|ack_candidates);
@@ -529,12 +542,12 @@ module pb_mshr
 
   a_prefetch_alloc_ok :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
-      i_alloc_valid && (i_alloc.kind == MK_PREFETCH) |-> o_look.prefetch_ok)
+      i_alloc_valid && (i_alloc.kind == MK_PREFETCH) |-> int'(prefetch_count) <= MSHR_PREFETCH_MAX)
   else $error("pb_mshr: prefetch allocation beyond the limit");
 
   a_maint_alloc_ok :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
-      i_alloc_valid && (i_alloc.kind == MK_MAINT) |-> o_look.maint_ok)
+      i_alloc_valid && (i_alloc.kind == MK_MAINT) |-> int'(maint_count) <= MSHR_MAINT_MAX)
   else $error("pb_mshr: maintenance allocation beyond the limit");
 
   // One fabric transaction per line
@@ -574,12 +587,6 @@ module pb_mshr
       end
     end
   end
-
-  // A new read or CMO is looked up on its own line, so its CompAck wait is exact
-  a_alloc_on_look :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
-      i_alloc_valid && (i_alloc.fill || (i_alloc.kind == MK_CMO)) |-> i_alloc.addr == i_look.addr)
-  else $error("pb_mshr: allocation of line %h looked up as %h", i_alloc.addr, i_look.addr);
 
   // No fabric request on a line whose earlier read still owes its CompAck
   for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_ack_check

@@ -22,6 +22,7 @@ module pb_mshr_entry
     input  logic                    i_read_comp,
     input  logic                    i_wb_comp,
     input  logic                    i_ack_sent,
+    input  logic                    i_ack_done,
     input  logic                    i_req_take,
     input  logic                    i_fb_valid,
     input  logic                    i_fb_retry,
@@ -46,6 +47,7 @@ module pb_mshr_entry
     output pb_bk_mshr_req_t         o_req,
     output logic                    o_in_flight,
     output logic                    o_ack_pending,
+    output logic                    o_ack_due,
     output pb_core_t                o_core,
     output pb_line_t                o_fill_line,
     output logic                    o_release
@@ -94,6 +96,8 @@ module pb_mshr_entry
   logic cmo_comp_nxt;
   logic ack_r;
   logic ack_nxt;
+  logic ack_out_r;
+  logic ack_out_nxt;
 
   // Owned writeback
   logic wb_live_r;
@@ -237,6 +241,7 @@ module pb_mshr_entry
     fill_done_nxt = fill_done_r;
     cmo_comp_nxt = cmo_comp_r;
     ack_nxt = ack_r;
+    ack_out_nxt = ack_out_r;
     wb_live_nxt = wb_live_r;
     wb_wait_nxt = wb_wait_r;
     local_done_nxt = local_done_r;
@@ -251,6 +256,7 @@ module pb_mshr_entry
       fill_done_nxt = 1'b0;
       cmo_comp_nxt = 1'b0;
       ack_nxt = 1'b0;
+      ack_out_nxt = 1'b0;
       wb_live_nxt = i_alloc.wb_valid;
       wb_wait_nxt = i_alloc.wb_valid && i_alloc.wb_wait;
       local_done_nxt = !(i_alloc.wb_valid && i_alloc.wb_wait);
@@ -312,8 +318,14 @@ module pb_mshr_entry
         endcase
       end
 
+      // Hold the line until the CompAck has left on the fabric pins, not just
+      // until the fabric interface has queued it
       if (i_ack_sent) begin
         ack_nxt = 1'b0;
+        ack_out_nxt = 1'b1;
+      end
+      if (i_ack_done) begin
+        ack_out_nxt = 1'b0;
       end
     end
 
@@ -328,7 +340,7 @@ module pb_mshr_entry
   end
 
   // Keep the entry until the read, its writeback and its CompAck are over
-  assign valid_nxt = i_alloc_valid || read_live_nxt || wb_live_nxt || ack_nxt;
+  assign valid_nxt = i_alloc_valid || read_live_nxt || wb_live_nxt || ack_nxt || ack_out_nxt;
   assign release_nxt = valid_r && ((read_live_r && !read_live_nxt) ||
       (wb_live_r && !wb_live_nxt) || (reserve_r && !reserve_nxt) || !valid_nxt);
 
@@ -344,6 +356,7 @@ module pb_mshr_entry
       fill_done_r <= 1'b0;
       cmo_comp_r <= 1'b0;
       ack_r <= 1'b0;
+      ack_out_r <= 1'b0;
       wb_live_r <= 1'b0;
       wb_wait_r <= 1'b0;
       local_done_r <= 1'b0;
@@ -362,6 +375,7 @@ module pb_mshr_entry
       fill_done_r <= fill_done_nxt;
       cmo_comp_r <= cmo_comp_nxt;
       ack_r <= ack_nxt;
+      ack_out_r <= ack_out_nxt;
       wb_live_r <= wb_live_nxt;
       wb_wait_r <= wb_wait_nxt;
       local_done_r <= local_done_nxt;
@@ -432,7 +446,8 @@ module pb_mshr_entry
   assign o_read_comp_expected = valid_r && (kind_r == MK_CMO) && sent_r && !cmo_comp_r;
   assign o_wb_comp_expected = valid_r && wb_live_r && !wb_wait_r;
   assign o_in_flight = in_flight_r;
-  assign o_ack_pending = valid_r && ack_r;
+  assign o_ack_pending = valid_r && (ack_r || ack_out_r);
+  assign o_ack_due = valid_r && ack_r;
   assign o_core = first_r.core;
   assign o_fill_line.data = {fill_data_r[1], fill_data_r[0]};
   assign o_fill_line.poison = {fill_poison_r[1], fill_poison_r[0]};
@@ -494,6 +509,11 @@ module pb_mshr_entry
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
       i_wb_done_valid |-> (valid_r && wb_live_r) || (i_alloc_valid && i_alloc.wb_valid))
   else $error("pb_mshr_entry: writeback done for an entry that owns none");
+
+  a_ack_handed_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+      i_ack_sent |-> ack_r && !ack_out_r)
+  else $error("pb_mshr_entry: CompAck handed over twice");
 
   a_sent_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) i_fab_sent |-> send_r && !sent_r)

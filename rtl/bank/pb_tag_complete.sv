@@ -1,4 +1,4 @@
-// Tag pipeline completions and walker steps
+// Tag pipeline completions, fills and walker steps
 
 module pb_tag_complete
   import pb_pkg::*;
@@ -10,6 +10,7 @@ module pb_tag_complete
     input  pb_tag_row_t       i_row,
     input  pb_bk_trk_info_t   i_info,
     input  pb_bk_mshr_look_t  i_mshr,
+    input  logic              i_trk_hit,
     input  pb_way_mask_t      i_trk_ways,
     input  logic              i_wb_ok,
     input  logic              i_snp_ok,
@@ -36,19 +37,28 @@ module pb_tag_complete
     output pb_bk_dcmd_t       o_dcmd,
     output logic              o_walk_rsp_valid,
     output pb_walk_rsp_t      o_walk_rsp,
-    output logic              o_writeback
+    output logic              o_writeback,
+    output logic              o_fill
 );
 
   localparam pb_bank_t BANK = pb_bank_t'(BANK_ID);
 
   pb_core_vec_t self;
+  pb_tag_t tag;
   pb_tag_entry_t done_entry;
   pb_tag_entry_t way_entry;
   logic done_dirty;
   logic snoop_dirty;
   logic push_dirty;
 
+  function automatic pb_tag_state_e granted_state(pb_fab_state_e state);
+    if (state == FST_UNIQUE_DIRTY) return TS_M;
+    if (state == FST_UNIQUE) return TS_E;
+    return TS_S;
+  endfunction
+
   assign self = pb_core_vec_t'(1) << i_op.core;
+  assign tag = pb_addr_tag(i_op.addr);
   assign done_entry = i_row[i_info.way];
   assign way_entry = i_row[i_op.way];
   assign done_dirty = i_info.has_data || (done_entry.state == TS_M);
@@ -63,7 +73,7 @@ module pb_tag_complete
   logic unused_fields;
   assign unused_fields = ^{i_op, i_info, i_mshr, way_entry};
 
-  // Finish a tracker or step the walker
+  // Finish a tracker, fill a line, end a CMO or step the walker
   always_comb begin
     pb_tag_entry_t new_entry;
 
@@ -88,8 +98,54 @@ module pb_tag_complete
     o_walk_rsp_valid = 1'b0;
     o_walk_rsp = i_walk_rsp;
     o_writeback = 1'b0;
+    o_fill = 1'b0;
 
-    if (i_op.op == BOP_COH_DONE) begin
+    if (i_op.op == BOP_FILL) begin
+      // Wait behind a tracker on the line
+      o_retry = i_trk_hit;
+      new_entry = '0;
+      new_entry.tag = tag;
+      new_entry.state = granted_state(i_op.fab_state);
+      new_entry.rrip = RRIP_INSERT;
+      if (way_entry.state != TS_I && way_entry.tag == tag) begin
+        new_entry.sharers = way_entry.sharers;
+        new_entry.owner = way_entry.owner;
+        new_entry.l1i = way_entry.l1i;
+        new_entry.svb = way_entry.svb;
+        new_entry.idx_ptr = way_entry.idx_ptr;
+        new_entry.rrip = way_entry.rrip;
+      end
+      o_dcmd_valid = 1'b1;
+      o_dcmd.row = pb_bk_data_row(i_op.set, i_op.way);
+      o_dcmd.array_write = 1'b1;
+      o_dcmd.src = DSRC_FILL;
+      if (i_op.answer) begin
+        o_answer = 1'b1;
+        o_answer_beats = pb_beats_t'(2);
+        o_answer_data = 1'b1;
+        if (i_op.req_op == BOP_FETCH) begin
+          o_answer_kind = LB_FETCH_DATA;
+          new_entry.l1i = self;
+        end else if (i_op.req_op == BOP_PREFETCH) begin
+          o_answer_kind = LB_PREFETCH_DATA;
+          new_entry.svb = self;
+        end else begin
+          o_answer_kind = LB_DATA;
+          new_entry.sharers = self;
+          new_entry.owner = (new_entry.state != TS_S);
+          o_answer_grant = (new_entry.state != TS_S) ? GRANT_UNIQUE : GRANT_SHARED;
+        end
+      end
+      o_row[i_op.way] = new_entry;
+      o_fill = 1'b1;
+
+
+    end else if (i_op.op == BOP_CMO_DONE) begin
+      o_answer = 1'b1;
+      o_answer_kind = LB_ACK;
+      o_answer_beats = pb_beats_t'(1);
+
+    end else if (i_op.op == BOP_COH_DONE) begin
       new_entry = done_entry;
       o_dcmd.row = pb_bk_data_row(i_op.set, i_info.way);
       o_dcmd.src = DSRC_COH;

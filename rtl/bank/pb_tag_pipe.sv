@@ -48,6 +48,11 @@ module pb_tag_pipe
 
   localparam pb_bank_t BANK = pb_bank_t'(BANK_ID);
 
+  // A1 registers, the issued op reading its row
+  logic a1_valid_r;
+  pb_bk_op_t a1_op_r;
+  pb_line_t a1_line_r;
+
   // T1 registers
   logic t1_valid_r;
   pb_bk_op_t t1_op_r;
@@ -61,7 +66,17 @@ module pb_tag_pipe
   pb_way_mask_t t2_hit_r;
   pb_way_mask_t t2_double_r;
   logic t2_single_r;
+  logic t2_redo_r;
   logic t2_hard_r;
+  pb_bk_mshr_look_t t2_mshr_look_r;
+  pb_bk_trk_look_t t2_trk_look_r;
+  pb_way_mask_t t2_log_mask_r;
+  pb_way_mask_t t2_eligible_r;
+  logic t2_victim_valid_r;
+  pb_way_t t2_victim_way_r;
+  logic [RRIP_W-1:0] t2_victim_rrip_r[NUM_WAYS];
+  logic t2_mask_empty_r;
+  logic t2_mem_fill_en_r;
 
   // T3 registers
   logic t3_valid_r;
@@ -78,6 +93,17 @@ module pb_tag_pipe
   pb_bk_dcmd_t t3_dcmd_r;
   logic t3_walk_rsp_valid_r;
   pb_walk_rsp_t t3_walk_rsp_r;
+  logic t3_fb_valid_r;
+  pb_bk_fb_t t3_fb_r;
+  logic t3_mshr_alloc_valid_r;
+  pb_bk_mshr_alloc_t t3_mshr_alloc_r;
+  logic t3_mshr_merge_valid_r;
+  pb_bk_mshr_merge_t t3_mshr_merge_r;
+  logic t3_wb_done_valid_r;
+  pb_bk_wb_done_t t3_wb_done_r;
+  logic t3_trk_alloc_valid_r;
+  pb_bk_trk_alloc_t t3_trk_alloc_r;
+  logic t3_touch_r;
 
   // Row written in the previous cycle, which a read of that cycle missed
   logic last_valid_r;
@@ -91,7 +117,6 @@ module pb_tag_pipe
 
   // Tag RAM
   logic ram_rd_en;
-  pb_set_t ram_rd_set;
   logic [TAG_ROW_W-1:0] ram_rd_bits;
   pb_tag_code_row_t ram_rd_row;
   pb_tag_code_row_t ram_wr_row;
@@ -105,9 +130,23 @@ module pb_tag_pipe
   logic t1_from_ram;
   logic t1_checked;
   pb_tag_t t1_tag;
+  pb_way_mask_t t1_log_mask;
+  pb_way_mask_t t1_pending_mask;
+  pb_way_mask_t t1_allowed;
+  logic t1_mask_empty;
+  pb_way_mask_t t1_eligible;
+  logic t1_victim_valid;
+  pb_way_t t1_victim_way;
+  logic [RRIP_W-1:0] t1_victim_rrip[NUM_WAYS];
 
   // T2 decision
+  pb_bk_mshr_look_t mshr_look;
+  pb_bk_trk_look_t trk_look;
+  logic redo;
   logic ecc_fix;
+  logic redo_victim_valid;
+  pb_way_t redo_victim_way;
+  logic [RRIP_W-1:0] redo_victim_rrip[NUM_WAYS];
   logic interlock;
   logic decide;
   pb_way_mask_t fixed_hit;
@@ -115,6 +154,16 @@ module pb_tag_pipe
   pb_tag_row_t t2_row_new;
   logic wb_ok;
   logic snp_ok;
+  logic dec_fb_valid;
+  pb_bk_fb_t dec_fb;
+  logic dec_mshr_alloc_valid;
+  pb_bk_mshr_alloc_t dec_mshr_alloc;
+  logic dec_mshr_merge_valid;
+  pb_bk_mshr_merge_t dec_mshr_merge;
+  logic dec_wb_done_valid;
+  pb_bk_wb_done_t dec_wb_done;
+  logic dec_trk_alloc_valid;
+  pb_bk_trk_alloc_t dec_trk_alloc;
   logic dec_lane_push_valid;
   pb_bk_lane_push_t dec_lane_push;
   logic dec_snoop_push_valid;
@@ -140,20 +189,23 @@ module pb_tag_pipe
     return op inside {BOP_WRITEBACK, BOP_LOG_WRITE};
   endfunction
 
-  // Stall A and T1 for a correction or a same-set op ahead
-  assign ecc_fix = t2_valid_r && t2_single_r;
-  assign interlock = t1_valid_r && t2_valid_r && !pb_bk_tagless(
+  // Stall A1 and T1 for a tag error in T2, a same-set op in T2, or a same-set op in
+  // T3 that changes an MSHR or tracker. The decision of T2 reaches the MSHRs,
+  // trackers and queues from T3, so a lookup in T1 sees it only once that op
+  // has left T3.
+  assign redo = t2_valid_r && t2_redo_r;
+  assign ecc_fix = redo && t2_single_r;
+  assign interlock = t1_valid_r && !pb_bk_tagless(
       t1_op_r.op
-  ) && !pb_bk_tagless(
+  ) && ((t2_valid_r && !pb_bk_tagless(
       t2_op_r.op
-  ) && (t1_op_r.set == t2_op_r.set);
-  assign o_stall = ecc_fix || interlock;
-  assign o_slot_busy = t1_valid_r && t1_op_r.data_slot;
-  assign decide = t2_valid_r && !ecc_fix;
+  ) && (t1_op_r.set == t2_op_r.set)) || (t3_touch_r && (t1_op_r.set == t3_set_r)));
+  assign o_stall = redo || interlock;
+  assign o_slot_busy = a1_valid_r && a1_op_r.data_slot;
+  assign decide = t2_valid_r && !redo;
 
-  // Read the row of the op in A, or again for a held op in T1
-  assign ram_rd_en = o_stall ? t1_valid_r : i_issue_valid;
-  assign ram_rd_set = o_stall ? t1_op_r.set : i_issue.set;
+  // Read the row of the op in A1, or again for a held op in T1
+  assign ram_rd_en = o_stall ? t1_valid_r : a1_valid_r;
 
   // Encode the row written in T3
   for (genvar way = 0; way < NUM_WAYS; way++) begin : g_encode
@@ -167,18 +219,21 @@ module pb_tag_pipe
     assign ram_wr_row[way].entry = t3_row_r[way];
   end
 
-  pb_ram_1r1w #(
-      .DEPTH(SETS_PER_BANK),
-      .WIDTH(TAG_ROW_W)
-  ) u_tag_ram (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_rd_en  (ram_rd_en),
-      .i_rd_addr(ram_rd_set),
-      .o_rd_data(ram_rd_bits),
-      .i_wr_en  (t3_valid_r && t3_write_r),
-      .i_wr_addr(t3_set_r),
-      .i_wr_data(TAG_ROW_W'(ram_wr_row))
+  // The RAM keeps its own copies of the A1, T1 and T3 sets
+  pb_tag_ram u_tag_ram (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_issue_load(!o_stall),
+      .i_issue_set (i_issue.set),
+      .i_held_load (!o_stall && a1_valid_r),
+      .i_held_set  (a1_op_r.set),
+      .i_rd_en     (ram_rd_en),
+      .i_rd_held   (o_stall),
+      .o_rd_data   (ram_rd_bits),
+      .i_wr_load   (decide),
+      .i_wr_set    (t2_op_r.set),
+      .i_wr_en     (t3_valid_r && t3_write_r),
+      .i_wr_data   (TAG_ROW_W'(ram_wr_row))
   );
 
   assign ram_rd_row = pb_tag_code_row_t'(ram_rd_bits);
@@ -231,6 +286,44 @@ module pb_tag_pipe
                          (last_valid_r && last_set_r == t1_op_r.set));
   assign t1_checked = !pb_bk_tagless(t1_op_r.op) && (t1_op_r.op != BOP_WALK_INIT);
 
+  // Mask the ways that a miss of the T1 op may take
+  always_comb begin
+    t1_log_mask = '0;
+    t1_pending_mask = '0;
+    for (int way = 0; way < NUM_WAYS; way++) begin
+      if (way >= NUM_WAYS - int'(i_cfg.log_ways)) begin
+        t1_log_mask[way] = 1'b1;
+      end
+      if (i_cfg.log_pending && way == NUM_WAYS - 1 - int'(i_cfg.log_ways)) begin
+        t1_pending_mask[way] = 1'b1;
+      end
+    end
+    t1_allowed = i_cfg.way_mask[t1_op_r.core] & ~t1_log_mask & ~t1_pending_mask;
+    t1_mask_empty = (t1_allowed == '0);
+    if (t1_mask_empty) begin
+      t1_allowed = ~t1_log_mask & ~t1_pending_mask;
+    end
+    t1_eligible = t1_allowed & ~i_mshr_look.set_ways & ~i_mshr_look.ack_ways & ~i_trk_look.set_ways;
+  end
+
+  // Choose the victim of a miss on the raw row. A row with a tag error holds
+  // T2 for a cycle, and the victim is chosen again on the corrected row.
+  pb_tag_victim u_victim (
+      .i_row     (t1_raw),
+      .i_eligible(t1_eligible),
+      .o_valid   (t1_victim_valid),
+      .o_way     (t1_victim_way),
+      .o_rrip    (t1_victim_rrip)
+  );
+
+  pb_tag_victim u_redo_victim (
+      .i_row     (t2_row_eff),
+      .i_eligible(t2_eligible_r),
+      .o_valid   (redo_victim_valid),
+      .o_way     (redo_victim_way),
+      .o_rrip    (redo_victim_rrip)
+  );
+
   // Compare again on the corrected row during the correction cycle
   always_comb begin
     for (int way = 0; way < NUM_WAYS; way++) begin
@@ -255,15 +348,34 @@ module pb_tag_pipe
   assign wb_ok  = (i_wb_room != '0);
   assign snp_ok = (i_snp_room != '0);
 
-  // Look up the T2 line in the MSHRs and trackers
+  // Look up the T1 line in the MSHRs and trackers, for T2 to decide on. Only
+  // ops on the same set change the line's entries, and the interlock holds the
+  // T1 op until their changes have been applied.
   always_comb begin
     o_look = '0;
-    o_look.addr = t2_op_r.addr;
-    o_look.set = t2_op_r.set;
-    o_look.skip_mshr_valid = (t2_op_r.src.kind == SRC_MSHR);
-    o_look.skip_mshr = t2_op_r.mshr;
-    o_look.skip_tracker_valid = (t2_op_r.op == BOP_COH_DONE);
-    o_look.skip_tracker = t2_op_r.tracker;
+    o_look.addr = t1_op_r.addr;
+    o_look.set = t1_op_r.set;
+    o_look.skip_mshr_valid = (t1_op_r.src.kind == SRC_MSHR);
+    o_look.skip_mshr = t1_op_r.mshr;
+    o_look.skip_tracker_valid = (t1_op_r.op == BOP_COH_DONE);
+    o_look.skip_tracker = t1_op_r.tracker;
+  end
+
+  // Take the free entries as they are now. The MSHRs count the allocation in
+  // T3 as made already. The trackers do not, so a tracker that T3 is taking
+  // counts as busy, and the op retries.
+  always_comb begin
+    mshr_look = t2_mshr_look_r;
+    mshr_look.free = i_mshr_look.free;
+    mshr_look.free_idx = i_mshr_look.free_idx;
+    mshr_look.prefetch_ok = i_mshr_look.prefetch_ok;
+    mshr_look.maint_ok = i_mshr_look.maint_ok;
+    trk_look = t2_trk_look_r;
+    trk_look.free = i_trk_look.free && !(t3_trk_alloc_valid_r && t3_trk_alloc_r.kind != TK_EXT &&
+                                         t3_trk_alloc_r.idx == i_trk_look.free_idx);
+    trk_look.free_idx = i_trk_look.free_idx;
+    trk_look.ext_free = i_trk_look.ext_free &&
+        !(t3_trk_alloc_valid_r && t3_trk_alloc_r.kind == TK_EXT);
   end
 
   assign o_trk_info_idx = t2_op_r.tracker;
@@ -275,27 +387,29 @@ module pb_tag_pipe
       .i_op              (t2_op_r),
       .i_row             (t2_row_eff),
       .i_hit             (t2_hit_r & ~t2_double_r),
-      .i_way_mask        (i_cfg.way_mask[t2_op_r.core]),
-      .i_log_ways        (i_cfg.log_ways),
-      .i_log_pending     (i_cfg.log_pending),
-      .i_mem_fill_en     (i_cfg.mem_fill_en),
-      .i_mshr            (i_mshr_look),
-      .i_trk             (i_trk_look),
+      .i_victim_valid    (t2_victim_valid_r),
+      .i_victim_way      (t2_victim_way_r),
+      .i_victim_rrip     (t2_victim_rrip_r),
+      .i_mask_empty      (t2_mask_empty_r),
+      .i_log_mask        (t2_log_mask_r),
+      .i_mem_fill_en     (t2_mem_fill_en_r),
+      .i_mshr            (mshr_look),
+      .i_trk             (trk_look),
       .i_info            (i_trk_info),
       .i_lane_room       (i_lane_room),
       .i_wb_ok           (wb_ok),
       .i_snp_ok          (snp_ok),
       .o_row             (t2_row_new),
-      .o_fb_valid        (o_fb_valid),
-      .o_fb              (o_fb),
-      .o_mshr_alloc_valid(o_mshr_alloc_valid),
-      .o_mshr_alloc      (o_mshr_alloc),
-      .o_mshr_merge_valid(o_mshr_merge_valid),
-      .o_mshr_merge      (o_mshr_merge),
-      .o_wb_done_valid   (o_mshr_wb_done_valid),
-      .o_wb_done         (o_mshr_wb_done),
-      .o_trk_alloc_valid (o_trk_alloc_valid),
-      .o_trk_alloc       (o_trk_alloc),
+      .o_fb_valid        (dec_fb_valid),
+      .o_fb              (dec_fb),
+      .o_mshr_alloc_valid(dec_mshr_alloc_valid),
+      .o_mshr_alloc      (dec_mshr_alloc),
+      .o_mshr_merge_valid(dec_mshr_merge_valid),
+      .o_mshr_merge      (dec_mshr_merge),
+      .o_wb_done_valid   (dec_wb_done_valid),
+      .o_wb_done         (dec_wb_done),
+      .o_trk_alloc_valid (dec_trk_alloc_valid),
+      .o_trk_alloc       (dec_trk_alloc),
       .o_lane_push_valid (dec_lane_push_valid),
       .o_lane_push       (dec_lane_push),
       .o_snoop_push_valid(dec_snoop_push_valid),
@@ -308,43 +422,59 @@ module pb_tag_pipe
       .o_mask_error      (dec_mask_error)
   );
 
-  // Advance T1
+  // Advance A1 and T1
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      a1_valid_r <= 1'b0;
       t1_valid_r <= 1'b0;
     end else if (!o_stall) begin
-      t1_valid_r <= i_issue_valid;
+      a1_valid_r <= i_issue_valid;
+      t1_valid_r <= a1_valid_r;
     end
   end
 
+  // Take the line in every cycle that A1 moves, because only an op that
+  // carries a line reads it later
   always_ff @(posedge i_clk) begin
     if (!o_stall && i_issue_valid) begin
-      t1_op_r <= i_issue;
-      if (carries_line(i_issue.op)) begin
-        t1_line_r <= i_issue_line;
+      a1_op_r <= i_issue;
+    end
+    if (!o_stall) begin
+      a1_line_r <= i_issue_line;
+    end
+    if (!o_stall && a1_valid_r) begin
+      t1_op_r <= a1_op_r;
+      if (carries_line(a1_op_r.op)) begin
+        t1_line_r <= a1_line_r;
       end
     end
   end
 
-  // Advance T2, or correct its row in place
+  // Advance T2, or compare again on its corrected row
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       t2_valid_r  <= 1'b0;
       t2_single_r <= 1'b0;
+      t2_redo_r   <= 1'b0;
       t2_fixed_r  <= 1'b0;
-    end else if (ecc_fix) begin
+    end else if (redo) begin
       t2_single_r <= 1'b0;
-      t2_fixed_r  <= 1'b1;
+      t2_redo_r   <= 1'b0;
+      t2_fixed_r  <= t2_single_r;
     end else begin
       t2_valid_r  <= t1_valid_r && !interlock;
       t2_single_r <= t1_valid_r && !interlock && (t1_single != '0);
+      t2_redo_r   <= t1_valid_r && !interlock && ((t1_single | t1_double) != '0);
       t2_fixed_r  <= 1'b0;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (ecc_fix) begin
+    if (redo) begin
       t2_hit_r <= fixed_hit;
+      t2_victim_valid_r <= redo_victim_valid;
+      t2_victim_way_r <= redo_victim_way;
+      t2_victim_rrip_r <= redo_victim_rrip;
     end else if (t1_valid_r && !interlock) begin
       t2_op_r <= t1_op_r;
       t2_line_r <= t1_line_r;
@@ -352,6 +482,16 @@ module pb_tag_pipe
       t2_hit_r <= t1_hit;
       t2_double_r <= t1_double;
       t2_hard_r <= hard_valid_r && (hard_set_r == t1_op_r.set) && (t1_single != '0);
+      t2_mshr_look_r <= i_mshr_look;
+      t2_trk_look_r <= i_trk_look;
+      // Take the configuration along, so that the decision starts from registers
+      t2_log_mask_r <= t1_log_mask;
+      t2_eligible_r <= t1_eligible;
+      t2_victim_valid_r <= t1_victim_valid;
+      t2_victim_way_r <= t1_victim_way;
+      t2_victim_rrip_r <= t1_victim_rrip;
+      t2_mask_empty_r <= t1_mask_empty;
+      t2_mem_fill_en_r <= i_cfg.mem_fill_en;
     end
   end
 
@@ -365,7 +505,22 @@ module pb_tag_pipe
       t3_dcmd_valid_r <= 1'b0;
       t3_walk_rsp_valid_r <= 1'b0;
       t3_fixed_r <= 1'b0;
+      t3_fb_valid_r <= 1'b0;
+      t3_mshr_alloc_valid_r <= 1'b0;
+      t3_mshr_merge_valid_r <= 1'b0;
+      t3_wb_done_valid_r <= 1'b0;
+      t3_trk_alloc_valid_r <= 1'b0;
+      t3_touch_r <= 1'b0;
     end else begin
+      t3_touch_r <= decide && !pb_bk_tagless(
+          t2_op_r.op
+      ) && (dec_mshr_alloc_valid || dec_mshr_merge_valid || dec_wb_done_valid || dec_trk_alloc_valid
+            || (dec_fb_valid && !dec_fb.retry && (dec_fb.src.kind inside {SRC_MSHR, SRC_COH})));
+      t3_fb_valid_r <= dec_fb_valid;
+      t3_mshr_alloc_valid_r <= dec_mshr_alloc_valid;
+      t3_mshr_merge_valid_r <= dec_mshr_merge_valid;
+      t3_wb_done_valid_r <= dec_wb_done_valid;
+      t3_trk_alloc_valid_r <= dec_trk_alloc_valid;
       t3_valid_r <= decide;
       t3_write_r <= decide && !pb_bk_tagless(t2_op_r.op);
       t3_lane_push_valid_r <= dec_lane_push_valid;
@@ -385,6 +540,11 @@ module pb_tag_pipe
       t3_snoop_push_r <= dec_snoop_push;
       t3_dcmd_r <= dec_dcmd;
       t3_walk_rsp_r <= dec_walk_rsp;
+      t3_fb_r <= dec_fb;
+      t3_mshr_alloc_r <= dec_mshr_alloc;
+      t3_mshr_merge_r <= dec_mshr_merge;
+      t3_wb_done_r <= dec_wb_done;
+      t3_trk_alloc_r <= dec_trk_alloc;
       if (t2_op_r.op == BOP_WALK_FLUSH && t2_double_r[t2_op_r.way]) begin
         t3_walk_rsp_r.status <= WALK_ERROR;
       end
@@ -422,6 +582,16 @@ module pb_tag_pipe
   end
 
   // Drive T3
+  assign o_fb_valid = t3_fb_valid_r;
+  assign o_fb = t3_fb_r;
+  assign o_mshr_alloc_valid = t3_mshr_alloc_valid_r;
+  assign o_mshr_alloc = t3_mshr_alloc_r;
+  assign o_mshr_merge_valid = t3_mshr_merge_valid_r;
+  assign o_mshr_merge = t3_mshr_merge_r;
+  assign o_mshr_wb_done_valid = t3_wb_done_valid_r;
+  assign o_mshr_wb_done = t3_wb_done_r;
+  assign o_trk_alloc_valid = t3_trk_alloc_valid_r;
+  assign o_trk_alloc = t3_trk_alloc_r;
   assign o_lane_push_valid = t3_lane_push_valid_r;
   assign o_lane_push = t3_lane_push_r;
   assign o_snoop_push_valid = t3_snoop_push_valid_r;
@@ -509,19 +679,19 @@ module pb_tag_pipe
 
   // A victim is never taken under a tracker
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
-      o_mshr_alloc_valid && o_mshr_alloc.fill && o_mshr_alloc.answer |->
-      !i_trk_look.set_ways[o_mshr_alloc.way])
+      dec_mshr_alloc_valid && dec_mshr_alloc.fill && dec_mshr_alloc.answer |->
+      !trk_look.set_ways[dec_mshr_alloc.way])
   else $error("pb_tag_pipe: victim chosen under an active tracker");
 
   // Never a second MSHR on a live line
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
-      o_mshr_alloc_valid && t2_op_r.op != BOP_WALK_FLUSH |->
-      !(i_mshr_look.hit && (o_mshr_alloc.addr == o_look.addr)))
+      dec_mshr_alloc_valid && t2_op_r.op != BOP_WALK_FLUSH |->
+      !(mshr_look.hit && (dec_mshr_alloc.addr == t2_op_r.addr)))
   else $error("pb_tag_pipe: second MSHR allocated on one line");
 
   // A merge only into an MSHR that takes waiters
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
-      o_mshr_merge_valid |-> i_mshr_look.hit && i_mshr_look.can_merge)
+      dec_mshr_merge_valid |-> mshr_look.hit && mshr_look.can_merge)
   else $error("pb_tag_pipe: merge into an MSHR that cannot take it");
 `endif
 

@@ -29,8 +29,7 @@ module pb_core_port
     input  logic          i_retire_valid,
     input  pb_retire_t    i_retire,
 
-    // SVB. Until the SVB is built the top ties its answers low, so every
-    // lookup misses and every fetch goes to its bank.
+    // SVB
     output logic                           o_svb_lookup_valid,
     output logic          [FETCH_ID_W-1:0] o_svb_lookup_id,
     output pb_line_addr_t                  o_svb_lookup_addr,

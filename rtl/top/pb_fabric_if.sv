@@ -35,7 +35,9 @@ module pb_fabric_if
     // CompAcks from the banks
     input  logic       [NUM_BANKS-1:0] i_comp_ack_valid,
     output logic       [NUM_BANKS-1:0] o_comp_ack_ready,
-    input  pb_fab_id_t                 i_comp_ack      [NUM_BANKS],
+    input  pb_fab_id_t                 i_comp_ack           [NUM_BANKS],
+    output logic       [NUM_BANKS-1:0] o_comp_ack_done_valid,
+    output pb_mshr_t                   o_comp_ack_done      [NUM_BANKS],
 
     // Fabric port
     output logic             o_fab_req_valid,
@@ -156,6 +158,8 @@ module pb_fabric_if
   pb_txn_id_t                                      ack_pop_txn;
   logic                                            ack_push;
   logic                                            ack_pop;
+  logic              [              NUM_BANKS-1:0] ack_done_valid_r;
+  pb_mshr_t                                        ack_done_r;
 
   // Snoop answers and responses out
   logic              [              NUM_BANKS-1:0] answer_grant;
@@ -547,6 +551,30 @@ module pb_fabric_if
         end
       end
     end
+  end
+
+  // Tell each bank which of its CompAcks has left on the pins, so that the
+  // MSHR holds its line until then
+  always_ff @(posedge i_clk) begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      if (!i_rst_n) begin
+        ack_done_valid_r[bank] <= 1'b0;
+      end else begin
+        ack_done_valid_r[bank] <= ack_pop && (ack_pop_txn.bank == pb_bank_t'(bank));
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (ack_pop) begin
+      ack_done_r <= ack_pop_txn.mshr;
+    end
+  end
+
+  assign o_comp_ack_done_valid = ack_done_valid_r;
+
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_ack_done
+    assign o_comp_ack_done[bank] = ack_done_r;
   end
 
   // Fill levels and the spare arbiter index bit are not needed here

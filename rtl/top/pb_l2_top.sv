@@ -141,6 +141,8 @@ module pb_l2_top
   logic               [  NUM_BANKS-1:0] comp_ack_valid;
   logic               [  NUM_BANKS-1:0] comp_ack_ready;
   pb_fab_id_t                           comp_ack            [  NUM_BANKS];
+  logic               [  NUM_BANKS-1:0] comp_ack_done_valid;
+  pb_mshr_t                             comp_ack_done       [  NUM_BANKS];
   pb_fabric_events_t                    fabric_events;
   logic                                 fabric_err_valid;
   pb_err_rec_t                          fabric_err;
@@ -493,6 +495,8 @@ module pb_l2_top
         .o_comp_ack_valid     (comp_ack_valid[bank]),
         .i_comp_ack_ready     (comp_ack_ready[bank]),
         .o_comp_ack           (comp_ack[bank]),
+        .i_comp_ack_done_valid(comp_ack_done_valid[bank]),
+        .i_comp_ack_done      (comp_ack_done[bank]),
         .i_walk_valid         (walk_valid[bank]),
         .o_walk_ready         (walk_ready[bank]),
         .i_walk               (walk[bank]),
@@ -528,6 +532,8 @@ module pb_l2_top
       .i_comp_ack_valid     (comp_ack_valid),
       .o_comp_ack_ready     (comp_ack_ready),
       .i_comp_ack           (comp_ack),
+      .o_comp_ack_done_valid(comp_ack_done_valid),
+      .o_comp_ack_done      (comp_ack_done),
       .o_fab_req_valid      (o_fab_req_valid),
       .i_fab_req_ready      (i_fab_req_ready),
       .o_fab_req            (o_fab_req),

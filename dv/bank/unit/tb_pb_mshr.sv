@@ -98,6 +98,10 @@ module tb_pb_mshr;
   logic comp_ack_valid;
   logic comp_ack_ready;
   pb_fab_id_t comp_ack;
+  pb_txn_id_t comp_ack_txn;
+
+  // The CompAck leaves the pins as the testbench takes it
+  assign comp_ack_txn = pb_txn_id_t'(comp_ack[TXN_ID_W-1:0]);
   pb_mshr_t fill_idx;
   pb_line_t fill_line;
   logic release_pulse;
@@ -171,6 +175,8 @@ module tb_pb_mshr;
       .o_comp_ack_valid(comp_ack_valid),
       .i_comp_ack_ready(comp_ack_ready),
       .o_comp_ack      (comp_ack),
+      .i_comp_ack_done_valid(comp_ack_valid && comp_ack_ready),
+      .i_comp_ack_done (comp_ack_txn.mshr),
       .i_fill_idx      (fill_idx),
       .o_fill_line     (fill_line),
       .o_release       (release_pulse),
