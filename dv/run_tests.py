@@ -91,6 +91,14 @@ def read_lists(paths):
                     errors.append((origin, f"seed '{words[3]}' is not a number"))
                     continue
                 tests.append(Test(words[0], words[1], words[2], seed, len(words) == 5, origin))
+
+    # Name each test once, because its folder and its verdict go by its name
+    first = {}
+    for test in tests:
+        if test.name in first:
+            errors.append((test.origin, f"test {test.name} is already listed at {first[test.name]}"))
+        else:
+            first[test.name] = test.origin
     return tests, errors
 
 

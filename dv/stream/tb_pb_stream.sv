@@ -1464,7 +1464,7 @@ module tb_pb_stream #(
       "tc_stream_gen_alias": tc_stream_gen_alias();
       "tc_stream_pointer_burst": tc_stream_pointer_burst();
       "tc_stream_disable": tc_stream_disable();
-      "tc_stream_reset": tc_stream_reset();
+      "tc_svb_stream_reset": tc_stream_reset();
       "rt_stream_1": rt_stream_1();
       "rt_stream_2": rt_stream_2();
       "rt_stream_3": rt_stream_3();
