@@ -13,6 +13,7 @@ module tb_pb_maint;
   localparam int WATCHDOG_CYCLES = 2_000_000;
   localparam int LAST_WAY = NUM_WAYS - 1;
   localparam int FULL_RATE_SLACK = 20;
+  localparam int SETTLE_CYCLES = 4;
 
   // Design under test
   logic                             clk;
@@ -242,6 +243,8 @@ module tb_pb_maint;
   int               cmd_cycle;
   int               done_cycle;
   int               ways_change_cycle;
+  int               pending_rise_cycle;
+  int               first_flush_cycle;
   bit               done_error;
   int               init_cycle;
   int               release_cycle;
@@ -324,6 +327,23 @@ module tb_pb_maint;
           if (status.error && !status.done) fail("error without done");
         end
 
+        // Hold the first flush of a grow back from the rise of log_pending
+        if (cmd_op == MAINT_GROW_LOG && ways_change_cycle < 0) begin
+          if (status.log_pending && pending_rise_cycle < 0) pending_rise_cycle = cycle;
+          if (walk_valid != '0 && first_flush_cycle < 0) begin
+            first_flush_cycle = cycle;
+            if (pending_rise_cycle < 0) begin
+              fail("first flush of a grow before log_pending rose");
+            end else if (cycle - pending_rise_cycle < SETTLE_CYCLES) begin
+              fail($sformatf(
+                   "first flush of a grow %0d cycles after log_pending rose, at least %0d",
+                   cycle - pending_rise_cycle,
+                   SETTLE_CYCLES
+                   ));
+            end
+          end
+        end
+
         // Log way changes
         if (cmd_op == MAINT_GROW_LOG) begin
           if (int'(status.log_ways) == log_ways_before + 1 && ways_change_cycle < 0) begin
@@ -396,6 +416,12 @@ module tb_pb_maint;
     case (cmd_op)
       MAINT_GROW_LOG: begin
         if (ways_change_cycle < 0) fail("grow ended without raising log_ways");
+        if (first_flush_cycle < 0) begin
+          fail("grow ended without a flush");
+        end else if (pending_rise_cycle >= 0) begin
+          $display("tb_pb_maint: first flush of the grow %0d cycles after log_pending rose",
+                   first_flush_cycle - pending_rise_cycle);
+        end
         log_ways_model = log_ways_before + 1;
       end
       MAINT_SHRINK_LOG: begin
@@ -534,6 +560,8 @@ module tb_pb_maint;
     busy_seen = 1'b0;
     expect_error = 1'b0;
     ways_change_cycle = -1;
+    pending_rise_cycle = -1;
+    first_flush_cycle = -1;
     log_ways_before = log_ways_model;
     for (int index = 0; index < NUM_BANKS; index++) begin
       case (op)

@@ -477,23 +477,28 @@ module tb_pb_core_port;
   // SVB answers, from the model state and this cycle's kill
   //--------------------------------------------------------------------------
 
+  // SVB model as the port sees it, copied between clock edges
+  int                                  svb_state_seen        [SVB_SLOTS];
+  pb_line_addr_t                       svb_addr_seen         [SVB_SLOTS];
+  int                                  deliver_slot_seen;
+
   always_comb begin
     svb_hit   = 1'b0;
     svb_claim = 1'b0;
     if (svb_lookup_valid && !(svb_kill_valid && svb_kill_addr == svb_lookup_addr)) begin
       for (int slot = 0; slot < SVB_SLOTS; slot++) begin
-        if (svb_addr[slot] == svb_lookup_addr) begin
-          if (svb_state[slot] == SV_VALID) begin
+        if (svb_addr_seen[slot] == svb_lookup_addr) begin
+          if (svb_state_seen[slot] == SV_VALID) begin
             svb_hit = 1'b1;
           end
-          if (svb_state[slot] == SV_PENDING) begin
+          if (svb_state_seen[slot] == SV_PENDING) begin
             svb_claim = 1'b1;
           end
         end
       end
     end
-    svb_deliver_valid = (deliver_slot >= 0) &&
-        !(svb_kill_valid && svb_kill_addr == svb_addr[deliver_slot]);
+    svb_deliver_valid = (deliver_slot_seen >= 0) &&
+        !(svb_kill_valid && svb_kill_addr == svb_addr_seen[deliver_slot_seen]);
   end
 
   initial begin
@@ -987,6 +992,9 @@ module tb_pb_core_port;
       drive_svb();
       drive_xbar();
     end
+    svb_state_seen = svb_state;
+    svb_addr_seen = svb_addr;
+    deliver_slot_seen = deliver_slot;
   end
 
   task automatic drive_idle();

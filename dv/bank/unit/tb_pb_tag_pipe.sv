@@ -173,6 +173,15 @@ module tb_pb_tag_pipe;
     return addr;
   endfunction
 
+  // Tables as the pipeline sees them, updated away from the clock edge
+  mshr_t mshr_seen[MSHRS_PER_BANK];
+  tracker_t trk_seen[TRACKERS_PER_BANK];
+
+  always @(negedge clk) begin
+    mshr_seen = mshr_table;
+    trk_seen = trk_table;
+  end
+
   // Answer the lookups from the tables
   always_comb begin
     mshr_look = '0;
@@ -180,53 +189,53 @@ module tb_pb_tag_pipe;
     mshr_look.prefetch_ok = 1'b1;
     mshr_look.maint_ok = 1'b1;
     for (int index = MSHRS_PER_BANK - 1; index >= 0; index--) begin
-      if (!mshr_table[index].live) begin
+      if (!mshr_seen[index].live) begin
         mshr_look.free = 1'b1;
         mshr_look.free_idx = pb_mshr_t'(index);
       end
     end
     for (int index = 0; index < MSHRS_PER_BANK; index++) begin
-      if (mshr_table[index].live && !(look.skip_mshr_valid && look.skip_mshr == pb_mshr_t'(index)))
+      if (mshr_seen[index].live && !(look.skip_mshr_valid && look.skip_mshr == pb_mshr_t'(index)))
           begin
-        if (mshr_table[index].addr == look.addr) begin
+        if (mshr_seen[index].addr == look.addr) begin
           mshr_look.hit = 1'b1;
           mshr_look.idx = pb_mshr_t'(index);
           mshr_look.on_read = 1'b1;
-          mshr_look.can_merge = (mshr_table[index].waiters < MSHR_WAITERS);
-        end else if (mshr_table[index].wb_valid && mshr_table[index].wb_addr == look.addr) begin
+          mshr_look.can_merge = (mshr_seen[index].waiters < MSHR_WAITERS);
+        end else if (mshr_seen[index].wb_valid && mshr_seen[index].wb_addr == look.addr) begin
           mshr_look.hit   = 1'b1;
           mshr_look.idx   = pb_mshr_t'(index);
           mshr_look.on_wb = 1'b1;
         end
-        if (mshr_table[index].reserve && mshr_table[index].set == look.set) begin
-          mshr_look.set_ways[mshr_table[index].way] = 1'b1;
+        if (mshr_seen[index].reserve && mshr_seen[index].set == look.set) begin
+          mshr_look.set_ways[mshr_seen[index].way] = 1'b1;
         end
       end
     end
     trk_look = '0;
     for (int index = CORE_TRACKERS - 1; index >= 0; index--) begin
-      if (!trk_table[index].live) begin
+      if (!trk_seen[index].live) begin
         trk_look.free = 1'b1;
         trk_look.free_idx = pb_tracker_t'(index);
       end
     end
-    trk_look.ext_free = !trk_table[EXT_TRACKER].live;
+    trk_look.ext_free = !trk_seen[EXT_TRACKER].live;
     for (int index = 0; index < TRACKERS_PER_BANK; index++) begin
-      if (trk_table[index].live &&
+      if (trk_seen[index].live &&
           !(look.skip_tracker_valid && look.skip_tracker == pb_tracker_t'(index))) begin
-        if (trk_table[index].addr == look.addr) begin
+        if (trk_seen[index].addr == look.addr) begin
           trk_look.hit = 1'b1;
           trk_look.idx = pb_tracker_t'(index);
         end
-        if (trk_table[index].set == look.set) trk_look.set_ways[trk_table[index].way] = 1'b1;
+        if (trk_seen[index].set == look.set) trk_look.set_ways[trk_seen[index].way] = 1'b1;
       end
     end
     trk_info = '0;
-    trk_info.kind = trk_table[trk_info_idx].kind;
-    trk_info.addr = trk_table[trk_info_idx].addr;
-    trk_info.way = trk_table[trk_info_idx].way;
-    trk_info.has_data = trk_table[trk_info_idx].has_data;
-    trk_info.op = trk_table[trk_info_idx].op;
+    trk_info.kind = trk_seen[trk_info_idx].kind;
+    trk_info.addr = trk_seen[trk_info_idx].addr;
+    trk_info.way = trk_seen[trk_info_idx].way;
+    trk_info.has_data = trk_seen[trk_info_idx].has_data;
+    trk_info.op = trk_seen[trk_info_idx].op;
   end
 
   // Record what the pipeline produces and keep the tables
