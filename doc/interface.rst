@@ -1057,7 +1057,9 @@ These rules hold at the ports:
   an external SnoopUnique) invalidates all other copies and is answered only
   after all the cores concerned have acknowledged.
 * A core keeps an evicted modified line until its WriteBack is acknowledged
-  and answers snoops to it with the data.
+  and answers the first snoop to it with the data. From that answer on the
+  kept copy is clean, so a later snoop to the line before the acknowledgment
+  is answered without data.
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
@@ -1103,6 +1105,8 @@ operations decided before it.
    * - L1-D snoop against the core's WriteBack
      - The core answers the snoop with the data. The WriteBack, now from a
        core that is no longer the owner, is acknowledged and its data dropped.
+       A second snoop before that acknowledgment (a SnoopInvalidateD after a
+       SnoopShared) finds the kept copy clean and is answered without data.
    * - External snoop against the block's writeback
      - Answered from the writeback buffer as in the snoop table once the tags
        no longer hold the line, otherwise from the tags. A SnoopUnique
