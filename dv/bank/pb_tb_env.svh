@@ -319,6 +319,7 @@ class pb_tb_env;
   task reset_and_init(int length = 4);
     longint start;
     reset(length);
+    fabric.walking = 1;
     walker.start_init();
     start = pb_tb_log::cycle;
     while (!walker.done()) begin
@@ -329,6 +330,7 @@ class pb_tb_env;
         break;
       end
     end
+    fabric.walking = 0;
     pb_tb_log::info($sformatf("initialization walk done in %0d cycles", pb_tb_log::cycle - start));
   endtask
 

@@ -90,6 +90,7 @@ class pb_tb_fabric;
 
   // Other agent
   bit snoops_on = 0;
+  bit walking = 0;
   pb_pkg::pb_line_addr_t pool[$];
 
   // Backpressure bursts
@@ -538,7 +539,7 @@ class pb_tb_fabric;
     end
 
     // Snoops from the other agent
-    if (snoops_on && pool.size() > 0 && $urandom_range(999) < knobs.ext_snoop_rate) begin
+    if (snoops_on && !walking && pool.size() > 0 && $urandom_range(999) < knobs.ext_snoop_rate) begin
       pb_pkg::pb_line_addr_t addr;
       bit busy;
       addr = pool[$urandom_range(pool.size() - 1)];
@@ -614,8 +615,8 @@ class pb_tb_fabric;
       end
     end
 
-    // External snoop, held until taken
-    vif.i_ext_snoop_valid = snoop_drive.size() > 0;
+    // External snoop, held until taken and never offered during the initialization walk
+    vif.i_ext_snoop_valid = !walking && snoop_drive.size() > 0;
     vif.i_ext_snoop = '0;
     if (snoop_drive.size() > 0) begin
       vif.i_ext_snoop.id = snoop_drive[0].id;

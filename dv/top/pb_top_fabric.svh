@@ -64,6 +64,7 @@ class pb_top_fabric;
   virtual pb_l2_fab_if vif;
   longint now;
   bit in_reset;
+  bit opened;
 
   // Home state
   pb_line_t mem[pb_line_addr_t];
@@ -638,10 +639,14 @@ class pb_top_fabric;
     if (reset_now) begin
       if (!in_reset) reset();
       in_reset = 1;
+      opened = 0;
       return;
     end
     in_reset = 0;
     cycles_counted++;
+
+    // The readies stay low through the initialization walk, which has no fixed length
+    if (vif.o_fab_din_ready || vif.o_fab_comp_ready) opened = 1;
 
     // Transfers at this edge
     if (vif.i_fab_din_valid && vif.o_fab_din_ready) begin
@@ -707,6 +712,7 @@ class pb_top_fabric;
       waited = 0;
       return;
     end
+    if (!opened) return;
     waited++;
     if (waited == READY_BOUND)
       fail($sformatf("%s offered for %0d cycles without ready", what, READY_BOUND));
