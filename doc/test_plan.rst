@@ -190,7 +190,8 @@ was readable when four entries of the current one remained. A streamed answer
 ends a block as consumed, an InvalidateI at the core's pins ends it as
 invalidated, and the least recently used block is discarded when 32 are held.
 A fourth stream of a core is replaced by the next one, least recently active
-first, and streaming disabled for a core stops its streams.
+first. Streaming disabled for a core holds its streams, which go on from where
+they were once it is enabled again.
 
 Because the index may drop updates, the prefetch lane may drop prefetches and
 the model sees the block only at the pins, the checks use this tolerance:
@@ -202,18 +203,42 @@ the model sees the block only at the pins, the checks use this tolerance:
   consumed. Any other streamed answer fails the test, and so does one while
   the core has never had a stream. A fabric read with ``prefetch`` set must
   fall in such a window of some core, and needs memory fills enabled.
+* A streamed answer that such a window explains also counts as consumed on
+  that stream, because the engine may follow a stream further than the model
+  does.
 * A predicted block counts as never issued only when its stream is strict: its
-  pointer is the only candidate, it was sent at least 64 cycles before the
-  fetch, the log line it points into was filled at least 64 cycles before,
-  and the stream has crossed no log line that filled within 64 cycles of
-  being needed and has had no block discarded. Such a block fails the test
-  when a fetch of its line, sent 40 cycles or more after the model issued the
-  block, is answered without ``streamed``, unless the core saw an InvalidateI
-  for the line, the line was written, or the line was read from the fabric
-  between 64 cycles before the issue and the fetch. These are judged at the
-  end of the test, after the last invalidation has arrived. A fetch sent
-  less than 40 cycles after the issue overtook the prefetch, and the model
-  keeps the block, which then waits valid in the SVB.
+  pointer is the newest candidate, sent at least 64 cycles before the fetch
+  and at least as long after the candidate before it, the log line it points
+  into was filled at least 64 cycles before, and the stream has crossed no
+  log line that filled within 64 cycles of being needed and has had no block
+  discarded. The next log line must also have been readable for 64 cycles
+  when four entries of the current line remained, because a stream whose
+  next line is not readable ends there and never issues those entries. A
+  stream held while streaming was disabled is no longer strict. When the
+  counters show dropped index updates, only streams whose pointer was the
+  sole candidate are judged.
+* A replaced stream withdraws the requests it still holds, and the model
+  cannot see how long the log read and the SVB entry took. A block that the
+  model issued within 128 cycles before its stream was replaced is therefore
+  not strict. When another stream of the core was last active within 32
+  cycles of the one the model replaces, the engine may have replaced that one
+  instead, and that stream and its recent blocks are not strict either.
+* A strict block fails the test when a fetch of its line, sent 40 cycles or
+  more after the model issued the block, is answered without ``streamed``,
+  unless the core saw an InvalidateI for the line, the line was written, an
+  L1-D was granted it in E or M, or it was read from the fabric, between 64
+  cycles before the issue and the fetch. These are judged at the end of the
+  test, after the last invalidation has arrived. A fetch sent less than 40
+  cycles after the issue overtook the prefetch, and the model keeps the
+  block, which then waits valid in the SVB.
+* The model crosses into the next log line when that line filled no later
+  than 128 cycles after the model asked for it, because the engine asks later
+  when its requests wait.
+* Under load (``rt_top_streaming``, ``tc_loaded_latency`` and the workload
+  tests) a log read or prefetch can wait behind a full low queue whose every
+  head ages for ``AGING_LIMIT`` cycles, so the 40, 128 and 32-cycle windows
+  above and the settling of the newest pointer all become
+  ``LOW_QUEUE_DEPTH`` x (``AGING_LIMIT`` + 5) = 276 cycles.
 * At the end of each streaming test, the whole cache is flushed, which ends
   every streamed block, and the counters of each core are read until
   ``PREFETCH_ISSUED`` equals the sum of ``BLOCK_CONSUMED``,
@@ -395,9 +420,10 @@ whose name ends in ``_bank``. DR-13 and DR-14 are covered by
    * - ``tc_stale_pointer_wrap``
      - top
      - Pointers into a four-line share that other lines have overwritten on
-       a later lap. The streams end by the entry check and are counted,
-       nothing is streamed, then a twenty-line loop wraps the share again and
-       again
+       a later lap. Every stream allocated on them ends by the entry check,
+       no prefetch is issued, and only blocks that earlier streams left valid
+       in the SVB are streamed. Then a twenty-line loop wraps the share again
+       and again and must be streamed
      - Known issue
    * - ``tc_stale_pointer_resize``
      - top
@@ -421,13 +447,18 @@ whose name ends in ``_bank``. DR-13 and DR-14 are covered by
      - top
      - The same through a stream prefetch with memory fills enabled and a
        slow fabric. Each line only memory held is read from the fabric once
-       in a pass, and some of them are served by the stream
+       in a pass, some of these reads have ``prefetch`` set, and some of the
+       lines are served by the stream. The core waits 60 cycles after each
+       miss, because the stream pauses after every entry whose hit bit is
+       clear until that block is used
      - Known issue
    * - ``tc_stream_reset``
      - top
      - Reset with the streams of all four cores active, requests in the
-       first allowed cycle, nothing streamed until software brings streaming
-       up again, and streams allocated after that
+       first allowed cycle. The loops go on with streaming off, and no stream
+       is allocated and nothing is streamed until software brings streaming
+       up again. After that streams are allocated, answers are streamed, and
+       the counters, which the reset cleared, match the answers seen since
      - Known issue
    * - ``tc_reset_alone_bank``, ``tc_reset_alone``
      - bank, top
@@ -606,12 +637,17 @@ streaming units. A run of ``tc_loaded_latency`` without streaming gave a
      - Recurring-stream traces. Opportunity misses answered with
        ``streamed`` set over all opportunity misses, and ``BLOCK_DISCARDED``
        over demand fetch requests
-     - ``tc_stream_coverage``
+     - ``tc_stream_coverage``, ``tc_stream_coverage_callgraph``,
+       ``tc_stream_coverage_riscv``
    * - Traffic
      - Log reads and writes under 25% of fetch traffic
      - ``LOG_READ`` plus ``LOG_WRITE`` over fetch requests at the core ports,
        counted in lines, on the coverage traces
-     - ``tc_stream_coverage``
+     - ``tc_stream_coverage``, ``tc_log_traffic``
+
+Each of these tests prints its figures on lines that begin with ``FIGURE``.
+The workload tests replay every line of their traces within the runner's
+time limit, in about two minutes each in the second simulator.
 
 Prefetch aging is checked alongside the loaded latency. Each bank asserts that
 a low or walker queue head joins the demand round robin once it has waited 64

@@ -611,6 +611,7 @@ class pb_top_core;
         end
         ref_model.check_read(request.addr, request.value, request.t0, request.t_first, what);
         l1d_install(request.addr, request.value, request.grant == GRANT_UNIQUE ? MESI_E : MESI_S);
+        if (request.grant == GRANT_UNIQUE) ref_model.note_owner(request.addr, now);
         ref_model.check_holders(request.addr, now, what);
       end
       DOP_READ_UNIQUE, DOP_UPGRADE: begin
@@ -630,6 +631,7 @@ class pb_top_core;
           l1d_install(request.addr, request.value, MESI_E);
         end
         ref_model.check_holders(request.addr, now, what);
+        ref_model.note_owner(request.addr, now);
         if (request.store_after) store(request.addr);
       end
       DOP_WRITEBACK: begin

@@ -34,6 +34,9 @@ class pb_top_ref;
   // Lines reported in a retire report of a logging core
   bit logged[pb_line_addr_t];
 
+  // Cycles at which an L1-D was granted a line in E or M
+  longint owner_grants[pb_line_addr_t][$];
+
   // Retired misses of each core with the hit bit
   pb_line_addr_t misses[NUM_CORES][$];
   bit miss_hit[NUM_CORES][$];
@@ -139,6 +142,12 @@ class pb_top_ref;
   function void store(int core, pb_line_addr_t addr, pb_line_t copy, pb_line_t value, longint now);
     check_current(addr, copy, now, $sformatf("core %0d store on its copy", core));
     add_version(addr, value, now, $sformatf("store by core %0d", core));
+  endfunction
+
+  // An L1-D took ownership of a line, which makes stream prefetches of it drop
+  function void note_owner(pb_line_addr_t addr, longint now);
+    owner_grants[addr].push_back(now);
+    if (owner_grants[addr].size() > HISTORY_MAX) void'(owner_grants[addr].pop_front());
   endfunction
 
   // One L1-D owner at most, and no other copy beside it

@@ -111,6 +111,7 @@ class pb_top_stream_track;
   int next_seq;
   longint started;
   bit strict;
+  bit sole;
   bit replaced;
   bit finished;
   int ahead;
@@ -165,10 +166,18 @@ endclass
 class pb_top_stream_ref;
   localparam int LOG_LINES_PER_WAY = NUM_BANKS * SETS_PER_BANK;
   // Cycles after which a retire report or a filled log line is taken as seen by the block
-  localparam int SETTLE = 64;
+  localparam longint SETTLE = 64;
   // Cycles a prefetch may take from the model's issue to an SVB entry a fetch can find
-  localparam int PREFETCH_SETTLE = 40;
+  localparam longint PREFETCH_SETTLE = 40;
+  // The same under load, where a log read or prefetch can wait behind a full low queue whose
+  // every head ages before it joins the demand class and then issues once every five cycles
+  localparam longint LOADED_SETTLE = longint'(LOW_QUEUE_DEPTH) * (longint'(AGING_LIMIT) + 5);
   localparam int WINDOW_SLACK = 8;
+  // Cycles in which a block the model issued may still wait in the engine for its log line, the
+  // SVB or the low channel, so that replacing its stream can withdraw it
+  localparam longint WITHDRAW_SETTLE = 128;
+  // Streams last active this close together may each be the one the engine replaces
+  localparam longint ACTIVE_SETTLE = 32;
   localparam int UPDATES_KEPT = 8;
   localparam int TRACKS_KEPT = 2048;
 
@@ -178,6 +187,7 @@ class pb_top_stream_ref;
     pb_line_addr_t addr;
     longint issued;
     longint seen;
+    bit sole;
     string what;
   } suspect_t;
 
@@ -222,11 +232,17 @@ class pb_top_stream_ref;
   int fabric_prefetches;
   bit strict_checks;
   bit quiet_checks;
+  longint issue_settle;
+  longint withdraw_settle;
+  longint active_settle;
 
   function new(pb_top_cfg cfg, pb_top_ref ref_model);
     this.cfg = cfg;
     this.ref_model = ref_model;
     strict_checks = 1;
+    issue_settle = PREFETCH_SETTLE;
+    withdraw_settle = WITHDRAW_SETTLE;
+    active_settle = ACTIVE_SETTLE;
     reset(0);
   endfunction
 
@@ -296,11 +312,16 @@ class pb_top_stream_ref;
     for (int core = 0; core < NUM_CORES; core++) refresh_activity(core);
   endfunction
 
-  // Streaming off stops the core's streams, whose issued blocks still end normally
-  function void set_stream_en(int core, bit enable);
+  // Streaming off holds the core's streams, whose log reads and SVB requests wait until it is on
+  // again, so their timing is no longer known
+  function void set_stream_en(int core, bit enable, longint now);
+    bit was_enabled;
+    was_enabled = stream_en[core];
     stream_en[core] = enable;
     if (!enable) begin
-      foreach (tracks[core][i]) tracks[core][i].replaced = 1;
+      foreach (tracks[core][i]) tracks[core][i].strict = 0;
+    end else if (!was_enabled) begin
+      foreach (tracks[core][i]) advance(tracks[core][i], now);
     end
   endfunction
 
@@ -394,7 +415,7 @@ class pb_top_stream_ref;
       blocks_consumed++;
       return;
     end
-    if (!explained(core, addr)) begin
+    if (!explained(core, addr, 1)) begin
       streamed_unexplained++;
       fail($sformatf(
            "core %0d fetch of line %0h at cycle %0d is streamed, but no stream of the core could have prefetched it",
@@ -406,11 +427,15 @@ class pb_top_stream_ref;
     return tracks[core].size() > 0;
   endfunction
 
-  // The line lies in the window of some stream of the core
-  function bit explained(int core, pb_line_addr_t addr);
+  // The line lies in the window of some stream of the core. A streamed answer that the window
+  // explains counts as consumed on that stream, which the engine may have followed further
+  function bit explained(int core, pb_line_addr_t addr, bit credit = 0);
     int seq;
     foreach (tracks[core][i]) begin
-      if (tracks[core][i].in_window(addr, WINDOW_SLACK + tracks[core][i].consumed, seq)) return 1;
+      if (tracks[core][i].in_window(addr, WINDOW_SLACK + tracks[core][i].consumed, seq)) begin
+        if (credit) tracks[core][i].consumed++;
+        return 1;
+      end
     end
     return 0;
   endfunction
@@ -420,7 +445,7 @@ class pb_top_stream_ref;
     pb_top_stream_block block;
     block = find_block(core, addr);
     if (block == null) return;
-    if (block.issued + PREFETCH_SETTLE > t0) begin
+    if (block.issued + issue_settle > t0) begin
       // The fetch ran ahead of the prefetch, whose block then waits in the SVB
       blocks_late++;
       return;
@@ -431,6 +456,7 @@ class pb_top_stream_ref;
       suspect.addr = addr;
       suspect.issued = block.issued;
       suspect.seen = now;
+      suspect.sole = block.track.sole;
       suspect.what = block.track.describe();
       suspects.push_back(suspect);
     end
@@ -484,10 +510,14 @@ class pb_top_stream_ref;
     fail($sformatf("fabric prefetch read of line %0h at cycle %0d, which no stream could issue", addr, now));
   endfunction
 
-  // The newest pointer the tag of a line can hold, and the older ones a dropped update leaves
+  // The newest pointer the tag of a line can hold, and the older ones a dropped or delayed update
+  // leaves. The newest is settled when it was sent long enough before the fetch, since index
+  // updates wait behind all other work in the bank
   function void candidates(pb_line_addr_t addr, longint t0, ref pb_top_index_update_t found[$],
                            output bit settled);
     longint filled;
+    longint settle;
+    settle = issue_settle > SETTLE ? issue_settle : SETTLE;
     found.delete();
     settled = 1;
     if (!updates.exists(addr)) return;
@@ -499,7 +529,7 @@ class pb_top_stream_ref;
       if (updates[addr][i].sent < filled || updates[addr][i].sent > t0) continue;
       found.push_front(updates[addr][i]);
     end
-    if (found.size() > 0 && found[0].sent + SETTLE > t0) settled = 0;
+    if (found.size() > 0 && found[0].sent + settle > t0) settled = 0;
     if (filled >= 0 && filled + SETTLE > t0) settled = 0;
   endfunction
 
@@ -507,14 +537,31 @@ class pb_top_stream_ref;
   function void start_stream(int core, pb_line_addr_t addr, longint t0, longint now);
     pb_top_index_update_t found[$];
     bit settled;
+    bit newest_sure;
     int slot;
     candidates(addr, t0, found, settled);
     if (found.size() == 0) return;
 
-    // The engine replaces its least recently active stream
+    // Updates sent close together may reach the tag in either order
+    newest_sure = found.size() == 1
+        || found[1].sent + (issue_settle > SETTLE ? issue_settle : SETTLE) <= found[0].sent;
+
+    // The engine replaces its least recently active stream, which withdraws what it still holds
     slot = 0;
     for (int s = 1; s < STREAMS; s++) if (slot_active[core][s] < slot_active[core][slot]) slot = s;
-    foreach (slots[core][slot][i]) slots[core][slot][i].replaced = 1;
+    foreach (slots[core][slot][i]) begin
+      slots[core][slot][i].replaced = 1;
+      withdraw(slots[core][slot][i], now);
+    end
+
+    // A stream last active at about the same time may be the engine's choice instead
+    for (int s = 0; s < STREAMS; s++) begin
+      if (s == slot || slot_active[core][s] > slot_active[core][slot] + active_settle) continue;
+      foreach (slots[core][s][i]) begin
+        slots[core][s][i].strict = 0;
+        withdraw(slots[core][s][i], now);
+      end
+    end
     slots[core][slot].delete();
     slot_active[core][slot] = now;
     if (!settled) begin
@@ -533,17 +580,45 @@ class pb_top_stream_ref;
         seq = owner_epochs[e].seq_at(found[c].log_line, found[c].slot);
         if (!owner_epochs[e].readable(seq) || owner_epochs[e].addr[seq] != addr) continue;
         if (owner_epochs[e].damaged.exists(found[c].log_line)) continue;
-        strict = settled && c == 0 && owner_strict[e] && owner_epochs[e].full_time(seq) + SETTLE <= t0;
+        strict = settled && newest_sure && c == 0 && owner_strict[e]
+            && owner_epochs[e].full_time(seq) + SETTLE <= t0;
         track = new(core, track_count++, addr, owner_epochs[e], seq, now, strict);
+        track.sole = found.size() == 1 && owner_epochs.size() == 1;
         tracks[core].push_back(track);
         if (tracks[core].size() > TRACKS_KEPT) void'(tracks[core].pop_front());
         slots[core][slot].push_back(track);
         streams_started++;
         streams_strict += strict;
         cfg.note(addr, now, $sformatf("stream model: %s%s", track.describe(), strict ? ", strict" : ""));
+        if (track.need_line >= 0) check_need(track, now);
         advance(track, now);
       end
     end
+  endfunction
+
+  // Windows for a run with four cores streaming, data traffic and fabric backpressure
+  function void loaded();
+    issue_settle = LOADED_SETTLE;
+    withdraw_settle = LOADED_SETTLE;
+    active_settle = LOADED_SETTLE;
+  endfunction
+
+  // Blocks issued lately may still have been waiting in the engine, which then withdrew them
+  function void withdraw(pb_top_stream_track track, longint now);
+    foreach (blocks[track.core][i]) begin
+      if (blocks[track.core][i].track == track && blocks[track.core][i].issued + withdraw_settle > now)
+        blocks[track.core][i].strict = 0;
+    end
+  endfunction
+
+  // The next log line is read now. If it is not surely readable, the stream may end on it and
+  // never issue the last entries of the line it is on
+  function void check_need(pb_top_stream_track track, longint now);
+    int first;
+    longint full;
+    first = track.need_line * LOG_ENTRIES_PER_LINE;
+    full  = track.epoch.full_time(first);
+    if (full < 0 || full + SETTLE > now || !track.epoch.readable(first)) track.strict = 0;
   endfunction
 
   function void touch_slot(pb_top_stream_track track, longint now);
@@ -556,7 +631,8 @@ class pb_top_stream_ref;
   function void advance(pb_top_stream_track track, longint now);
     pb_top_log_epoch epoch;
     epoch = track.epoch;
-    while (!track.finished && !track.replaced && track.ahead < BLOCKS_AHEAD && track.paused_on == null) begin
+    while (!track.finished && !track.replaced && stream_en[track.core] && track.ahead < BLOCKS_AHEAD
+           && track.paused_on == null) begin
       int seq;
       int written;
       pb_top_stream_block block;
@@ -568,23 +644,27 @@ class pb_top_stream_ref;
       if (seq % LOG_ENTRIES_PER_LINE == LOG_ENTRIES_PER_LINE - BLOCKS_AHEAD - 1) begin
         track.need_time = now;
         track.need_line = written + 1;
+        check_need(track, now);
       end
 
-      // Cross into that line only if it was readable when the stream asked for it
+      // Cross into that line only if it was readable when the stream asked for it. The engine
+      // asks later than the model when its requests wait, by as much as a withdrawal can take
       if (seq % LOG_ENTRIES_PER_LINE == 0) begin
         longint full;
         longint asked;
         full  = epoch.full_time(seq);
         asked = track.need_line == written ? track.need_time : now;
-        if (full < 0 || !epoch.readable(seq) || full > asked + SETTLE
+        if (full < 0 || !epoch.readable(seq) || full > asked + withdraw_settle
             || epoch.damaged.exists(epoch.line_of(seq))) begin
           track.finished = 1;
+          track.strict   = 0;
           break;
         end
         if (full + SETTLE > asked) track.strict = 0;
       end
       if (!epoch.readable(seq)) begin
         track.finished = 1;
+        track.strict   = 0;
         break;
       end
       track.next_seq++;
@@ -617,7 +697,7 @@ class pb_top_stream_ref;
     if (blocks[core].size() < SVB_BLOCKS) return;
     victim = -1;
     foreach (blocks[core][i]) begin
-      if (blocks[core][i].issued + PREFETCH_SETTLE > now) continue;
+      if (blocks[core][i].issued + issue_settle > now) continue;
       if (victim < 0 || blocks[core][i].last_use < blocks[core][victim].last_use) victim = i;
     end
     if (victim < 0) victim = 0;
@@ -641,6 +721,13 @@ class pb_top_stream_ref;
         if (at + SETTLE >= suspect.issued && at <= suspect.seen + SETTLE) return 1;
       end
     end
+    if (ref_model.owner_grants.exists(suspect.addr)) begin
+      foreach (ref_model.owner_grants[suspect.addr][i]) begin
+        longint at;
+        at = ref_model.owner_grants[suspect.addr][i];
+        if (at + SETTLE >= suspect.issued && at <= suspect.seen) return 1;
+      end
+    end
     if (fabric.read_times.exists(suspect.addr)) begin
       foreach (fabric.read_times[suspect.addr][i]) begin
         if (fabric.read_times[suspect.addr][i] + SETTLE >= suspect.issued
@@ -650,12 +737,14 @@ class pb_top_stream_ref;
     return 0;
   endfunction
 
-  // Predicted blocks that never reached the SVB, judged once the invalidations are in
-  function void final_check();
+  // Predicted blocks that never reached the SVB, judged once the invalidations are in. When the
+  // block dropped index updates, the tag may hold an older pointer than the newest one sent, so
+  // only streams whose pointer was the sole candidate are judged
+  function void final_check(bit updates_dropped);
     int missed;
     missed = 0;
     foreach (suspects[i]) begin
-      if (excused(suspects[i])) continue;
+      if (excused(suspects[i]) || (updates_dropped && !suspects[i].sole)) continue;
       missed++;
       if (missed <= 8) begin
         fail($sformatf(

@@ -3,6 +3,11 @@
   localparam int PROMOTE_LATENCY_MIN = 150;
   localparam int PROMOTE_LATENCY_MAX = 200;
   localparam int ENDING_POLLS = 20;
+  // Miss think time of the promotion rounds, long enough for a stream to run ahead of the core
+  localparam int PROMOTE_THINK = 60;
+
+  // Streamed answers each core had seen at the last reset, which clears the counters
+  int streamed_base[NUM_CORES];
 
   // Program one core's share, keeping the stream model in step
   task program_share(int core, int base, int lines);
@@ -29,7 +34,7 @@
       cfg.log_en[core] = log_en[core];
       cfg.stream_en[core] = stream_en[core];
       env.ref_model.streams.set_log_en(core, log_en[core]);
-      env.ref_model.streams.set_stream_en(core, stream_en[core]);
+      env.ref_model.streams.set_stream_en(core, stream_en[core], env.cycle);
     end
     env.ref_model.streams.mem_fill = mem_fill;
   endtask
@@ -114,7 +119,7 @@
     end
     foreach (env.cores[core]) begin
       int streamed;
-      streamed = env.cores[core].streamed_responses;
+      streamed = env.cores[core].streamed_responses - streamed_base[core];
       $display(
           "[test] core %0d: %0d prefetches issued, %0d ended, %0d consumed, %0d SVB hits, %0d claims, %0d streamed answers",
           core, issued[core], ended[core], consumed[core], hits[core], claims[core], streamed);
@@ -130,12 +135,34 @@
     end
   endtask
 
+  // Index updates dropped by the log writers and the banks
+  task index_drops(output longint total);
+    logic [31:0] value;
+    total = 0;
+    foreach (env.cores[core]) begin
+      apb.read_core_count(core, pb_regs_map_pkg::CORE_COUNT_INDEX_DROP, value);
+      total += longint'(value);
+    end
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      apb.read_bank_count(bank, pb_regs_map_pkg::BANK_COUNT_INDEX_DROP, value);
+      total += longint'(value);
+    end
+    $display("[test] %0d index updates dropped", total);
+  endtask
+
+  // Judge the predicted blocks of the stream model
+  task judge_predictions();
+    longint dropped;
+    index_drops(dropped);
+    env.ref_model.streams.final_check(dropped != 0);
+    env.ref_model.streams.report();
+  endtask
+
   // End of every streaming test: predictions judged, endings counted
   task finish_streaming();
     drain();
     check_block_endings();
-    env.ref_model.streams.final_check();
-    env.ref_model.streams.report();
+    judge_predictions();
   endtask
 
   // Tell the stream model what bring_up_streaming programmed
@@ -146,7 +173,7 @@
     for (int core = 0; core < NUM_CORES; core++) begin
       env.ref_model.streams.set_share(core, core * per_core, per_core);
       env.ref_model.streams.set_log_en(core, 1);
-      env.ref_model.streams.set_stream_en(core, 1);
+      env.ref_model.streams.set_stream_en(core, 1, env.cycle);
     end
     env.ref_model.streams.mem_fill = mem_fill;
   endfunction
@@ -237,7 +264,7 @@
     end
     read_count(0, pb_regs_map_pkg::CORE_COUNT_BLOCK_INVALIDATED, invalidated_after);
     $display("[test] %0d streamed blocks invalidated by the writes", invalidated_after - invalidated_before);
-    if (invalidated_after - invalidated_before < written.size())
+    if (invalidated_after - invalidated_before < longint'(written.size()))
       fail($sformatf("%0d blocks counted invalidated for %0d written lines",
                      invalidated_after - invalidated_before, written.size()));
 
@@ -286,9 +313,16 @@
     pb_line_addr_t first_lines[$];
     pb_line_addr_t second_lines[$];
     pb_line_addr_t loop_lines[$];
+    bit left_in_svb[pb_line_addr_t];
     longint check_before;
     longint check_after;
+    longint alloc_before;
+    longint alloc_after;
+    longint issued_before;
+    longint issued_after;
     int mark;
+    int left_hits;
+    int loop_mark;
     boot();
     bring_up_streaming(0);
     program_share(0, 0, 4);
@@ -300,20 +334,44 @@
     run_passes(0, first_lines, 2);
     run_passes(0, second_lines, 2);
     $display("[test] cycle %0d: share of core 0 wrapped, pointers of the first lines are stale", env.cycle);
+
+    // Blocks that earlier streams left valid in the SVB may still be hit, but nothing new is issued
+    foreach (env.ref_model.streams.blocks[0][i]) left_in_svb[env.ref_model.streams.blocks[0][i].addr] = 1;
     read_count(0, pb_regs_map_pkg::CORE_COUNT_STREAM_END_CHECK, check_before);
+    read_count(0, pb_regs_map_pkg::CORE_COUNT_STREAM_ALLOC, alloc_before);
+    read_count(0, pb_regs_map_pkg::CORE_COUNT_PREFETCH_ISSUED, issued_before);
     mark = env.cores[0].latencies.size();
     env.cores[0].start_trace(first_lines, 12);
     env.wait_quiet(100000);
     read_count(0, pb_regs_map_pkg::CORE_COUNT_STREAM_END_CHECK, check_after);
-    $display("[test] %0d streams ended by the entry check, %0d streamed answers", check_after - check_before,
+    read_count(0, pb_regs_map_pkg::CORE_COUNT_STREAM_ALLOC, alloc_after);
+    read_count(0, pb_regs_map_pkg::CORE_COUNT_PREFETCH_ISSUED, issued_after);
+    left_hits = 0;
+    for (int i = mark; i < env.cores[0].latencies.size(); i++) begin
+      pb_top_core::latency_t record;
+      record = env.cores[0].latencies[i];
+      if (!record.streamed) continue;
+      $display("[test] line %0h streamed from a block %s", record.addr,
+               left_in_svb.exists(record.addr) ? "left in the SVB" : "the model did not hold");
+      left_hits += left_in_svb.exists(record.addr);
+    end
+    $display("[test] %0d streams allocated, %0d ended by the entry check, %0d prefetches issued, %0d streamed answers",
+             alloc_after - alloc_before, check_after - check_before, issued_after - issued_before,
              streamed_since(0, mark));
     if (check_after == check_before) fail("no stream ended on a stale pointer");
-    if (streamed_since(0, mark) != 0) fail("a stale pointer streamed lines into the SVB");
+    if (check_after - check_before != alloc_after - alloc_before)
+      fail($sformatf("%0d streams allocated on stale pointers, %0d ended by the entry check",
+                     alloc_after - alloc_before, check_after - check_before));
+    if (issued_after != issued_before)
+      fail($sformatf("streams on stale pointers issued %0d prefetches", issued_after - issued_before));
+    if (streamed_since(0, mark) != left_hits) fail("a stale pointer streamed lines into the SVB");
 
     // A loop of twenty lines wraps the share every few passes and moves against its lines
     conflict_lines(20, code_base + 13, loop_lines);
+    loop_mark = env.cores[0].latencies.size();
     run_passes(0, loop_lines, 8);
-    $display("[test] %0d fetches streamed over the wrapping loop", streamed_since(0, mark));
+    $display("[test] %0d fetches streamed over the wrapping loop", streamed_since(0, loop_mark));
+    if (streamed_since(0, loop_mark) == 0) fail("no fetch of the wrapping loop was streamed");
   endtask
 
   // Logs shrunk, grown and disabled while four cores stream
@@ -461,6 +519,11 @@
     run_passes(0, lines, 2);
     cfg.read_latency_min = PROMOTE_LATENCY_MIN;
     cfg.read_latency_max = PROMOTE_LATENCY_MAX;
+
+    // A stream pauses after each entry whose hit bit is clear until that block is used, so the
+    // core must leave it time to issue before the next miss
+    cfg.miss_think_min = PROMOTE_THINK;
+    cfg.miss_think_max = PROMOTE_THINK;
     foreach (on[core]) begin
       on[core]  = 1;
       off[core] = 0;
@@ -508,6 +571,8 @@
 
   // Reset with the streams of all four cores active, then requests in the first allowed cycle
   task stream_reset();
+    pb_line_addr_t loops[NUM_CORES][$];
+    int mark[NUM_CORES];
     logic [31:0] value;
     bit slverr;
     longint allocated;
@@ -515,9 +580,8 @@
     bring_up_streaming(0);
     cfg.miss_think_max = 3;
     foreach (env.cores[core]) begin
-      pb_line_addr_t lines[$];
-      conflict_lines(20, code_base + core * 16, lines);
-      env.cores[core].start_trace(lines, lines.size() * 40);
+      conflict_lines(20, code_base + core * 16, loops[core]);
+      env.cores[core].start_trace(loops[core], loops[core].size() * 40);
     end
     run_for(6000);
     foreach (env.cores[core]) begin
@@ -530,6 +594,8 @@
     env.core_vif.i_rst_n <= 1'b0;
     @(posedge env.core_vif.i_clk);
     foreach (env.cores[core]) begin
+      streamed_base[core] = env.cores[core].streamed_responses;
+      mark[core] = env.cores[core].latencies.size();
       env.cores[core].push_op(OP_FETCH, pb_top_addr(code_base, core * 16));
       env.cores[core].push_op(OP_LOAD, pb_top_addr(data_base, core));
     end
@@ -540,18 +606,36 @@
     apb.wait_init();
     env.wait_credits();
     $display("[test] cycle %0d: reset with streams active, block initialized again", env.cycle);
+
+    // The loops go on with streaming off, and nothing may be streamed
+    foreach (env.cores[core]) env.cores[core].start_trace(loops[core], loops[core].size() * 3);
     run_for(4000);
+    env.wait_quiet(100000);
     foreach (env.cores[core]) begin
       if (env.cores[core].first_fetch_sent != env.cores[core].first_fetch_credit + 1)
         fail($sformatf("core %0d first fetch in cycle %0d, first credit in %0d", core,
                        env.cores[core].first_fetch_sent, env.cores[core].first_fetch_credit));
+      if (streamed_since(core, mark[core]) != 0)
+        fail($sformatf("core %0d got %0d streamed answers before streaming was brought up again", core,
+                       streamed_since(core, mark[core])));
+      read_count(core, pb_regs_map_pkg::CORE_COUNT_STREAM_ALLOC, allocated);
+      if (allocated != 0) fail($sformatf("core %0d allocated %0d streams with streaming off", core, allocated));
     end
 
     // Streaming comes back once software brings it up again
     bring_up_streaming(0);
+    foreach (env.cores[core]) begin
+      mark[core] = env.cores[core].latencies.size();
+      env.cores[core].start_trace(loops[core], loops[core].size() * 10);
+    end
     run_for(8000);
+    env.wait_quiet(100000);
     foreach (env.cores[core]) begin
       read_count(core, pb_regs_map_pkg::CORE_COUNT_STREAM_ALLOC, allocated);
+      $display("[test] core %0d: %0d streams allocated and %0d fetches streamed after the bring-up", core,
+               allocated, streamed_since(core, mark[core]));
       if (allocated == 0) fail($sformatf("core %0d allocated no stream after the reset", core));
+      if (streamed_since(core, mark[core]) == 0)
+        fail($sformatf("core %0d got no streamed answer after the reset", core));
     end
   endtask

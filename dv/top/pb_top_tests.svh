@@ -23,6 +23,14 @@ class pb_top_tests;
   pb_line_addr_t code_base;
   pb_line_addr_t data_base;
 
+  // Sums over the cores behind the coverage figures
+  longint opportunity_total;
+  longint opportunity_streamed;
+  longint demand_total;
+  longint discarded_total;
+  longint log_total;
+  longint fetch_total;
+
   function new(pb_top_env env);
     this.env  = env;
     this.cfg  = env.cfg;
@@ -956,6 +964,7 @@ class pb_top_tests;
     for (int i = 0; i < 8 && !coverage; i++) pool.push_back(trace[i*37%trace.size()]);
     if (!coverage) begin
       // Another cluster reads and writes code and data lines, and the fabric holds back
+      env.ref_model.streams.loaded();
       for (int i = 0; i < 16; i++) pool.push_back(pb_top_addr(data_base, i * 3));
       cfg.ext_pool = pool;
       for (int i = 0; i < 8; i++) cfg.ext_pool.push_back(trace[(i*53+11)%trace.size()]);
@@ -982,8 +991,7 @@ class pb_top_tests;
     check_streaming_counts(counts, coverage);
     check_demand_bound();
     env.ref_model.report_misses();
-    env.ref_model.streams.final_check();
-    env.ref_model.streams.report();
+    judge_predictions();
   endtask
 
   // Block endings add up, and the counters agree with the pins
@@ -1040,6 +1048,14 @@ class pb_top_tests;
       if (coverage) check_coverage(core, counts[core]);
     end
     if (streamed_total == 0) fail("no fetch was served from an SVB");
+    if (coverage) begin
+      $display("FIGURE coverage_opportunity %0.1f %% target >= 80",
+               opportunity_total == 0 ? 0.0 : 100.0 * real'(opportunity_streamed) / real'(opportunity_total));
+      $display("FIGURE discards %0.1f %% target < 30",
+               demand_total == 0 ? 100.0 : 100.0 * real'(discarded_total) / real'(demand_total));
+      $display("FIGURE log_traffic %0.1f %% target < 25",
+               fetch_total == 0 ? 100.0 : 100.0 * real'(log_total) / real'(fetch_total));
+    end
   endfunction
 
   // Coverage, discard and traffic targets of one core
@@ -1053,6 +1069,13 @@ class pb_top_tests;
     env.ref_model.classify(core, classes, streamed);
     demand = 0;
     foreach (env.cores[core].latencies[i]) demand += !env.cores[core].latencies[i].next_line;
+    opportunity_total += longint'(classes[pb_top_ref::MISS_OPPORTUNITY]);
+    opportunity_streamed += longint'(streamed[pb_top_ref::MISS_OPPORTUNITY]);
+    demand_total += longint'(demand);
+    discarded_total += longint'(counts[pb_regs_map_pkg::CORE_COUNT_BLOCK_DISCARDED]);
+    log_total += longint'(counts[pb_regs_map_pkg::CORE_COUNT_LOG_READ])
+        + longint'(counts[pb_regs_map_pkg::CORE_COUNT_LOG_WRITE]);
+    fetch_total += longint'(env.cores[core].fetches_sent);
     coverage = classes[pb_top_ref::MISS_OPPORTUNITY] == 0 ? 0.0
         : real'(streamed[pb_top_ref::MISS_OPPORTUNITY]) / real'(classes[pb_top_ref::MISS_OPPORTUNITY]);
     discards = demand == 0 ? 1.0 : real'(counts[pb_regs_map_pkg::CORE_COUNT_BLOCK_DISCARDED]) / real'(demand);
@@ -1082,6 +1105,7 @@ class pb_top_tests;
       return;
     end
     bring_up_streaming(0);
+    env.ref_model.streams.loaded();
     cfg.fetch_think_max = 0;
     for (int i = 0; i < 64; i++) pool.push_back(pb_top_addr(data_base, i));
     foreach (env.cores[core]) begin

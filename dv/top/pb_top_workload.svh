@@ -91,6 +91,7 @@ class pb_top_workload;
     end
     tests.boot();
     tests.bring_up_streaming(0);
+    env.ref_model.streams.loaded();
     if (!start_traces()) return;
     wait_traces();
     if (tests.failure != "") return;
