@@ -124,6 +124,8 @@ module tb_pb_fabric_if;
   logic              [NB-1:0] comp_ack_valid;
   logic              [NB-1:0] comp_ack_ready;
   pb_fab_id_t                 comp_ack             [NB];
+  logic              [NB-1:0] comp_ack_done_valid;
+  pb_mshr_t                   comp_ack_done        [NB];
   logic                       fab_req_valid;
   logic                       fab_req_ready;
   pb_fab_req_t                fab_req;
@@ -240,6 +242,8 @@ module tb_pb_fabric_if;
       .i_comp_ack_valid     (comp_ack_valid),
       .o_comp_ack_ready     (comp_ack_ready),
       .i_comp_ack           (comp_ack),
+      .o_comp_ack_done_valid(comp_ack_done_valid),
+      .o_comp_ack_done      (comp_ack_done),
       .o_fab_req_valid      (fab_req_valid),
       .i_fab_req_ready      (fab_req_ready),
       .o_fab_req            (fab_req),

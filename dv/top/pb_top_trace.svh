@@ -72,12 +72,15 @@ function automatic bit pb_top_read_trace(string path, ref pb_line_addr_t trace[$
     text = "";
     if ($fgets(text, file) == 0) break;
     if (text.len() == 0 || text.getc(0) == "#" || text.getc(0) == "\n") continue;
+    // Read the address alone first, because Verilator counts a missing count as no match
     count = 1;
-    if ($sscanf(text, "%h %d", addr, count) < 1) begin
+    if ($sscanf(text, "%h", addr) != 1) begin
       $display("ERROR [trace] %s: cannot read the line '%s'", path, text);
       $fclose(file);
       return 0;
     end
+    void'($sscanf(text, "%h %d", addr, count));
+    if (count < 1) count = 1;
     for (int i = 0; i < count; i++) trace.push_back(pb_top_addr(addr, i));
   end
   $fclose(file);
