@@ -42,16 +42,16 @@ Review findings
        ``tc_write_prefetch_same_line`` (bank). ``tc_same_line_back_to_back``
        (top). Model runs ``pipe_no_match_ahead`` and
        ``pipe_prefetch_no_ahead``
-     - Bank tests and model runs pass. Top test is a known issue
+     - Pass
    * - DR-2
      - A fetch takes X from the SVB, an InvalidateI for X then finds no entry
        and the write completes, and the old X reaches the L1-I afterwards.
      - High
      - SVB-hit data and InvalidateI snoops leave the port through one ordered
        queue.
-     - ``tc_svb_hit_vs_invalidate`` (top). Model run
-       ``msg_unordered_iqueue``
-     - Model run passes. Top test is a known issue (no SVB)
+     - ``tc_svb_hit_vs_invalidate`` (top), ``tc_svb_kill_vs_lookup``
+       (stream unit bench). Model run ``msg_unordered_iqueue``
+     - Pass
    * - DR-3
      - A miss picks as victim a line whose external snoop is still collecting
        the owner's data, and the stale L2 copy is written back after the
@@ -66,8 +66,9 @@ Review findings
      - Medium
      - The claimed state. A claimed entry waits for its data and is counted
        once, and a kill or drop sends the fetch to the bank.
-     - ``tc_claimed_entry_accounting`` (top)
-     - Planned
+     - ``tc_svb_claim``, ``tc_svb_claim_drop`` and ``rt_stream_1`` to ``_4``
+       (stream unit bench), with the block counters checked at the top
+     - Pass
    * - DR-5
      - A stream reads a log line of another share before the write of that
        line and replays the previous lap.
@@ -75,15 +76,15 @@ Review findings
      - A line is readable only after the bank acknowledges its write, and
        each line carries its core number and a lap bit that the stream
        checks.
-     - ``tc_log_read_behind_writer`` (top)
-     - Planned
+     - ``tc_stream_check_fail`` and ``tc_stream_wrap`` (stream unit bench)
+     - Pass
    * - DR-6
      - A prefetched line with an uncorrectable granule is returned as good on
        an SVB hit.
      - High
      - Eight poison bits per SVB entry in flops, returned on a hit.
-     - ``tc_svb_poison`` (top)
-     - Planned
+     - ``tc_svb_poison`` (stream unit bench)
+     - Pass
    * - DR-7
      - A stuck correctable tag bit makes all operations on that set,
        fills included, replay forever.
@@ -100,7 +101,7 @@ Review findings
      - The way is marked pending-log first, which removes it from all
        allocation including the fallback.
      - ``tc_log_grow_bank`` (bank). ``tc_log_grow_masked_core`` (top)
-     - Bank test passes. Top test planned
+     - Bank test passes. Top test not written
    * - DR-9
      - After a reset the fabric returns data for an ID whose MSHR is free or
        reused, so the line hangs at the home or is installed as the wrong
@@ -111,23 +112,24 @@ Review findings
        reported.
      - ``tc_stray_fabric_response`` (bank). ``tc_reset_reads_outstanding``
        (top)
-     - Bank test passes. Top test is a known issue
+     - Pass
    * - DR-10
      - A dropped or invalidated prefetch never gives back its place in the
        stream's allowance, and the stream slowly stops prefetching.
      - Medium
      - The count of blocks ahead drops on each ending (consumed, discarded,
        invalidated, dropped).
-     - ``tc_stream_allowance`` (top) and an assertion on the count
-     - Planned
+     - ``tc_stream_generation`` and ``rt_stream_1`` to ``_4`` (stream unit
+       bench), and an assertion on the count
+     - Pass
    * - DR-11
      - A one-port SVB RAM spends two write and two read cycles per served
        block, halving the streaming rate, and a fill beat during a hit read
        has no port.
      - High
      - The SVB data store has one read and one write port.
-     - ``tc_svb_full_rate`` (top)
-     - Planned
+     - ``tc_svb_fill_and_hit`` (stream unit bench)
+     - Pass
    * - DR-12
      - Fetches that hit a block whose prefetch is still queued are sent to
        the bank as demand, doubling bank and lane traffic.
@@ -135,15 +137,16 @@ Review findings
      - The fetch claims the entry and waits, and the port promotes the
        queued prefetch to demand priority.
      - ``tc_demand_meets_prefetch_mshr_bank`` (bank, the bank side of a
-       promotion). ``tc_late_prefetch_claim`` (top)
-     - Bank test passes. Top test planned
+       promotion), ``tc_svb_claim`` (stream unit bench),
+       ``tc_prefetch_promote`` (top)
+     - Pass
    * - DR-13
      - Fetch data, SVB fills, log data and drops on one lane per core exceed
        a beat per cycle, and demand data waits past 20 cycles.
      - High
      - A separate prefetch lane carries fills, drops and log data.
      - ``tc_loaded_latency`` (top)
-     - Known issue (no streaming)
+     - Known issue (target missed)
    * - DR-14
      - An index update per logged miss on a one-port tag RAM needs about 2.5
        tag slots per fetch miss, aged requests then pre-empt demand and the
@@ -154,14 +157,14 @@ Review findings
        joining the demand round robin.
      - ``tc_index_drop_bank`` and ``tc_aging`` (bank).
        ``tc_loaded_latency`` (top), with the index update drop count
-     - Bank tests pass. Top test is a known issue (no streaming)
+     - Bank tests pass. Top test is a known issue (target missed)
    * - DR-15
      - Sixteen writeback lines held about 54 cycles each allow 8.5 GB/s, so a
        copy loop with modified victims runs at 60% of the fabric rate.
      - Medium
      - 32 writeback lines.
      - ``tc_writeback_throughput`` (top)
-     - Known issue
+     - Pass
    * - SR-1
      - A core re-reads a line whose modified data waits in the writeback
        buffer with its tag already invalid, and a new fabric read overtakes
@@ -200,10 +203,12 @@ Review findings
        count of blocks ahead of the stream that replaced it.
      - Medium
      - Each stream has a generation number that increments on replacement,
-       and the count is cleared then. Endings and log data of another
-       generation do not touch the stream.
-     - ``tc_stream_replacement_generation`` (top)
-     - Planned
+       and the count is cleared then. Log data of another generation does not
+       touch the stream, and an ending counts only for a block the stream
+       itself issued into that SVB entry (ST-1).
+     - ``tc_stream_generation`` and ``tc_stream_gen_alias`` (stream unit
+       bench)
+     - Pass
 
 Protocol model finding
 ----------------------
@@ -315,6 +320,45 @@ failed on them before the fix.
        ``tb_pb_bank_arb`` (unit)
      - Pass
 
+Faults found in the streaming units
+-----------------------------------
+
+ST-1 was found while the SVB was built, by reasoning about the generation
+numbers, and ST-2 while the log writer was built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 28 7 26 20 13
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - Status
+   * - ST-1
+     - A stream is replaced four times while a block of its first occupant
+       still sits in the SVB. The two-bit generation has come round, so that
+       block's ending matches the current occupant and lowers its count of
+       blocks ahead, which then under-counts the blocks really issued.
+     - Medium
+     - An ending counts only if the stream has that SVB entry among its own
+       outstanding blocks, so the generation only filters log data and the
+       check against the entry is exact.
+     - ``tc_stream_gen_alias`` and ``rt_stream_2`` (stream unit bench)
+     - Pass
+   * - ST-2
+     - Two log lines of one core are written to different banks and the
+       second is acknowledged first. A window that advanced on each
+       acknowledgment would show the first line as readable before its write
+       has landed, and a stream would read last lap's entries.
+     - High
+     - The writer numbers its writes and advances ``ack_ptr`` only over
+       acknowledged lines in order.
+     - ``tc_stale_pointer_resize`` (top), ``tc_stream_wrap`` (stream unit
+       bench)
+     - Pass
+
 Rules that complete the review
 ------------------------------
 
@@ -329,9 +373,10 @@ The fixes above rest on these rules of the design:
   fabric completes the maintenance request, and the write that precedes it
   completes before that request is sent.
 * No second fabric request on a line is sent before the CompAck of the
-  previous read of that line has been transferred.
+  previous read of that line has left the fabric pins.
 * Streams carry a two-bit generation number, and prefetch and log read IDs
-  carry it with the SVB entry or stream.
+  carry it with the SVB entry or stream. An ending counts only for a block
+  the stream itself issued into that entry.
 * The hazard match is made in T2 against registered state that already holds
   the allocation of the operation one cycle ahead.
 * A correctable tag error is handled in place by a one-cycle stall and is

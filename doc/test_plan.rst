@@ -73,14 +73,17 @@ list passed at its listed seed in both simulators.
        seeds
      - Passes
    * - ``dv/bank/tests.txt``
-     - 33 directed and random tests of the bank testbench, listed below
+     - Directed and random tests of the bank testbench, listed below
      - Passes
+   * - ``dv/stream/tests.txt``
+     - Directed and random tests of the SVB and stream engine unit bench
+     - Passes, except ``rt_stream_5`` (``known-issue``)
    * - ``dv/top/tests.txt``
-     - 27 tests of the top-level testbench, listed below
-     - All marked ``known-issue``
+     - Tests of the top-level testbench, listed below
+     - Passes, except the ten tests marked ``known-issue``, which *Known
+       issues* lists with their reasons
 
-Tests named in this plan but in no list are planned and not written yet. Most
-of them need the streaming units.
+Tests named in this plan but in no list are planned and not written yet.
 
 Testbenches
 -----------

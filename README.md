@@ -48,28 +48,46 @@ SystemVerilog for ASAP7 at 450 MHz with one clock and one synchronous active-low
 | Unit | RTL | Tests in CI |
 |---|---|---|
 | Common cells (FIFO, round-robin arbiter, LRU, SECDED with poison, RAM wrappers and macro models) | Built | Unit tests pass |
-| Registers and register header | Built | Unit test passes |
+| Registers and register header, with core, bank and fabric interface counters | Built | Unit test passes |
 | Maintenance engine (initialization walk, set/way flush, log resizing) | Built | Unit test passes |
 | Fabric interface and 32-line writeback buffer | Built | Unit test passes |
 | Core ports and crossbar | Built | Unit tests pass |
-| Bank: arbiter, tag pipeline, data pipeline, MSHRs, coherence engine, response lanes | Built | Unit tests and the bank testbench (33 tests) pass |
-| Top level `pb_l2_top` | Built, lint and elaboration clean | Top-level testbench written; its tests run by hand only |
-| Streamed value buffers, stream engines, log writers | Not built | None |
+| Bank: arbiter, tag pipeline, data pipeline, MSHRs, coherence engine, response lanes | Built, meets 450 MHz alone | Unit tests and the bank testbench pass |
+| Streaming: SVB, stream engine and log writer of each core | Built and wired at the top | The unit testbench of the SVB and stream engine passes; top-level streaming tests listed below |
+| Top level `pb_l2_top` | Built | Top-level testbench in `make test`, in both simulators |
 
-The protocol models (`make model`) pass: the message model in two scopes and the tag pipeline
-model, each with its planted faults found.
+Temporal streaming runs end to end: a core's retired misses are logged into its share of the log
+ways, index updates set each line's pointer, a later demand miss starts a stream from the pointer,
+the stream checks the log line and prefetches the following blocks four ahead, and the next
+fetches hit the SVB. [doc/known_issues.rst](doc/known_issues.rst) lists every missing feature,
+failing test and missed target. The protocol models (`make model`) pass: the message model in two
+scopes and the tag pipeline model, each with its planted faults found.
 
 ## Measured results
 
+The latency and streaming figures come from the top-level tests at seed 1 in the second
+simulator, which print them as `FIGURE` lines.
+
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
-| L2-hit fetch, bank fetch queue to first beat on the bank's lane | 6 cycles | 14 cycles at the core pins, of which the bank has 6 in the budget | `make test` (`tc_bank_hit_latency`) |
-| Full-size bank, worst setup slack at the slow corner, 450 MHz | -541.9 ps | 0 ps | `make synth`, run on one bank before the top joined the full build |
+| SVB-hit fetch, request to first beat at the core pins, unloaded | 4 cycles | 4 cycles | `make test` (`tc_unloaded_latency_svb`) |
+| L2-hit fetch, request to first beat at the core pins, unloaded | 10 cycles | 14 cycles | `make test` (`tc_unloaded_latency`) |
+| L2-hit fetch, bank fetch queue to first beat on the bank's lane | 7 cycles | part of the 14-cycle budget above | `make test` (`tc_bank_hit_latency`) |
+| 99th-percentile demand fetch hit latency, four cores streaming with data traffic | 23 cycles (missed) | at most 20 cycles | `make test` (`tc_loaded_latency`) |
+| Opportunity misses served by the SVBs, call-graph traces | 82.4 % | at least 80 % | `make test` (`tc_stream_coverage_callgraph`) |
+| Discards, call-graph traces | 30.7 % of fetch misses (missed) | under 30 % | `make test` (`tc_stream_coverage_callgraph`) |
+| Opportunity misses served by the SVBs, RISC-V traces | 64.5 % (missed) | at least 80 % | `make test` (`tc_stream_coverage_riscv`) |
+| Discards, RISC-V traces | 56.3 % of fetch misses (missed) | under 30 % | `make test` (`tc_stream_coverage_riscv`) |
+| Log reads and writes against fetch traffic | 3.5 % (call graph), 12.1 % (RISC-V) | under 25 % | `make test` (`tc_stream_coverage_callgraph`, `tc_stream_coverage_riscv`) |
+| One full-size bank, worst setup slack at the slow corner, 450 MHz | +17.3 ps | 0 ps or more | `make synth-bank` |
+| Full-size top, worst setup slack at the slow corner, 450 MHz | -503.3 ps (missed) | 0 ps or more | `make synth` |
 
-The four performance targets at the core pins (SVB-hit and L2-hit latency, loaded latency,
-coverage, log traffic) are not measured yet, because the streaming units are missing and the
-top-level tests do not run in CI. [doc/known_issues.rst](doc/known_issues.rst) lists every
-missing feature, failing test and missed target.
+The traces come from two sources kept in `dv/cases`: a call-graph generator with hammocks, traps
+and detours, and three C programs (a query loop, a request dispatcher and an interpreter) built
+with gcc-riscv64-unknown-elf and run in QEMU's user-mode riscv64 emulator, whose execution log is
+turned into fetch-line traces. The requirements name Spike for this step, but Debian does not
+package it, so the nearest packaged simulator with a log of executed instructions is used. The
+tests read the committed traces, and `dv/cases/README.rst` gives the commands that remake them.
 
 ## Running the tests
 
