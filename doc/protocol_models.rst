@@ -305,7 +305,7 @@ The planted faults below each produced their counterexample within a second.
    * - ``pipe_no_tracker_ahead``
      - Same, for tracker allocations only
      - Core answer with no tracker waiting
-     - ``tc_same_line_fetch_then_read``
+     - ``tc_fetch_read_same_line``
    * - ``pipe_prefetch_no_ahead``
      - Same, for prefetches only
      - Directory records every copy
@@ -353,7 +353,7 @@ cluster.
   X are outstanding. The rule that the match in T2 includes allocations made
   by operations ahead in the pipeline (DR-1 in *Design review*) closes this.
 
-``tc_same_line_fetch_then_read``
+``tc_fetch_read_same_line``
   Core 1 holds X in E. Core 1 fetches X, and the fetch allocates the tracker to
   downgrade the owner. Core 0's ReadShared of X follows one cycle behind,
   misses the allocation, finds the owner in the row (which the fetch left
