@@ -149,6 +149,10 @@ class pb_top_tests;
   endtask
 
   `include "pb_top_stream_tests.svh"
+  `include "pb_top_maint_tests.svh"
+  `include "pb_top_log_tests.svh"
+  `include "pb_top_error_tests.svh"
+  `include "pb_top_snoop_tests.svh"
 
   // Dispatch on the test name
   task run();
@@ -189,7 +193,13 @@ class pb_top_tests;
       "tc_stream_coverage_riscv": pb_top_workload::run_test(this);
       "tc_log_traffic": pb_top_workload::run_test(this);
       "tc_loaded_latency": loaded_latency();
-      default: fail($sformatf("no test named %s", name));
+      default: begin
+        if (maint_test(name)) run_maint_test();
+        else if (log_test(name)) run_log_test();
+        else if (error_test(name)) run_error_test();
+        else if (snoop_test(name)) run_snoop_test();
+        else fail($sformatf("no test named %s", name));
+      end
     endcase
     if (name inside {"tc_unloaded_latency", "tc_data_ops", "tc_cbo_ops", "tc_fetch_vs_store",
                      "tc_same_line_back_to_back", "tc_flush_all", "tc_same_line_after_fill"}) begin
