@@ -330,9 +330,8 @@ Cycle 0 is the cycle in which the request is valid at the core pins.
    * - 9
      - Beat 0 into the fetch lane
    * - 10
-     - Response crossbar
-   * - 11
-     - Beat 0 on the pins, beat 1 follows in cycle 12
+     - Response crossbar register, beat 0 on the pins through the bypass of the
+       empty ordered output queue, beat 1 follows in cycle 11
 
 The bank's part, from the fetch queue to beat 0 on the lane, takes 7 cycles
 (``tc_bank_hit_latency``), and a data-slot misalignment can add one cycle in A.
