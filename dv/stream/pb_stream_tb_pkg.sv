@@ -1717,15 +1717,25 @@ package pb_stream_tb_pkg;
       end
     endfunction
 
+    // Older entries that may have been skipped are left out of the bound, because the model
+    // learns of a skip only at the stream's next issue while the engine drops the entry at once
     function void push_entry(pb_stream_occ occ, pb_log_data_t line, int k);
       pb_fifo_entry_t entry;
+      int held;
       entry.addr = pb_log_model::entry_addr(line, k);
       entry.hit = pb_log_model::entry_hit(line, k);
       entry.push_cycle = pb_stream_report::cycle;
       occ.fifo.push_back(entry);
-      if (occ.fifo.size() > STREAM_FIFO_DEPTH + READ_SLACK) begin
+      held = 0;
+      foreach (occ.fifo[i]) begin
+        if (occ.fifo[i].push_cycle == entry.push_cycle ||
+            !skippable(occ.fifo[i].addr, occ.fifo[i].push_cycle)) begin
+          held++;
+        end
+      end
+      if (held > STREAM_FIFO_DEPTH + READ_SLACK) begin
         pb_stream_report::error($sformatf("%s: %0d entries held, past the FIFO depth", occ.name(),
-                                          occ.fifo.size()));
+                                          held));
       end
     endfunction
 

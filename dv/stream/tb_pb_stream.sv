@@ -1202,6 +1202,58 @@ module tb_pb_stream #(
     finish();
   endtask
 
+  task automatic tc_stream_skip_withdrawn();
+    pb_line_addr_t line;
+    int reads_before;
+    int skips_before;
+    int waited;
+    longint replaced_cycle;
+    $display("[%0d] an entry behind an allocation that is withdrawn is issued", cycle);
+    standard_logs();
+
+    // Core 1's stream holds four valid blocks and has the shared line next
+    line = log_addr(0, 0, 4);
+    set_entry(64 + 5, 6, line, 1);
+    start_stream(64 + 5, 1);
+    wait_issued(64 + 5, 4);
+    wait_state(log_addr(1, 5, 5), ENTRY_VALID);
+
+    // Core 0's stream fills the low channel, so its fourth block waits for allocation
+    reads_before = bank.log_reads;
+    start_stream(0, 0);
+    waited = 0;
+    while (bank.log_reads == reads_before && waited < 200) begin
+      step(1);
+      waited++;
+    end
+    bank.ready_percent = 0;
+    wait_issued(0, 3);
+    step(20);
+
+    // Consume one block, so that core 1's stream probes the line held in allocation
+    skips_before = ref_model.seen_prefetch_skipped;
+    lookup(log_addr(1, 5, 2));
+    step(20);
+
+    // Replace core 0's stream with pointers outside every share
+    $display("[%0d] stream holding the allocation replaced", cycle);
+    for (int i = 0; i < 3; i++) start_stream_at(1000 + i, 0, log_addr(3, 60, i));
+    replaced_cycle = cycle;
+    step(20);
+    bank.ready_percent = 100;
+    step(200);
+    if (ref_model.seen_prefetch_skipped != skips_before) begin
+      pb_stream_report::error($sformatf("%0d skips counted, expected none",
+                                        ref_model.seen_prefetch_skipped - skips_before));
+    end
+    if (!ref_model.skippable(line, replaced_cycle)) begin
+      pb_stream_report::error($sformatf("line %h was never prefetched after the replacement", line));
+    end
+    consume(30);
+    step(1000);
+    finish();
+  endtask
+
   task automatic tc_stream_disable();
     $display("[%0d] pointers while streaming is disabled", cycle);
     standard_logs();
@@ -1461,6 +1513,7 @@ module tb_pb_stream #(
       "tc_stream_wrap": tc_stream_wrap();
       "tc_stream_generation": tc_stream_generation();
       "tc_stream_skip": tc_stream_skip();
+      "tc_stream_skip_withdrawn": tc_stream_skip_withdrawn();
       "tc_stream_gen_alias": tc_stream_gen_alias();
       "tc_stream_pointer_burst": tc_stream_pointer_burst();
       "tc_stream_disable": tc_stream_disable();

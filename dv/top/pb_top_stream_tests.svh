@@ -313,6 +313,7 @@
     pb_line_addr_t first_lines[$];
     pb_line_addr_t second_lines[$];
     pb_line_addr_t loop_lines[$];
+    pb_line_addr_t one_line[$];
     bit left_in_svb[pb_line_addr_t];
     longint check_before;
     longint check_after;
@@ -320,6 +321,11 @@
     longint alloc_after;
     longint issued_before;
     longint issued_after;
+    longint alloc_mark;
+    longint alloc_now;
+    longint consumed_mark;
+    longint consumed_now;
+    int replaced;
     int mark;
     int left_hits;
     int loop_mark;
@@ -335,7 +341,29 @@
     run_passes(0, second_lines, 2);
     $display("[test] cycle %0d: share of core 0 wrapped, pointers of the first lines are stale", env.cycle);
 
+    // Replace every stream of core 0 by fetches of later first lines, because a stream started
+    // before the wrap still issues the entries it read then once one of its blocks is used
+    read_count(0, pb_regs_map_pkg::CORE_COUNT_STREAM_ALLOC, alloc_mark);
+    read_count(0, pb_regs_map_pkg::CORE_COUNT_BLOCK_CONSUMED, consumed_mark);
+    foreach (env.ref_model.streams.blocks[0][i]) left_in_svb[env.ref_model.streams.blocks[0][i].addr] = 1;
+    replaced = 0;
+    for (int i = 12; i < first_lines.size() && replaced < STREAMS; i++) begin
+      if (left_in_svb.exists(first_lines[i])) continue;
+      one_line = {first_lines[i]};
+      env.cores[0].start_trace(one_line, 1);
+      env.wait_quiet(100000);
+      read_count(0, pb_regs_map_pkg::CORE_COUNT_STREAM_ALLOC, alloc_now);
+      read_count(0, pb_regs_map_pkg::CORE_COUNT_BLOCK_CONSUMED, consumed_now);
+      replaced = (consumed_now == consumed_mark) ? replaced + int'(alloc_now - alloc_mark) : 0;
+      alloc_mark = alloc_now;
+      consumed_mark = consumed_now;
+    end
+    $display("[test] cycle %0d: %0d streams of core 0 replaced since the last block was used",
+             env.cycle, replaced);
+    if (replaced < STREAMS) fail("the streams of core 0 were not all replaced before the stale pass");
+
     // Blocks that earlier streams left valid in the SVB may still be hit, but nothing new is issued
+    left_in_svb.delete();
     foreach (env.ref_model.streams.blocks[0][i]) left_in_svb[env.ref_model.streams.blocks[0][i].addr] = 1;
     read_count(0, pb_regs_map_pkg::CORE_COUNT_STREAM_END_CHECK, check_before);
     read_count(0, pb_regs_map_pkg::CORE_COUNT_STREAM_ALLOC, alloc_before);

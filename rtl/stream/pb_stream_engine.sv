@@ -303,14 +303,15 @@ module pb_stream_engine
 
   // Probe the SVB with the entry taken last cycle. An entry of a replaced or
   // ended stream is dropped without a count. An entry whose line sits in the
-  // allocation stage is skipped too, because the SVB learns of that line
-  // only when its allocation completes.
+  // allocation stage is not skipped but waits behind it, because that
+  // allocation is dropped if its stream is replaced. The probe sees the line
+  // in the cycle its allocation completes.
   assign o_probe_addr = probe_entry_r.addr;
   assign probe_pause = !probe_entry_r.svb_hit;
   assign probe_live = views[probe_stream_r].live;
   assign probe_gen_now = views[probe_stream_r].gen;
   assign probe_stale = !(probe_live && (probe_gen_now == probe_gen_r));
-  assign probe_dup = i_probe_hit || (alloc_valid_r && (alloc_addr_r == probe_entry_r.addr));
+  assign probe_dup = i_probe_hit;
   assign probe_skip = probe_valid_r && !probe_stale && probe_dup;
   assign probe_move = probe_valid_r && !probe_stale && !probe_dup && i_stream_en && alloc_free;
   assign probe_free = !probe_valid_r || probe_stale || probe_skip || probe_move;
