@@ -156,7 +156,8 @@ Every report adds one to ``ERR_COUNT``, which stops at 0xFFFFFFFF, and sets the 
 cycle is recorded in ``ERR_INFO``, ``ERR_ADDR_LO`` and ``ERR_ADDR_HI``, and ``VALID`` is set. Every
 report that is counted but not recorded sets ``ERR_STATUS.OVERFLOW``. A report from the
 configuration checks records the core and leaves bank, set, way and address zero. The other
-sources record the fields they report.
+sources record the fields they report. A tag error records the way of the entry in error, and
+the lowest such way when several entries of the row are in error.
 
 To read the log, read ``ERR_STATUS`` and, if ``VALID`` is 1, the three record registers. Then write
 1 to ``VALID`` to release the record. The record registers read zero while ``VALID`` is 0. A

@@ -8,6 +8,7 @@ module tb_pb_regs;
   localparam int BANK_EVENTS = 14;
   localparam int FABRIC_EVENTS = 10;
   localparam int FABRIC_WB_LINES = 9;
+  localparam int FABRIC_FABRIC_ID = 8;
   localparam int MAP_BANKS = 8;
   localparam int SOURCES = NUM_BANKS + NUM_TOP_ERR + 2 * NUM_CORES;
   localparam int INIT_CYCLES = 1500;
@@ -774,6 +775,11 @@ module tb_pb_regs;
   // Drive one cycle of error reports from the given sources
   task automatic inject(input logic [NUM_BANKS-1:0] banks, input logic [NUM_TOP_ERR-1:0] tops);
     model.inject(banks, tops, bank_err, top_err);
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      if (banks[bank] && bank_err[bank].kind == ERR_FABRIC_ID) begin
+        model.fabric_count[FABRIC_FABRIC_ID] = model.fabric_count[FABRIC_FABRIC_ID] + 1;
+      end
+    end
     bank_err_valid = banks;
     top_err_valid  = tops;
     @(negedge clk);

@@ -65,6 +65,7 @@ module pb_tag_pipe
   pb_tag_row_t t2_row_r;
   pb_way_mask_t t2_hit_r;
   pb_way_mask_t t2_double_r;
+  pb_way_mask_t t2_single_mask_r;
   logic t2_single_r;
   logic t2_redo_r;
   logic t2_hard_r;
@@ -180,6 +181,7 @@ module pb_tag_pipe
   logic err_valid_nxt;
   pb_err_rec_t err_nxt;
   pb_way_t double_way;
+  pb_way_t single_way;
 
   // Configuration fields for other units
   logic unused_cfg;
@@ -481,6 +483,7 @@ module pb_tag_pipe
       t2_row_r <= t1_fixed;
       t2_hit_r <= t1_hit;
       t2_double_r <= t1_double;
+      t2_single_mask_r <= t1_single;
       t2_hard_r <= hard_valid_r && (hard_set_r == t1_op_r.set) && (t1_single != '0);
       t2_mshr_look_r <= i_mshr_look;
       t2_trk_look_r <= i_trk_look;
@@ -605,9 +608,13 @@ module pb_tag_pipe
   // Pick the error of the cycle by fixed priority
   always_comb begin
     double_way = '0;
+    single_way = '0;
     for (int way = NUM_WAYS - 1; way >= 0; way--) begin
       if (t2_double_r[way]) begin
         double_way = pb_way_t'(way);
+      end
+      if (t2_single_mask_r[way]) begin
+        single_way = pb_way_t'(way);
       end
     end
     err_valid_nxt = 1'b0;
@@ -619,6 +626,7 @@ module pb_tag_pipe
     if (ecc_fix) begin
       err_valid_nxt = 1'b1;
       err_nxt.kind  = t2_hard_r ? ERR_TAG_HARD : ERR_TAG_SINGLE;
+      err_nxt.way   = single_way;
     end else if (decide && t2_double_r != '0) begin
       err_valid_nxt = 1'b1;
       err_nxt.kind  = ERR_TAG_DOUBLE;

@@ -163,6 +163,7 @@ module pb_regs
   word_t                                core_window        [  CORE_COUNT_INSTANCES];
   word_t                                bank_window        [  BANK_COUNT_INSTANCES];
   word_t                                fabric_window      [FABRIC_COUNT_INSTANCES];
+  logic          [       NUM_BANKS-1:0] bank_fabric_id;
   logic                                 err_valid;
   logic                                 err_overflow;
   pb_err_rec_t                          err_record;
@@ -612,6 +613,13 @@ module pb_regs
   assign o_maint_cmd_valid = maint_valid_r;
   assign o_maint_cmd = maint_cmd_r;
 
+  // Count stray fabric IDs that a bank finds with those of the fabric interface
+  always_comb begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      bank_fabric_id[bank] = i_bank_err_valid[bank] && (i_bank_err[bank].kind == ERR_FABRIC_ID);
+    end
+  end
+
   // Counters
   pb_regs_counters u_counters (
       .i_clk(i_clk),
@@ -619,6 +627,7 @@ module pb_regs
       .i_core_events(i_core_events),
       .i_bank_events(i_bank_events),
       .i_fabric_events(i_fabric_events),
+      .i_bank_fabric_id(bank_fabric_id),
       .i_clear(count_clear),
       .i_sample(access_start),
       .i_event(read_event),

@@ -12,6 +12,7 @@ module pb_regs_counters
     input pb_core_events_t   i_core_events  [NUM_CORES],
     input pb_bank_events_t   i_bank_events  [NUM_BANKS],
     input pb_fabric_events_t i_fabric_events,
+    input logic [NUM_BANKS-1:0] i_bank_fabric_id,
 
     // Clear and read windows
     input  logic                     i_clear,
@@ -107,6 +108,9 @@ module pb_regs_counters
     fabric_step_nxt[FABRIC_COUNT_SNOOP] = fabric_step_t'(i_fabric_events.snoop);
     fabric_step_nxt[FABRIC_COUNT_SNOOP_DATA] = fabric_step_t'(i_fabric_events.snoop_data);
     fabric_step_nxt[FABRIC_COUNT_FABRIC_ID_ERROR] = fabric_step_t'(i_fabric_events.fabric_id_error);
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      fabric_step_nxt[FABRIC_COUNT_FABRIC_ID_ERROR] += fabric_step_t'(i_bank_fabric_id[bank]);
+    end
     fabric_step_nxt[FABRIC_COUNT_WB_LINES] = i_fabric_events.wb_lines;
   end
 
