@@ -577,6 +577,48 @@ class pb_top_tests;
     if (uncorrectable == 0) fail("double-bit data errors were not counted as uncorrectable");
   endtask
 
+  // Granules that may hold poison in a data row of each set, from every value the models have
+  // seen of the lines of that set. The marks are kept, because a line's old versions age out of
+  // the reference model while the L2 can still hold them.
+  function void note_poisoned_granules(ref bit [GRANULES_PER_LINE-1:0] poisoned[int]);
+    foreach (env.ref_model.history[addr]) begin
+      pb_top_ref::version_t versions[$];
+      versions = env.ref_model.history[addr];
+      foreach (versions[i]) begin
+        if (versions[i].value.poison != 0) poisoned[int'(pb_addr_set(addr))] |= versions[i].value.poison;
+      end
+    end
+    foreach (env.fabric.mem[addr]) begin
+      if (env.fabric.mem[addr].poison != 0) poisoned[int'(pb_addr_set(addr))] |= env.fabric.mem[addr].poison;
+    end
+  endfunction
+
+  // Flip one bit in every way of one set, in both halves, in every bank. Each half takes the
+  // lowest granule that no line of the set has held poisoned, because a flip in a poisoned
+  // granule can decode as a correctable error and lose the poison. Returns the halves skipped.
+  function int flip_set_clean(string wrappers[$], int set, bit [GRANULES_PER_LINE-1:0] poisoned);
+    int skipped;
+    skipped = 0;
+    foreach (wrappers[w]) begin
+      int half;
+      int granule;
+      half = has_text(wrappers[w], "u_half1") ? 1 : 0;
+      granule = -1;
+      for (int g = GRANULES_PER_BEAT - 1; g >= 0; g--) begin
+        if (!poisoned[half*GRANULES_PER_BEAT+g]) granule = g;
+      end
+      if (granule < 0) begin
+        skipped++;
+        continue;
+      end
+      for (int way = 0; way < NUM_WAYS; way++) begin
+        pb_ram_backdoor_pkg::flip(wrappers[w], 1'b1, BANK_LINES, DATA_HALF_W, set * NUM_WAYS + way,
+                                  granule * GRANULE_W);
+      end
+    end
+    return skipped;
+  endfunction
+
   // Mixed traffic with poisoned memory and single-bit errors in the tag and data arrays
   task errors_under_traffic();
     pb_top_trace graph;
@@ -585,6 +627,9 @@ class pb_top_tests;
     string data_wrappers[$];
     string tag_wrappers[$];
     bit used[int];
+    bit [GRANULES_PER_LINE-1:0] poisoned[int];
+    int skipped;
+    int moved;
     longint corrected;
     longint tag_corrected;
     cfg.ext_rate = 30;
@@ -610,13 +655,18 @@ class pb_top_tests;
     end
 
     // One flipped bit per row at a time, each set once, so that every error is correctable
+    skipped = 0;
+    moved = 0;
     for (int round = 0; round < 40; round++) begin
       int set;
       env.wait_cycles(500);
+      note_poisoned_granules(poisoned);
       set = int'(pb_addr_set(pool[$urandom_range(pool.size()-1)]));
       if (used.exists(set)) continue;
       used[set] = 1;
-      flip_set(data_wrappers, set, 1);
+      if (!poisoned.exists(set)) poisoned[set] = '0;
+      if (poisoned[set][0] || poisoned[set][GRANULES_PER_BEAT]) moved++;
+      skipped += flip_set_clean(data_wrappers, set, poisoned[set]);
       foreach (tag_wrappers[w]) begin
         pb_ram_backdoor_pkg::flip(tag_wrappers[w], 1'b0, SETS_PER_BANK, TAG_ROW_W, set,
                                   $urandom_range(TAG_ROW_W - 1));
@@ -629,6 +679,8 @@ class pb_top_tests;
     apb.read_bank_total(pb_regs_map_pkg::BANK_COUNT_TAG_CORRECTED, tag_corrected);
     $display("[test] %0d corrected data errors and %0d corrected tag errors counted, %0d sets hit",
              corrected, tag_corrected, used.size());
+    $display("[test] %0d sets had flips moved off poisoned granules, %0d RAM halves left unflipped",
+             moved, skipped);
     if (corrected == 0 || tag_corrected == 0)
       fail("injected errors were not all counted as corrected");
   endtask
