@@ -543,6 +543,7 @@ package pb_pkg;
     logic tag_corrected;
     logic data_corrected;
     logic uncorrectable;
+    logic mshr_full;
   } pb_bank_events_t;
 
   // Core events counted by the registers. The port, the SVB, the stream

@@ -211,7 +211,7 @@
 /* BANK_COUNT: one block of counters per bank */
 #define PB_L2_BANK_COUNT_OFFSET(n, event) (0x400u + 0x80u * (n) + 0x4u * (event))
 #define PB_L2_BANK_COUNT_INSTANCES 8u
-#define PB_L2_BANK_COUNT_EVENTS 14u
+#define PB_L2_BANK_COUNT_EVENTS 15u
 #define PB_L2_BANK_COUNT_ACCESS 0u
 #define PB_L2_BANK_COUNT_HIT 1u
 #define PB_L2_BANK_COUNT_MISS 2u
@@ -226,11 +226,12 @@
 #define PB_L2_BANK_COUNT_TAG_CORRECTED 11u
 #define PB_L2_BANK_COUNT_DATA_CORRECTED 12u
 #define PB_L2_BANK_COUNT_UNCORRECTABLE 13u
+#define PB_L2_BANK_COUNT_MSHR_FULL 14u
 
 /* FABRIC_COUNT: one block of counters per fabric interface */
 #define PB_L2_FABRIC_COUNT_OFFSET(n, event) (0x800u + 0x80u * (n) + 0x4u * (event))
 #define PB_L2_FABRIC_COUNT_INSTANCES 1u
-#define PB_L2_FABRIC_COUNT_EVENTS 10u
+#define PB_L2_FABRIC_COUNT_EVENTS 12u
 #define PB_L2_FABRIC_COUNT_REQ_READ 0u
 #define PB_L2_FABRIC_COUNT_REQ_PREFETCH 1u
 #define PB_L2_FABRIC_COUNT_REQ_CMO 2u
@@ -241,6 +242,8 @@
 #define PB_L2_FABRIC_COUNT_SNOOP_DATA 7u
 #define PB_L2_FABRIC_COUNT_FABRIC_ID_ERROR 8u
 #define PB_L2_FABRIC_COUNT_WB_LINES 9u
+#define PB_L2_FABRIC_COUNT_SNOOP_UNIQUE 10u
+#define PB_L2_FABRIC_COUNT_WB_FULL 11u
 
 /* Values of ERR */
 #define PB_L2_ERR_TAG_SINGLE 1u

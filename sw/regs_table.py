@@ -183,6 +183,7 @@ COUNTERS = [
         ("TAG_CORRECTED", "Corrected tag errors"),
         ("DATA_CORRECTED", "Corrected data errors"),
         ("UNCORRECTABLE", "Uncorrectable errors"),
+        ("MSHR_FULL", "Cycles with every MSHR of the bank in use"),
     ], "pb_bank_events_t"),
     Counters("FABRIC_COUNT", 0x800, 0x80, 1, "fabric interface", [
         ("REQ_READ", "ReadShared and ReadUnique requests sent for demand"),
@@ -195,6 +196,8 @@ COUNTERS = [
         ("SNOOP_DATA", "Snoop responses that carry data"),
         ("FABRIC_ID_ERROR", "Read data or completions with no live transaction"),
         ("WB_LINES", "Writeback buffer lines in use, added every cycle"),
+        ("SNOOP_UNIQUE", "SnoopUnique among the snoops taken from the fabric"),
+        ("WB_FULL", "Cycles with every writeback buffer line in use"),
     ], "pb_fabric_events_t"),
 ]
 

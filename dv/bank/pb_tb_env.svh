@@ -266,6 +266,7 @@ class pb_tb_env;
     if (ev.tag_corrected) events["tag_corrected"]++;
     if (ev.data_corrected) events["data_corrected"]++;
     if (ev.uncorrectable) events["uncorrectable"]++;
+    if (ev.mshr_full) events["mshr_full"]++;
     if (vif.o_err_valid === 1) begin
       pb_pkg::pb_err_rec_t rec;
       rec = vif.o_err;

@@ -1021,6 +1021,12 @@ module tb_pb_fabric_if;
     if (events.snoop != (fab_snp_valid && fab_snp_ready)) begin
       fail("snoop event wrong");
     end
+    if (events.snoop_unique != (fab_snp_valid && fab_snp_ready && fab_snp.op == FSNP_UNIQUE)) begin
+      fail("SnoopUnique event wrong");
+    end
+    if (events.wb_full != (int'(events.wb_lines) == WB_LINES)) begin
+      fail("buffer full event wrong");
+    end
   endtask
 
   //--------------------------------------------------------------------------

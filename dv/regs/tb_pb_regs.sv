@@ -5,8 +5,8 @@ module tb_pb_regs;
   import pb_fabric_pkg::*;
 
   localparam int CORE_EVENTS = 21;
-  localparam int BANK_EVENTS = 14;
-  localparam int FABRIC_EVENTS = 10;
+  localparam int BANK_EVENTS = 15;
+  localparam int FABRIC_EVENTS = 12;
   localparam int FABRIC_WB_LINES = 9;
   localparam int FABRIC_FABRIC_ID = 8;
   localparam int MAP_BANKS = 8;
@@ -503,7 +503,8 @@ module tb_pb_regs;
       10: events.prefetch_aged = value;
       11: events.tag_corrected = value;
       12: events.data_corrected = value;
-      default: events.uncorrectable = value;
+      13: events.uncorrectable = value;
+      default: events.mshr_full = value;
     endcase
     return events;
   endfunction
@@ -522,7 +523,9 @@ module tb_pb_regs;
       6: events.snoop = 1'(value);
       7: events.snoop_data = 1'(value);
       8: events.fabric_id_error = 1'(value);
-      default: events.wb_lines = WB_COUNT_W'(value);
+      9: events.wb_lines = WB_COUNT_W'(value);
+      10: events.snoop_unique = 1'(value);
+      default: events.wb_full = 1'(value);
     endcase
     return events;
   endfunction

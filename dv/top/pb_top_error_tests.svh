@@ -31,6 +31,7 @@
   longint port_evicts;
   longint port_snoops;
   longint port_snoop_data;
+  longint port_snoop_unique;
   longint port_wb_cycles;
   longint port_cycles;
   longint port_fills[NUM_BANKS];
@@ -305,6 +306,7 @@
     port_evicts = 0;
     port_snoops = 0;
     port_snoop_data = 0;
+    port_snoop_unique = 0;
     port_wb_cycles = 0;
     port_cycles = 0;
     foreach (port_fills[bank]) begin
@@ -347,6 +349,7 @@
     if (env.fab_vif.i_fab_snp_valid && env.fab_vif.o_fab_snp_ready) begin
       port_snoops++;
       port_bank_snoops[int'(pb_addr_bank(env.fab_vif.i_fab_snp.addr))]++;
+      if (env.fab_vif.i_fab_snp.op == FSNP_UNIQUE) port_snoop_unique++;
     end
     if (env.fab_vif.o_fab_rsp_valid && env.fab_vif.i_fab_rsp_ready
         && env.fab_vif.o_fab_rsp.kind == FRSP_SNOOP && env.fab_vif.o_fab_rsp.has_data) begin
@@ -972,6 +975,12 @@
       expect_bank_count(bank, pb_regs_map_pkg::BANK_COUNT_UNCORRECTABLE, expected_bad[bank], "UNCORRECTABLE");
       expect_bank_count(bank, pb_regs_map_pkg::BANK_COUNT_FILL, port_fills[bank], "FILL");
       expect_bank_count(bank, pb_regs_map_pkg::BANK_COUNT_EXT_SNOOP, port_bank_snoops[bank], "EXT_SNOOP");
+      begin
+        longint full_cycles;
+        error_bank_count(bank, pb_regs_map_pkg::BANK_COUNT_MSHR_FULL, full_cycles);
+        if (full_cycles > port_cycles)
+          fail($sformatf("bank %0d MSHR_FULL %0d above the %0d cycles counted", bank, full_cycles, port_cycles));
+      end
       reports += expected_data[bank] + expected_tag[bank] + expected_bad[bank];
       $display("[test] bank %0d: %0d corrected data, %0d corrected tag, %0d uncorrectable, %0d fills, %0d snoops expected",
                bank, expected_data[bank], expected_tag[bank], expected_bad[bank], port_fills[bank],
@@ -1007,6 +1016,12 @@
       fail($sformatf("SNOOP %0d, %0d snoops taken", counts[pb_regs_map_pkg::FABRIC_COUNT_SNOOP], port_snoops));
     if (longint'(counts[pb_regs_map_pkg::FABRIC_COUNT_SNOOP_DATA]) != port_snoop_data)
       fail($sformatf("SNOOP_DATA %0d, %0d snoop responses with data", counts[pb_regs_map_pkg::FABRIC_COUNT_SNOOP_DATA], port_snoop_data));
+    if (longint'(counts[pb_regs_map_pkg::FABRIC_COUNT_SNOOP_UNIQUE]) != port_snoop_unique)
+      fail($sformatf("SNOOP_UNIQUE %0d, %0d SnoopUnique taken", counts[pb_regs_map_pkg::FABRIC_COUNT_SNOOP_UNIQUE], port_snoop_unique));
+    if (longint'(counts[pb_regs_map_pkg::FABRIC_COUNT_WB_FULL]) * WB_LINES
+        > longint'(counts[pb_regs_map_pkg::FABRIC_COUNT_WB_LINES]))
+      fail($sformatf("WB_FULL %0d above WB_LINES %0d over the buffer size", counts[pb_regs_map_pkg::FABRIC_COUNT_WB_FULL],
+                     counts[pb_regs_map_pkg::FABRIC_COUNT_WB_LINES]));
     if (longint'(counts[pb_regs_map_pkg::FABRIC_COUNT_FABRIC_ID_ERROR]) != stray_reports) begin
       fail($sformatf("FABRIC_ID_ERROR %0d for %0d reports of stray transfers",
                      counts[pb_regs_map_pkg::FABRIC_COUNT_FABRIC_ID_ERROR], stray_reports));

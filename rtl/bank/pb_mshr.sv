@@ -168,6 +168,7 @@ module pb_mshr
 
   // Errors
   logic err_valid_r;
+  logic full_r;
   pb_err_rec_t err_r;
   logic err_valid_nxt;
   pb_err_rec_t err_nxt;
@@ -502,8 +503,20 @@ module pb_mshr
   assign o_err_valid = err_valid_r;
   assign o_err = err_r;
 
-  // Leave the fill count to the tag pipeline, which sees the same feedback
-  assign o_events = '0;
+  // Count full cycles from a register. The fill count is left to the tag
+  // pipeline, which sees the same feedback.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      full_r <= 1'b0;
+    end else begin
+      full_r <= &entry_valid;
+    end
+  end
+
+  always_comb begin
+    o_events = '0;
+    o_events.mshr_full = full_r;
+  end
 
   // Drop the fields that serve other units
   assign unused_fields = ^{i_cfg, i_look.skip_tracker_valid, i_look.skip_tracker, i_promote.core,

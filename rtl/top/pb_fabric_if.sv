@@ -599,6 +599,8 @@ module pb_fabric_if
     o_events.snoop_data = answer_commit && snp_has_data;
     o_events.fabric_id_error = err_valid_r;
     o_events.wb_lines = wb_lines;
+    o_events.snoop_unique = snp_push && (i_fab_snp.op == FSNP_UNIQUE);
+    o_events.wb_full = (wb_lines == WB_COUNT_W'(WB_LINES));
   end
 
 `ifndef SYNTHESIS

@@ -18,6 +18,8 @@ package pb_fabric_pkg;
     logic snoop_data;
     logic fabric_id_error;
     logic [WB_COUNT_W-1:0] wb_lines;
+    logic snoop_unique;
+    logic wb_full;
   } pb_fabric_events_t;
 
 endpackage

@@ -112,6 +112,8 @@ module pb_regs_counters
       fabric_step_nxt[FABRIC_COUNT_FABRIC_ID_ERROR] += fabric_step_t'(i_bank_fabric_id[bank]);
     end
     fabric_step_nxt[FABRIC_COUNT_WB_LINES] = i_fabric_events.wb_lines;
+    fabric_step_nxt[FABRIC_COUNT_SNOOP_UNIQUE] = fabric_step_t'(i_fabric_events.snoop_unique);
+    fabric_step_nxt[FABRIC_COUNT_WB_FULL] = fabric_step_t'(i_fabric_events.wb_full);
   end
 
   // Count the registered pulses

@@ -244,7 +244,7 @@ package pb_regs_map_pkg;
   localparam logic [11:0] BANK_COUNT_BASE = 12'h400;
   localparam int BANK_COUNT_STRIDE = 128;
   localparam int BANK_COUNT_INSTANCES = 8;
-  localparam int BANK_COUNT_EVENTS = 14;
+  localparam int BANK_COUNT_EVENTS = 15;
   localparam int BANK_COUNT_ACCESS = 0;
   localparam int BANK_COUNT_HIT = 1;
   localparam int BANK_COUNT_MISS = 2;
@@ -259,12 +259,13 @@ package pb_regs_map_pkg;
   localparam int BANK_COUNT_TAG_CORRECTED = 11;
   localparam int BANK_COUNT_DATA_CORRECTED = 12;
   localparam int BANK_COUNT_UNCORRECTABLE = 13;
+  localparam int BANK_COUNT_MSHR_FULL = 14;
 
   // FABRIC_COUNT, one block per fabric interface
   localparam logic [11:0] FABRIC_COUNT_BASE = 12'h800;
   localparam int FABRIC_COUNT_STRIDE = 128;
   localparam int FABRIC_COUNT_INSTANCES = 1;
-  localparam int FABRIC_COUNT_EVENTS = 10;
+  localparam int FABRIC_COUNT_EVENTS = 12;
   localparam int FABRIC_COUNT_REQ_READ = 0;
   localparam int FABRIC_COUNT_REQ_PREFETCH = 1;
   localparam int FABRIC_COUNT_REQ_CMO = 2;
@@ -275,6 +276,8 @@ package pb_regs_map_pkg;
   localparam int FABRIC_COUNT_SNOOP_DATA = 7;
   localparam int FABRIC_COUNT_FABRIC_ID_ERROR = 8;
   localparam int FABRIC_COUNT_WB_LINES = 9;
+  localparam int FABRIC_COUNT_SNOOP_UNIQUE = 10;
+  localparam int FABRIC_COUNT_WB_FULL = 11;
 
   // Values of pb_err_kind_e
   localparam int VALUE_ERR_TAG_SINGLE = 1;
