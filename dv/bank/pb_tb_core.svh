@@ -26,6 +26,9 @@ class pb_tb_core;
   pb_pkg::pb_line_t wb_data[pb_pkg::pb_line_addr_t];
   bit wb_stale[pb_pkg::pb_line_addr_t];
 
+  // A WriteBack at the head of the data queue waits while a test holds it
+  bit hold_writeback = 0;
+
   // Instruction side: L1-I lines, valid SVB blocks, prefetches in flight
   bit icache[pb_pkg::pb_line_addr_t];
   bit svb[pb_pkg::pb_line_addr_t];
@@ -69,6 +72,8 @@ class pb_tb_core;
   // Statistics
   int sent[string];
   int got[string];
+  int writeback_snoops = 0;
+  int second_snoops = 0;
   longint last_fetch_beat0 = -1;
 
   function new(int core, virtual pb_bank_tb_if vif, pb_tb_ref refm, pb_tb_knobs knobs);
@@ -326,7 +331,7 @@ class pb_tb_core;
   function void drive();
     vif.i_fetch_valid[core] = fetch_queue.size() > 0;
     vif.i_fetch_req[core] = fetch_queue.size() > 0 ? fetch_queue[0].req : '0;
-    vif.i_data_valid[core] = data_queue.size() > 0;
+    vif.i_data_valid[core] = data_queue.size() > 0 && !(hold_writeback && data_queue[0].req.op == pb_pkg::RQ_WRITEBACK);
     vif.i_data_req[core] = data_queue.size() > 0 ? data_queue[0].req : '0;
     vif.i_data_line[core] = data_queue.size() > 0 ? data_queue[0].line : '0;
     vif.i_low_valid[core] = low_queue.size() > 0;
@@ -589,6 +594,10 @@ class pb_tb_core;
     rsp = '0;
     rsp.core = pb_pkg::pb_core_t'(core);
     rsp.tracker = b.tracker;
+    if (b.kind != pb_pkg::LB_INVALIDATE_I && wb_data.exists(addr)) begin
+      if (wb_stale[addr]) second_snoops++;
+      else writeback_snoops++;
+    end
     case (b.kind)
       pb_pkg::LB_INVALIDATE_I: rsp.kind = pb_pkg::SNP_INVALIDATE_I;
       pb_pkg::LB_SNOOP_SHARED: rsp.kind = pb_pkg::SNP_SHARED;
@@ -604,6 +613,7 @@ class pb_tb_core;
         if (wb_data.exists(addr) && !wb_stale[addr]) begin
           rsp.has_data = 1;
           rsp.line = wb_data[addr];
+          wb_stale[addr] = 1;
         end else if (state_of(addr) == DS_M) begin
           rsp.has_data = 1;
           rsp.line = ddata[addr];

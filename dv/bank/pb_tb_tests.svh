@@ -40,6 +40,7 @@ class pb_tb_tests;
       "tc_write_prefetch_same_line": write_prefetch_same_line();
       "tc_victim_reread": victim_reread();
       "tc_late_writeback": late_writeback();
+      "tc_second_snoop_bank": second_snoop();
       "tc_late_make_invalid": late_make_invalid();
       "tc_cmo_snoop_deadlock": cmo_snoop_deadlock();
       "tc_walk_flush_bank": walk_flush();
@@ -1325,6 +1326,107 @@ class pb_tb_tests;
       env.drain();
     end
     if (env.fabric.counted("stale writeback ignored") < 3) pb_tb_log::error("a late WriteBack did not reach the home after the snoop");
+  endtask
+
+  // A WriteBack held in core 0 while the bank snoops its line twice: data once, then none
+  task second_snoop();
+    int tag;
+    int missed;
+    tag = 1700;
+    missed = 0;
+    knobs.grant_unique_pct = 100;
+    setup();
+    for (int round = 0; round < 12; round++) begin
+      pb_pkg::pb_line_addr_t addr;
+      pb_tb_req wb;
+      pb_tb_req r;
+      int variant;
+      int first_before;
+      int second_before;
+      bit stored;
+      addr = line(55 + round % 3, tag++);
+      variant = round % 6;
+      stored = 0;
+
+      // Core 0 owns the line modified and queues its WriteBack, held back
+      make_modified(0, addr);
+      env.cores[0].hold_writeback = 1;
+      wb = env.cores[0].data_op(pb_pkg::RQ_WRITEBACK, addr);
+      env.cycles(4);
+      first_before  = env.cores[0].writeback_snoops;
+      second_before = env.cores[0].second_snoops;
+
+      // First snoop, a SnoopShared
+      case (variant)
+        1: begin
+          r = env.cores[1].fetch(addr);
+          env.wait_done(r);
+        end
+        2, 5: begin
+          env.fabric.add_snoop(addr, pb_pkg::FSNP_SHARED);
+          wait_snoop(addr);
+          expect_snoop_answer(addr, pb_pkg::SNRSP_DATA, 1, $sformatf("round %0d SnoopShared", round));
+        end
+        4: begin
+          r = env.cores[1].data_op(pb_pkg::RQ_CBO_CLEAN, addr);
+          env.wait_done(r);
+        end
+        default: begin
+          r = env.cores[1].data_op(pb_pkg::RQ_READ_SHARED, addr);
+          env.wait_done(r);
+        end
+      endcase
+      pb_tb_log::info($sformatf("round %0d: line %h, first snoop of variant %0d answered", round, addr, variant));
+
+      // Second snoop, a SnoopInvalidateD
+      case (variant)
+        2: begin
+          env.fabric.add_snoop(addr, pb_pkg::FSNP_UNIQUE);
+          wait_snoop(addr);
+          expect_snoop_answer(addr, pb_pkg::SNRSP_NO_DATA, 0, $sformatf("round %0d SnoopUnique after SnoopShared", round));
+        end
+        3: begin
+          env.fabric.add_snoop(addr, pb_pkg::FSNP_UNIQUE);
+          wait_snoop(addr);
+          expect_snoop_answer(addr, pb_pkg::SNRSP_DATA, 0, $sformatf("round %0d SnoopUnique of the line taken from core 0", round));
+        end
+        4: begin
+          r = env.cores[2].data_op(pb_pkg::RQ_CBO_FLUSH, addr);
+          env.wait_done(r);
+        end
+        default: begin
+          r = env.cores[2].data_op(pb_pkg::RQ_READ_UNIQUE, addr);
+          env.wait_done(r);
+          void'(env.cores[2].write(addr));
+          stored = 1;
+        end
+      endcase
+      pb_tb_log::info($sformatf("round %0d: line %h, second snoop of variant %0d answered", round, addr, variant));
+      if (env.cores[0].writeback_snoops != first_before + 1) begin
+        pb_tb_log::error($sformatf("round %0d: core 0 answered %0d snoops of line %h with its WriteBack data, expected 1", round,
+                                   env.cores[0].writeback_snoops - first_before, addr));
+      end
+      if (env.cores[0].second_snoops == second_before) missed++;
+
+      // The new owner writes back first, so that the late WriteBack of core 0 would show if it were taken
+      if (stored) begin
+        r = env.cores[2].data_op(pb_pkg::RQ_WRITEBACK, addr);
+        env.wait_done(r);
+      end
+      env.cores[0].hold_writeback = 0;
+      env.wait_done(wb);
+      env.drain();
+
+      // Read the line back from another core
+      r = env.cores[3].data_op(pb_pkg::RQ_READ_SHARED, addr);
+      env.wait_done(r);
+      env.cores[3].drop_clean(addr);
+      env.drain();
+    end
+    pb_tb_log::info($sformatf("core 0: %0d snoops answered with WriteBack data, %0d second snoops without data, %0d rounds without one",
+                              env.cores[0].writeback_snoops, env.cores[0].second_snoops, missed));
+    if (env.cores[0].second_snoops == 0) pb_tb_log::error("no second snoop met the held WriteBack");
+    if (missed > 0) pb_tb_log::error($sformatf("%0d rounds sent no second snoop to core 0", missed));
   endtask
 
   // Protocol model counterexample: a ReadUnique right behind a cbo.inval of a line the L2 does not hold

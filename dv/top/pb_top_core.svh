@@ -29,6 +29,7 @@ class pb_top_core;
     pb_data_op_e op;
     pb_line_addr_t addr;
     bit store_after;
+    longint ready;
   } data_ask_t;
 
   typedef struct {
@@ -151,6 +152,10 @@ class pb_top_core;
   int cbo_pct = 5;
   int evict_pct = 5;
 
+  // WriteBacks held in the core, for a random delay or until a test lets them go
+  int writeback_delay_max = 0;
+  bit writeback_hold;
+
   // Directed operations
   op_t op_q[$];
 
@@ -162,6 +167,8 @@ class pb_top_core;
   int streamed_responses;
   int retire_reports;
   int snoops_seen;
+  int writeback_snoops;
+  int second_snoops;
   int stores;
   latency_t latencies[$];
   pb_line_t last_fetch[pb_line_addr_t];
@@ -367,6 +374,7 @@ class pb_top_core;
       ask.op = DOP_WRITEBACK;
       ask.addr = addr;
       ask.store_after = 0;
+      ask.ready = now + longint'($urandom_range(writeback_delay_max));
       data_q.push_back(ask);
       line_busy[addr] = 1;
     end
@@ -401,6 +409,7 @@ class pb_top_core;
     ask.op = op;
     ask.addr = addr;
     ask.store_after = store_after;
+    ask.ready = now;
     data_q.push_back(ask);
     line_busy[addr] = 1;
   endfunction
@@ -639,6 +648,7 @@ class pb_top_core;
           fail($sformatf("%s is %s with %s", what, kind.name(), request.grant.name()));
         end
         wb_buf.delete(request.addr);
+        ref_model.note_writeback_ack(index, request.addr, now);
         if (chained.exists(request.addr)) begin
           pb_top_op_e op;
           op = chained[request.addr];
@@ -683,6 +693,12 @@ class pb_top_core;
     job.has_data = 0;
     job.value = '0;
     state = l1d_state_of(snoop.addr);
+
+    // Count the snoops that meet a WriteBack still held or unacknowledged
+    if (snoop.kind != SNP_INVALIDATE_I && state == MESI_I && wb_buf.exists(snoop.addr)) begin
+      if (wb_buf[snoop.addr].given) second_snoops++;
+      else writeback_snoops++;
+    end
     case (snoop.kind)
       SNP_INVALIDATE_I: begin
         l1i_drop(snoop.addr);
@@ -697,6 +713,7 @@ class pb_top_core;
             ) && !wb_buf[snoop.addr].given) begin
           job.has_data = 1;
           job.value = wb_buf[snoop.addr].value;
+          wb_buf[snoop.addr].given = 1;
         end
         if (state == MESI_M || state == MESI_E) l1d_state[snoop.addr] = MESI_S;
       end
@@ -715,6 +732,9 @@ class pb_top_core;
       end
       default: fail($sformatf("snoop of reserved kind for line %0h", snoop.addr));
     endcase
+    if (snoop.kind != SNP_INVALIDATE_I) begin
+      ref_model.note_snoop_answer(index, snoop.addr, snoop.kind, job.has_data, job.value, now);
+    end
     job.ready = now + longint'($urandom_range(cfg.snoop_delay_max));
     if (snoop_buf.size() > 0 && snoop_buf[$].ready > job.ready) job.ready = snoop_buf[$].ready;
     snoop_buf.push_back(job);
@@ -811,6 +831,22 @@ class pb_top_core;
     return -1;
   endfunction
 
+  // Oldest data request that may go, passing WriteBacks that are held back
+  function int next_data_ask();
+    foreach (data_q[i]) begin
+      if (data_q[i].op != DOP_WRITEBACK) return i;
+      if (!writeback_hold && data_q[i].ready <= now) return i;
+    end
+    return -1;
+  endfunction
+
+  // Only WriteBacks held in the core are left
+  function bit idle_but_writebacks();
+    foreach (data_q[i]) if (data_q[i].op != DOP_WRITEBACK) return 0;
+    return fetch_out.size() == 0 && data_out.size() == 0 && fetch_q.size() == 0 && !data_beat1_pending
+        && snoop_buf.size() == 0 && answer_q.size() == 0 && op_q.size() == 0 && !fetch_waiting;
+  endfunction
+
   // Requests for the next cycle
   function void drive_requests();
     fetch_valid = 0;
@@ -846,13 +882,16 @@ class pb_top_core;
       data_valid = 1;
       data_req = data_beat1;
       data_beat1_pending = 0;
-    end else if (data_credits > 0 && data_q.size() > 0) begin
+    end else if (data_credits > 0 && next_data_ask() >= 0) begin
       int id;
       id = free_data_id();
       if (id >= 0) begin
         data_ask_t ask;
         data_t request;
-        ask = data_q.pop_front();
+        int pick;
+        pick = next_data_ask();
+        ask = data_q[pick];
+        data_q.delete(pick);
         request.op = ask.op;
         request.addr = ask.addr;
         request.store_after = ask.store_after;

@@ -34,6 +34,9 @@ class pb_top_ref;
   // Lines reported in a retire report of a logging core
   bit logged[pb_line_addr_t];
 
+  // Second snoop rule: the core whose L1-D or held WriteBack has the newest value of a line
+  int dirty_core[pb_line_addr_t];
+
   // Cycles at which an L1-D was granted a line in E or M
   longint owner_grants[pb_line_addr_t][$];
 
@@ -142,6 +145,34 @@ class pb_top_ref;
   function void store(int core, pb_line_addr_t addr, pb_line_t copy, pb_line_t value, longint now);
     check_current(addr, copy, now, $sformatf("core %0d store on its copy", core));
     add_version(addr, value, now, $sformatf("store by core %0d", core));
+    dirty_core[addr] = core;
+  endfunction
+
+  // Second snoop rule: the first snoop answer with data hands the newest value to the L2, and a
+  // later answer without data, from a core whose WriteBack is still outstanding, changes nothing
+  function void note_snoop_answer(int core, pb_line_addr_t addr, pb_snoop_kind_e kind, bit has_data,
+                                  pb_line_t value, longint now);
+    bit dirty;
+    string what;
+    dirty = dirty_core.exists(addr) && dirty_core[addr] == core;
+    what  = $sformatf("core %0d answer to %s", core, kind.name());
+    if (has_data) begin
+      checks++;
+      if (!dirty) begin
+        fail($sformatf("%s of line %0h at cycle %0d carries data, but the core holds no modified value",
+                       what, addr, now));
+      end
+      if (!inval_pending.exists(addr)) check_current(addr, value, now, what);
+      dirty_core.delete(addr);
+    end else if (dirty) begin
+      fail($sformatf("%s of line %0h at cycle %0d has no data, but the core holds the newest value",
+                     what, addr, now));
+    end
+  endfunction
+
+  // Second snoop rule: an acknowledged WriteBack leaves no modified value in the core
+  function void note_writeback_ack(int core, pb_line_addr_t addr, longint now);
+    if (dirty_core.exists(addr) && dirty_core[addr] == core) dirty_core.delete(addr);
   endfunction
 
   // An L1-D took ownership of a line, which makes stream prefetches of it drop
@@ -212,6 +243,7 @@ class pb_top_ref;
       if (value != history[addr][$].value) add_version(addr, value, now, "reset");
     end
     inval_pending.delete();
+    dirty_core.delete();
     streams.reset(now);
   endfunction
 
@@ -266,6 +298,37 @@ class pb_top_ref;
           "[ref] core %0d misses %0d: non-repetitive %0d, new %0d, head %0d, opportunity %0d (%0d streamed)",
           core, misses[core].size(), counts[MISS_NON_REPETITIVE], counts[MISS_NEW],
           counts[MISS_HEAD], counts[MISS_OPPORTUNITY], streamed[MISS_OPPORTUNITY]);
+    end
+  endfunction
+
+  // A flush or a Cbo flush or inval leaves no copy of the line in any L1
+  function void check_gone(pb_line_addr_t addr, longint now, string what);
+    checks++;
+    for (int core = 0; core < NUM_CORES; core++) begin
+      if (cores[core] == null) continue;
+      if (cores[core].l1d_state_of(addr) != MESI_I || cores[core].l1i_holds(addr)) begin
+        fail($sformatf("%s: core %0d still holds line %0h at cycle %0d (L1-D %s%s)", what, core, addr,
+                       now, cores[core].l1d_state_of(addr).name(),
+                       cores[core].l1i_holds(addr) ? ", L1-I" : ""));
+      end
+    end
+  endfunction
+
+  // Memory holds the coherent value of a line the cluster has given up
+  function void check_memory_current(pb_line_addr_t addr, longint now, string what);
+    if (fabric == null) return;
+    check_current(addr, fabric.memory_value(addr), now, what);
+  endfunction
+
+  // A CboClean leaves no L1-D owner, only shared copies
+  function void check_no_owner(pb_line_addr_t addr, longint now, string what);
+    checks++;
+    for (int core = 0; core < NUM_CORES; core++) begin
+      if (cores[core] == null) continue;
+      if (cores[core].l1d_state_of(addr) inside {MESI_E, MESI_M}) begin
+        fail($sformatf("%s: core %0d still owns line %0h in %s at cycle %0d", what, core, addr,
+                       cores[core].l1d_state_of(addr).name(), now));
+      end
     end
   endfunction
 endclass
