@@ -9,11 +9,11 @@ class pb_tb_backdoor;
 
   // RAM wrapper instances of the bank
   function string tag_ram();
-    return {bank_path, ".u_tag_pipe.u_tag_ram"};
+    return {bank_path, ".u_tag_pipe.u_tag_ram.u_ram"};
   endfunction
 
   function string data_ram(int half);
-    return $sformatf("%s.u_data_pipe.u_half%0d", bank_path, half);
+    return $sformatf("%s.u_data_pipe.u_half%0d.u_ram", bank_path, half);
   endfunction
 
   // Row of the tag RAM: way w holds bits [w*TAG_CODE_W +: TAG_CODE_W]

@@ -3,17 +3,24 @@
 module pb_ram_1p
   import pb_ram_pkg::*;
 #(
-    parameter  int DEPTH  = 64,
-    parameter  int WIDTH  = 32,
-    localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter  int DEPTH      = 64,
+    parameter  int WIDTH      = 32,
+    parameter  int HELD_ADDRS = 0,
+    localparam int ADDR_W     = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+    localparam int HOLDS      = (HELD_ADDRS > 0) ? HELD_ADDRS : 1,
+    localparam int PICK_W     = (HOLDS > 1) ? $clog2(HOLDS) : 1
 ) (
-    input  logic              i_clk,
-    input  logic              i_rst_n,
-    input  logic              i_en,
-    input  logic              i_we,
-    input  logic [ADDR_W-1:0] i_addr,
-    input  logic [ WIDTH-1:0] i_wdata,
-    output logic [ WIDTH-1:0] o_rdata
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
+    input  logic                          i_en,
+    input  logic                          i_we,
+    input  logic [ADDR_W-1:0]             i_addr,
+    input  logic [ WIDTH-1:0]             i_wdata,
+    output logic [ WIDTH-1:0]             o_rdata,
+    input  logic [ HOLDS-1:0]             i_hold = '0,
+    input  logic [ HOLDS-1:0][ADDR_W-1:0] i_hold_addr = '0,
+    input  logic                          i_use_held = 1'b0,
+    input  logic [PICK_W-1:0]             i_held_pick = '0
 );
 
   localparam bit USE_FLOPS = (DEPTH * WIDTH <= FLOP_MAX_BITS);
@@ -25,22 +32,48 @@ module pb_ram_1p
   localparam int COLUMNS = USE_FLOPS ? 0 : ceil_div(WIDTH, MACRO_WIDTH);
   localparam int WIDE_W = COLUMNS * MACRO_WIDTH;
 
-  // Read data is valid the cycle after a read and undefined after a write
+  // Read data is valid the cycle after a read and undefined after a write.
+  // With HELD_ADDRS above zero, i_hold[k] keeps i_hold_addr[k] for later
+  // accesses, and an access with i_use_held set uses held address
+  // i_held_pick in place of i_addr. The macro build keeps those addresses in
+  // every macro row, so that no address net drives more than one row.
   if (USE_FLOPS) begin : g_flops
     logic [WIDTH-1:0] mem_r[DEPTH];
     logic [WIDTH-1:0] rdata_r;
+    logic [ADDR_W-1:0] addr;
+
+    // Pick the address
+    if (HELD_ADDRS > 0) begin : g_held
+      logic [ADDR_W-1:0] held_addr_r[HELD_ADDRS];
+      logic [PICK_W-1:0] pick;
+
+      always_ff @(posedge i_clk) begin
+        for (int held = 0; held < HELD_ADDRS; held++) begin
+          if (i_hold[held]) begin
+            held_addr_r[held] <= i_hold_addr[held];
+          end
+        end
+      end
+
+      assign pick = (HELD_ADDRS > 1) ? i_held_pick : '0;
+      assign addr = i_use_held ? held_addr_r[pick] : i_addr;
+    end else begin : g_direct
+      logic unused_held;
+      assign unused_held = ^{i_hold, i_hold_addr, i_use_held, i_held_pick};
+      assign addr = i_addr;
+    end
 
     // Write
     always_ff @(posedge i_clk) begin
       if (i_en && i_we) begin
-        mem_r[i_addr] <= i_wdata;
+        mem_r[addr] <= i_wdata;
       end
     end
 
     // Read
     always_ff @(posedge i_clk) begin
       if (i_en && !i_we) begin
-        rdata_r <= mem_r[i_addr];
+        rdata_r <= mem_r[addr];
       end
     end
 
@@ -51,28 +84,39 @@ module pb_ram_1p
     assign unused_reset = i_rst_n;
 
   end else begin : g_macro
-    logic [MACRO_ADDR_W-1:0] macro_addr;
-    logic [MACRO_ADDR_W-1:0] unused_wr_macro_addr;
+    logic [MACRO_ADDR_W-1:0] macro_addr          [ROWS];
+    logic [MACRO_ADDR_W-1:0] unused_wr_macro_addr[ROWS];
     logic [        ROWS-1:0] rd_row_en;
     logic [        ROWS-1:0] wr_row_en;
     logic [      WIDE_W-1:0] wdata_wide;
-    logic [      WIDE_W-1:0] rdata_wide           [ROWS];
+    logic [      WIDE_W-1:0] rdata_wide          [ROWS];
     logic [        ROWS-1:0] row_en;
 
-    // Split the address, and select the row read last
+    // Split the address, keep the held addresses, and select the row read last
     pb_ram_rows #(
-        .ADDR_W      (ADDR_W),
-        .WIDTH       (WIDTH),
-        .MACRO_ADDR_W(MACRO_ADDR_W),
-        .ROWS        (ROWS),
-        .WIDE_W      (WIDE_W)
+        .ADDR_W       (ADDR_W),
+        .WIDTH        (WIDTH),
+        .MACRO_ADDR_W (MACRO_ADDR_W),
+        .ROWS         (ROWS),
+        .WIDE_W       (WIDE_W),
+        .ONE_PORT     (1'b1),
+        .RD_HELD_ADDRS(HELD_ADDRS),
+        .WR_HELD_ADDRS(0)
     ) u_rows (
         .i_clk          (i_clk),
         .i_rst_n        (i_rst_n),
         .i_rd_en        (i_en && !i_we),
         .i_rd_addr      (i_addr),
+        .i_rd_hold      (i_hold),
+        .i_rd_hold_addr (i_hold_addr),
+        .i_rd_use_held  (i_use_held),
+        .i_rd_held_pick (i_held_pick),
         .i_wr_en        (i_en && i_we),
         .i_wr_addr      (i_addr),
+        .i_wr_hold      (1'b0),
+        .i_wr_hold_addr ('0),
+        .i_wr_use_held  (1'b0),
+        .i_wr_held_pick (1'b0),
         .i_wr_data      (i_wdata),
         .o_rd_row_en    (rd_row_en),
         .o_rd_macro_addr(macro_addr),
@@ -95,8 +139,8 @@ module pb_ram_1p
             fakeram7_64x21 u_macro (
                 .clk(i_clk),
                 .ce_in(row_en[row_idx]),
-                .we_in(i_we),
-                .addr_in(macro_addr),
+                .we_in(wr_row_en[row_idx]),
+                .addr_in(macro_addr[row_idx]),
                 .wd_in(wdata_wide[column*MACRO_WIDTH+:MACRO_WIDTH]),
                 .rd_out(rdata_wide[row_idx][column*MACRO_WIDTH+:MACRO_WIDTH])
             );
@@ -105,8 +149,8 @@ module pb_ram_1p
             fakeram7_64x25 u_macro (
                 .clk(i_clk),
                 .ce_in(row_en[row_idx]),
-                .we_in(i_we),
-                .addr_in(macro_addr),
+                .we_in(wr_row_en[row_idx]),
+                .addr_in(macro_addr[row_idx]),
                 .wd_in(wdata_wide[column*MACRO_WIDTH+:MACRO_WIDTH]),
                 .rd_out(rdata_wide[row_idx][column*MACRO_WIDTH+:MACRO_WIDTH])
             );
@@ -115,8 +159,8 @@ module pb_ram_1p
             fakeram7_64x28 u_macro (
                 .clk(i_clk),
                 .ce_in(row_en[row_idx]),
-                .we_in(i_we),
-                .addr_in(macro_addr),
+                .we_in(wr_row_en[row_idx]),
+                .addr_in(macro_addr[row_idx]),
                 .wd_in(wdata_wide[column*MACRO_WIDTH+:MACRO_WIDTH]),
                 .rd_out(rdata_wide[row_idx][column*MACRO_WIDTH+:MACRO_WIDTH])
             );
@@ -125,8 +169,8 @@ module pb_ram_1p
             fakeram7_64x256 u_macro (
                 .clk(i_clk),
                 .ce_in(row_en[row_idx]),
-                .we_in(i_we),
-                .addr_in(macro_addr),
+                .we_in(wr_row_en[row_idx]),
+                .addr_in(macro_addr[row_idx]),
                 .wd_in(wdata_wide[column*MACRO_WIDTH+:MACRO_WIDTH]),
                 .rd_out(rdata_wide[row_idx][column*MACRO_WIDTH+:MACRO_WIDTH])
             );
@@ -135,8 +179,8 @@ module pb_ram_1p
             fakeram7_128x64 u_macro (
                 .clk(i_clk),
                 .ce_in(row_en[row_idx]),
-                .we_in(i_we),
-                .addr_in(macro_addr),
+                .we_in(wr_row_en[row_idx]),
+                .addr_in(macro_addr[row_idx]),
                 .wd_in(wdata_wide[column*MACRO_WIDTH+:MACRO_WIDTH]),
                 .rd_out(rdata_wide[row_idx][column*MACRO_WIDTH+:MACRO_WIDTH])
             );
@@ -145,8 +189,8 @@ module pb_ram_1p
             fakeram7_256x32 u_macro (
                 .clk(i_clk),
                 .ce_in(row_en[row_idx]),
-                .we_in(i_we),
-                .addr_in(macro_addr),
+                .we_in(wr_row_en[row_idx]),
+                .addr_in(macro_addr[row_idx]),
                 .wd_in(wdata_wide[column*MACRO_WIDTH+:MACRO_WIDTH]),
                 .rd_out(rdata_wide[row_idx][column*MACRO_WIDTH+:MACRO_WIDTH])
             );
@@ -155,8 +199,8 @@ module pb_ram_1p
             fakeram7_256x34 u_macro (
                 .clk(i_clk),
                 .ce_in(row_en[row_idx]),
-                .we_in(i_we),
-                .addr_in(macro_addr),
+                .we_in(wr_row_en[row_idx]),
+                .addr_in(macro_addr[row_idx]),
                 .wd_in(wdata_wide[column*MACRO_WIDTH+:MACRO_WIDTH]),
                 .rd_out(rdata_wide[row_idx][column*MACRO_WIDTH+:MACRO_WIDTH])
             );
@@ -165,8 +209,8 @@ module pb_ram_1p
             fakeram7_256x256 u_macro (
                 .clk(i_clk),
                 .ce_in(row_en[row_idx]),
-                .we_in(i_we),
-                .addr_in(macro_addr),
+                .we_in(wr_row_en[row_idx]),
+                .addr_in(macro_addr[row_idx]),
                 .wd_in(wdata_wide[column*MACRO_WIDTH+:MACRO_WIDTH]),
                 .rd_out(rdata_wide[row_idx][column*MACRO_WIDTH+:MACRO_WIDTH])
             );
@@ -175,8 +219,8 @@ module pb_ram_1p
             fakeram7_2048x39 u_macro (
                 .clk(i_clk),
                 .ce_in(row_en[row_idx]),
-                .we_in(i_we),
-                .addr_in(macro_addr),
+                .we_in(wr_row_en[row_idx]),
+                .addr_in(macro_addr[row_idx]),
                 .wd_in(wdata_wide[column*MACRO_WIDTH+:MACRO_WIDTH]),
                 .rd_out(rdata_wide[row_idx][column*MACRO_WIDTH+:MACRO_WIDTH])
             );
@@ -198,7 +242,8 @@ module pb_ram_1p
   always_ff @(posedge i_clk) check_en_r <= i_rst_n;
 
   a_address_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) i_en |-> int'(i_addr) < DEPTH)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+      i_en && !i_use_held |-> int'(i_addr) < DEPTH)
   else $error("pb_ram_1p: address %0d past DEPTH %0d", i_addr, DEPTH);
 
   a_enable_known :
@@ -207,9 +252,33 @@ module pb_ram_1p
 
   a_access_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) i_en |-> !$isunknown(
-      {i_we, i_addr}
-  ))
+      {i_we, i_use_held}
+  ) && (i_use_held || !$isunknown(
+      i_addr
+  )))
   else $error("pb_ram_1p: unknown write enable or address");
+
+  // Held addresses
+  if (HELD_ADDRS > 0) begin : g_held_checks
+    for (genvar held = 0; held < HELD_ADDRS; held++) begin : g_held
+      a_held_in_range :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+          i_hold[held] |-> !$isunknown(
+          i_hold_addr[held]
+      ) && int'(i_hold_addr[held]) < DEPTH)
+      else
+        $error("pb_ram_1p: held address %0d unknown or past DEPTH %0d", i_hold_addr[held], DEPTH);
+    end
+
+    a_hold_known :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) !$isunknown(i_hold))
+    else $error("pb_ram_1p: unknown hold");
+
+    a_pick_in_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+        i_en && i_use_held |-> int'(i_held_pick) < HELD_ADDRS)
+    else $error("pb_ram_1p: access picks held address %0d of %0d", i_held_pick, HELD_ADDRS);
+  end
 `endif
 
 endmodule

@@ -3,18 +3,32 @@
 module pb_ram_1r1w
   import pb_ram_pkg::*;
 #(
-    parameter  int DEPTH  = 32,
-    parameter  int WIDTH  = 32,
-    localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter  int DEPTH         = 32,
+    parameter  int WIDTH         = 32,
+    parameter  int RD_HELD_ADDRS = 0,
+    parameter  int WR_HELD_ADDRS = 0,
+    localparam int ADDR_W        = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+    localparam int RD_HOLDS      = (RD_HELD_ADDRS > 0) ? RD_HELD_ADDRS : 1,
+    localparam int WR_HOLDS      = (WR_HELD_ADDRS > 0) ? WR_HELD_ADDRS : 1,
+    localparam int RD_PICK_W     = (RD_HOLDS > 1) ? $clog2(RD_HOLDS) : 1,
+    localparam int WR_PICK_W     = (WR_HOLDS > 1) ? $clog2(WR_HOLDS) : 1
 ) (
-    input  logic              i_clk,
-    input  logic              i_rst_n,
-    input  logic              i_rd_en,
-    input  logic [ADDR_W-1:0] i_rd_addr,
-    output logic [ WIDTH-1:0] o_rd_data,
-    input  logic              i_wr_en,
-    input  logic [ADDR_W-1:0] i_wr_addr,
-    input  logic [ WIDTH-1:0] i_wr_data
+    input  logic                             i_clk,
+    input  logic                             i_rst_n,
+    input  logic                             i_rd_en,
+    input  logic [   ADDR_W-1:0]             i_rd_addr,
+    output logic [    WIDTH-1:0]             o_rd_data,
+    input  logic                             i_wr_en,
+    input  logic [   ADDR_W-1:0]             i_wr_addr,
+    input  logic [    WIDTH-1:0]             i_wr_data,
+    input  logic [ RD_HOLDS-1:0]             i_rd_hold = '0,
+    input  logic [ RD_HOLDS-1:0][ADDR_W-1:0] i_rd_hold_addr = '0,
+    input  logic                             i_rd_use_held = 1'b0,
+    input  logic [RD_PICK_W-1:0]             i_rd_held_pick = '0,
+    input  logic [ WR_HOLDS-1:0]             i_wr_hold = '0,
+    input  logic [ WR_HOLDS-1:0][ADDR_W-1:0] i_wr_hold_addr = '0,
+    input  logic                             i_wr_use_held = 1'b0,
+    input  logic [WR_PICK_W-1:0]             i_wr_held_pick = '0
 );
 
   localparam bit USE_FLOPS = (DEPTH * WIDTH <= FLOP_MAX_BITS);
@@ -27,22 +41,71 @@ module pb_ram_1r1w
   localparam int WIDE_W = COLUMNS * MACRO_WIDTH;
 
   // A read and a write of the same word in one cycle return the old word, in
-  // both the flop and the macro build
+  // both the flop and the macro build. With RD_HELD_ADDRS above zero,
+  // i_rd_hold[k] keeps i_rd_hold_addr[k] for later reads, and a read with
+  // i_rd_use_held set uses held address i_rd_held_pick in place of
+  // i_rd_addr. The write port does the same with WR_HELD_ADDRS. The macro
+  // build keeps those addresses in every macro row, so that no address net
+  // drives more than one row.
   if (USE_FLOPS) begin : g_flops
     logic [WIDTH-1:0] mem_r[DEPTH];
     logic [WIDTH-1:0] rd_data_r;
+    logic [ADDR_W-1:0] rd_addr;
+    logic [ADDR_W-1:0] wr_addr;
+
+    // Pick the read address
+    if (RD_HELD_ADDRS > 0) begin : g_rd_held
+      logic [ADDR_W-1:0] held_addr_r[RD_HELD_ADDRS];
+      logic [RD_PICK_W-1:0] pick;
+
+      always_ff @(posedge i_clk) begin
+        for (int held = 0; held < RD_HELD_ADDRS; held++) begin
+          if (i_rd_hold[held]) begin
+            held_addr_r[held] <= i_rd_hold_addr[held];
+          end
+        end
+      end
+
+      assign pick    = (RD_HELD_ADDRS > 1) ? i_rd_held_pick : '0;
+      assign rd_addr = i_rd_use_held ? held_addr_r[pick] : i_rd_addr;
+    end else begin : g_rd_direct
+      logic unused_held;
+      assign unused_held = ^{i_rd_hold, i_rd_hold_addr, i_rd_use_held, i_rd_held_pick};
+      assign rd_addr = i_rd_addr;
+    end
+
+    // Pick the write address
+    if (WR_HELD_ADDRS > 0) begin : g_wr_held
+      logic [ADDR_W-1:0] held_addr_r[WR_HELD_ADDRS];
+      logic [WR_PICK_W-1:0] pick;
+
+      always_ff @(posedge i_clk) begin
+        for (int held = 0; held < WR_HELD_ADDRS; held++) begin
+          if (i_wr_hold[held]) begin
+            held_addr_r[held] <= i_wr_hold_addr[held];
+          end
+        end
+      end
+
+      assign pick    = (WR_HELD_ADDRS > 1) ? i_wr_held_pick : '0;
+      assign wr_addr = i_wr_use_held ? held_addr_r[pick] : i_wr_addr;
+    end else begin : g_wr_direct
+      logic unused_held;
+      assign unused_held = ^{i_wr_hold, i_wr_hold_addr, i_wr_use_held, i_wr_held_pick};
+      assign wr_addr = i_wr_addr;
+    end
 
     // Write
     always_ff @(posedge i_clk) begin
       if (i_wr_en) begin
-        mem_r[i_wr_addr] <= i_wr_data;
+        mem_r[wr_addr] <= i_wr_data;
       end
     end
 
     // Read
     always_ff @(posedge i_clk) begin
       if (i_rd_en) begin
-        rd_data_r <= mem_r[i_rd_addr];
+        rd_data_r <= mem_r[rd_addr];
       end
     end
 
@@ -53,27 +116,38 @@ module pb_ram_1r1w
     assign unused_reset = i_rst_n;
 
   end else begin : g_macro
-    logic [MACRO_ADDR_W-1:0] rd_macro_addr;
-    logic [MACRO_ADDR_W-1:0] wr_macro_addr;
+    logic [MACRO_ADDR_W-1:0] rd_macro_addr[ROWS];
+    logic [MACRO_ADDR_W-1:0] wr_macro_addr[ROWS];
     logic [        ROWS-1:0] rd_row_en;
     logic [        ROWS-1:0] wr_row_en;
     logic [      WIDE_W-1:0] wr_data_wide;
-    logic [      WIDE_W-1:0] rd_data_wide  [ROWS];
+    logic [      WIDE_W-1:0] rd_data_wide [ROWS];
 
-    // Split the addresses, and select the row read last
+    // Split the addresses, keep the held addresses, and select the row read last
     pb_ram_rows #(
-        .ADDR_W      (ADDR_W),
-        .WIDTH       (WIDTH),
-        .MACRO_ADDR_W(MACRO_ADDR_W),
-        .ROWS        (ROWS),
-        .WIDE_W      (WIDE_W)
+        .ADDR_W       (ADDR_W),
+        .WIDTH        (WIDTH),
+        .MACRO_ADDR_W (MACRO_ADDR_W),
+        .ROWS         (ROWS),
+        .WIDE_W       (WIDE_W),
+        .ONE_PORT     (1'b0),
+        .RD_HELD_ADDRS(RD_HELD_ADDRS),
+        .WR_HELD_ADDRS(WR_HELD_ADDRS)
     ) u_rows (
         .i_clk          (i_clk),
         .i_rst_n        (i_rst_n),
         .i_rd_en        (i_rd_en),
         .i_rd_addr      (i_rd_addr),
+        .i_rd_hold      (i_rd_hold),
+        .i_rd_hold_addr (i_rd_hold_addr),
+        .i_rd_use_held  (i_rd_use_held),
+        .i_rd_held_pick (i_rd_held_pick),
         .i_wr_en        (i_wr_en),
         .i_wr_addr      (i_wr_addr),
+        .i_wr_hold      (i_wr_hold),
+        .i_wr_hold_addr (i_wr_hold_addr),
+        .i_wr_use_held  (i_wr_use_held),
+        .i_wr_held_pick (i_wr_held_pick),
         .i_wr_data      (i_wr_data),
         .o_rd_row_en    (rd_row_en),
         .o_rd_macro_addr(rd_macro_addr),
@@ -95,11 +169,11 @@ module pb_ram_1r1w
             fakeregfile_32x46 u_macro (
                 .rclk(i_clk),
                 .ren_in(rd_row_en[row_idx]),
-                .raddr_in(rd_macro_addr),
+                .raddr_in(rd_macro_addr[row_idx]),
                 .rdata_out(rd_data_wide[row_idx][column*MACRO_WIDTH+:MACRO_WIDTH]),
                 .wclk(i_clk),
                 .wen_in(wr_row_en[row_idx]),
-                .waddr_in(wr_macro_addr),
+                .waddr_in(wr_macro_addr[row_idx]),
                 .wdata_in(wr_data_wide[column*MACRO_WIDTH+:MACRO_WIDTH]),
                 .wmask_in('1)
             );
@@ -108,11 +182,11 @@ module pb_ram_1r1w
             fakeregfile_64x64 u_macro (
                 .rclk(i_clk),
                 .ren_in(rd_row_en[row_idx]),
-                .raddr_in(rd_macro_addr),
+                .raddr_in(rd_macro_addr[row_idx]),
                 .rdata_out(rd_data_wide[row_idx][column*MACRO_WIDTH+:MACRO_WIDTH]),
                 .wclk(i_clk),
                 .wen_in(wr_row_en[row_idx]),
-                .waddr_in(wr_macro_addr),
+                .waddr_in(wr_macro_addr[row_idx]),
                 .wdata_in(wr_data_wide[column*MACRO_WIDTH+:MACRO_WIDTH]),
                 .wmask_in('1)
             );
@@ -121,11 +195,11 @@ module pb_ram_1r1w
             fakeregfile_128x64 u_macro (
                 .rclk(i_clk),
                 .ren_in(rd_row_en[row_idx]),
-                .raddr_in(rd_macro_addr),
+                .raddr_in(rd_macro_addr[row_idx]),
                 .rdata_out(rd_data_wide[row_idx][column*MACRO_WIDTH+:MACRO_WIDTH]),
                 .wclk(i_clk),
                 .wen_in(wr_row_en[row_idx]),
-                .waddr_in(wr_macro_addr),
+                .waddr_in(wr_macro_addr[row_idx]),
                 .wdata_in(wr_data_wide[column*MACRO_WIDTH+:MACRO_WIDTH]),
                 .wmask_in('1)
             );
@@ -147,11 +221,13 @@ module pb_ram_1r1w
   always_ff @(posedge i_clk) check_en_r <= i_rst_n;
 
   a_read_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) i_rd_en |-> int'(i_rd_addr) < DEPTH)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+      i_rd_en && !i_rd_use_held |-> int'(i_rd_addr) < DEPTH)
   else $error("pb_ram_1r1w: read address %0d past DEPTH %0d", i_rd_addr, DEPTH);
 
   a_write_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) i_wr_en |-> int'(i_wr_addr) < DEPTH)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+      i_wr_en && !i_wr_use_held |-> int'(i_wr_addr) < DEPTH)
   else $error("pb_ram_1r1w: write address %0d past DEPTH %0d", i_wr_addr, DEPTH);
 
   a_read_enable_known :
@@ -160,8 +236,10 @@ module pb_ram_1r1w
 
   a_read_address_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) i_rd_en |-> !$isunknown(
+      i_rd_use_held
+  ) && (i_rd_use_held || !$isunknown(
       i_rd_addr
-  ))
+  )))
   else $error("pb_ram_1r1w: unknown read address");
 
   a_write_enable_known :
@@ -170,9 +248,40 @@ module pb_ram_1r1w
 
   a_write_address_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) i_wr_en |-> !$isunknown(
+      i_wr_use_held
+  ) && (i_wr_use_held || !$isunknown(
       i_wr_addr
-  ))
+  )))
   else $error("pb_ram_1r1w: unknown write address");
+
+  // Held addresses
+  for (genvar held = 0; held < RD_HELD_ADDRS; held++) begin : g_rd_held_checks
+    a_read_held_in_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+        i_rd_hold[held] |-> !$isunknown(
+        i_rd_hold_addr[held]
+    ) && int'(i_rd_hold_addr[held]) < DEPTH)
+    else
+      $error(
+          "pb_ram_1r1w: held read address %0d unknown or past DEPTH %0d",
+          i_rd_hold_addr[held],
+          DEPTH
+      );
+  end
+
+  for (genvar held = 0; held < WR_HELD_ADDRS; held++) begin : g_wr_held_checks
+    a_write_held_in_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+        i_wr_hold[held] |-> !$isunknown(
+        i_wr_hold_addr[held]
+    ) && int'(i_wr_hold_addr[held]) < DEPTH)
+    else
+      $error(
+          "pb_ram_1r1w: held write address %0d unknown or past DEPTH %0d",
+          i_wr_hold_addr[held],
+          DEPTH
+      );
+  end
 `endif
 
 endmodule

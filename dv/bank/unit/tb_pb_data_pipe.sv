@@ -13,8 +13,8 @@ module tb_pb_data_pipe;
   localparam int ROW_POOL = 48;
   localparam int MAX_REPORTS = 20;
   localparam int CHECK_BITS = GRANULE_ECC_W;
-  localparam string HALF0_PATH = "tb_pb_data_pipe.u_dut.u_half0";
-  localparam string HALF1_PATH = "tb_pb_data_pipe.u_dut.u_half1";
+  localparam string HALF0_PATH = "tb_pb_data_pipe.u_dut.u_half0.u_ram";
+  localparam string HALF1_PATH = "tb_pb_data_pipe.u_dut.u_half1.u_ram";
 
   typedef logic [DATA_HALF_W-1:0] half_t;
 

@@ -10,7 +10,7 @@ module tb_pb_tag_pipe;
   localparam int BANK_ID = 1;
   localparam int MAX_REPORTS = 30;
   localparam int TIMEOUT = 200;
-  localparam string RAM_PATH = "tb_pb_tag_pipe.dut.u_tag_ram";
+  localparam string RAM_PATH = "tb_pb_tag_pipe.dut.u_tag_ram.u_ram";
 
   logic clk;
   logic rst_n;
