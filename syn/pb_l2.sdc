@@ -17,3 +17,7 @@ set_input_delay -clock core_clock -max [expr {$clock_period * $input_max_share}]
 set_input_delay -clock core_clock -min $input_min_delay $data_inputs
 set_output_delay -clock core_clock -max [expr {$clock_period * $output_max_share}] [all_outputs]
 set_output_delay -clock core_clock -min $output_min_delay [all_outputs]
+
+# Slew limit of the standard cells, as in the bank constraints. Without it
+# synthesis leaves wide control nets inside the banks on small drivers.
+set_max_transition 320 [current_design]
