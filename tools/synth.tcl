@@ -60,6 +60,21 @@ foreach override $overrides {
 }
 read_rtl -top $top -ignore_assertions {*}$parameters {*}$sources
 
+# Build each block named in SYNTH_BLOCKS, other than the top, once on its own with its ports
+# as written, and the top around its instances
+set blocks {}
+if {[info exists ::env(SYNTH_BLOCKS)]} {
+  foreach block $::env(SYNTH_BLOCKS) {
+    if {$block ne $top} {
+      lappend blocks $block
+    }
+  }
+}
+if {[llength $blocks] > 0} {
+  puts "synth: building [join $blocks {, }] as blocks of their own"
+  set_keep_hierarchy -ports {*}$blocks
+}
+
 # Keep every register in its written polarity, so the netlist can be proved equal to the RTL
 set_design_rules -same_polarity
 set_reset_inputs $::env(SYNTH_RESET)

@@ -29,7 +29,7 @@ SYNTH_PATH_COUNT ?= 1000
 
 # Run one synthesis: $(1) top, $(2) NAME=VALUE overrides, $(3) file list, $(4) constraints, $(5) output folder
 synth_command = SYNTH_LIBS='$(SYNTH_LIBS)' SYNTH_DONT_USE='$(SYNTH_DONT_USE)' SYNTH_RESET=$(SYNTH_RESET) \
-  SYNTH_THREADS=$(SYNTH_THREADS) SYNTH_PATH_COUNT=$(SYNTH_PATH_COUNT) \
+  SYNTH_BLOCKS='$(SYNTH_BLOCKS)' SYNTH_THREADS=$(SYNTH_THREADS) SYNTH_PATH_COUNT=$(SYNTH_PATH_COUNT) \
   gatesyn --run-record $(5)/run.json tools/synth.tcl $(1) $(3) $(4) $(5) $(2)
 
 # Print the layout estimate of a finished synthesis from its run record: $(1) output folder
