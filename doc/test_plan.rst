@@ -662,9 +662,15 @@ listed in *Known issues*.
 Cover points
 ------------
 
-None of the cover points is written yet. They are planned as SystemVerilog
-cover properties and covergroups, and the coverage run will report each of
-these:
+The cover points are cover properties in bind modules under
+``dv/coverage``, one file for each RTL module that they watch. ``make
+coverage`` reports the count of each and fails on a point that no run hits,
+unless ``dv/coverage/exclusions.txt`` lists it as a known gap with its reason.
+These are not written yet: a fifth request waiting on an MSHR, a promotion
+that finds its prefetch already answered, a Cbo with an external snoop during
+the maintenance request, data errors crossed by beat, a log grow retry, a
+shrink with log operations in flight, and a request in the first allowed
+cycle. The list they come from:
 
 * each SVB entry transition and each kind of block ending
 * each stream state transition, and each reason a stream ends (entry
@@ -709,8 +715,102 @@ bank units. Two rows were added for the coherence engine, which was written
 after the first draw. Row M11 is an equivalent fault, proved with the proof
 that the table names.
 
-When all units run at the top level, CI adds line and branch coverage with a
-90% goal and the cover points above, and formal proofs at small sizes
-(ordering on the lanes, a single L1-D owner, nothing lost or duplicated in the
-MSHRs, trackers and SVB, and progress within the aging bound, each also
-written as a concurrent assertion). Neither runs yet.
+CI also runs line and branch coverage of ``rtl/`` with a 90 % goal and the
+cover points above (``make coverage``), and the formal proofs at small sizes
+(``make formal``), described below. Every Verilator model but the full-size
+top is built with coverage, so the models of ``make test`` serve both, and
+in CI ``make coverage`` takes the coverage files of the runs that ``make
+test`` has just passed instead of running them again. Only lines that hold a
+statement count as lines. Points inside ```ifndef SYNTHESIS`` blocks are left
+out, and ``dv/coverage/exclusions.txt`` gives every other exclusion with its
+reason.
+
+Formal proofs
+-------------
+
+Each proof is a SymbiYosys job (``dv/formal/<name>.sby``) over a harness
+module (``dv/formal/<unit>_formal.sv``). The harness instantiates one RTL unit
+at small sizes, constrains its inputs with assumptions as the unit's protocol
+requires, keeps the auxiliary state that the property needs (shadow counts, one
+tracked entry chosen freely by the solver), and asserts one expression a
+cycle. A proof is unbounded where the property-directed reachability engine
+closes it, and otherwise bounded to the depth in its file, counted in cycles
+from reset.
+
+``make formal`` runs every ``.sby`` file in ``dv/formal``, two at a time, and
+prints one line per proof with its result, engine and depth or "unbounded",
+and its run time. A failed proof, an undecided one, an error and a time-out
+(``FORMAL_TIMEOUT``, 600 s a proof) each fail the target. A proof that finds a
+real fault keeps its file and gets a first line ``# known-issue: <reason>``.
+It is then run and reported as a known issue but not counted, and it is listed
+in *Known issues*. A listed proof that passes fails the target, so the mark is
+taken off once the RTL is fixed. Logs and counterexample traces are written
+to ``build/formal/<name>/``.
+
+Each property is also written as a concurrent assertion in a checker module
+that is bound into its unit (``dv/formal/<unit>_<property>_sva.sv``). The
+checker is in the file list of the unit's testbench, so every run of that
+testbench in both simulators checks it. The checkers follow every entry
+instead of one tracked entry.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Property
+     - Unit and sizes
+     - Depth
+     - Run time
+     - Checker runs in
+   * - ``pb_fifo_order``
+     - Entries leave in push order, each once, and the count, empty and
+       full outputs match the entries held
+     - ``pb_fifo``, ``DEPTH`` = 3, ``WIDTH`` = 2
+     - Unbounded
+     - 2 s
+     - ``tb_pb_fifo``
+   * - ``pb_bank_lane_order``
+     - Answers and snoops leave a response lane in the order they were
+       written, each once, with their own header and beat number, a data beat
+       lands in the line it was sent for, and the room equals the depth less
+       the entries and reservations
+     - ``pb_bank_lane``, ``DEPTH`` = 4 (two lines), data cut to 2 bits
+     - Unbounded
+     - 161 s
+     - ``tb_pb_bank_lanes``
+   * - ``pb_svb_end_once``
+     - Every streamed block ends exactly once, only while it is open, before
+       its entry is given to a new block, and with its own stream and
+       generation
+     - ``pb_svb``, 32 entries, lines from a set of four addresses, data store
+       left out
+     - 14 cycles
+     - 66 s
+     - ``tb_pb_stream``
+   * - ``pb_bank_arb_aging``
+     - A low queue head that has waited ``AGING_LIMIT`` cycles issues in the
+       demand class, with its hurry bit, after at most one other issue from
+       each of the eight fetch and data queues
+     - ``pb_bank_arb``, full lanes, free data slot, feedback one cycle after
+       issue and never a retry for the tracked queue, one low queue active,
+       walker idle
+     - 80 cycles
+     - 222 s
+     - ``tb_pb_bank_arb``
+
+Run times are those of one ``make formal`` with two proofs at a time, which
+took 3 min 48 s in all. The SVB proof is bounded because the reachability
+engine does not close on 32 entries within the time limit. Fourteen cycles
+cover an allocation, a prefetch's two data beats, a hit or a claim, a kill and
+a replacement of the same entry. The aging proof is bounded because a head
+needs 64 cycles to age. Eighty cycles cover a head that ages at the earliest
+and then waits behind all eight fetch and data queues. With the bound lowered
+to seven other issues, the same job finds a counterexample at cycle 75.
+
+The aging checker in the unit testbench runs without the proof's limits. It
+allows an aged, ready low head at most one turn of the 13-way demand round
+robin, and also checks that every low head that has waited ``AGING_LIMIT``
+cycles is marked aged.
+
+The single L1-D owner and nothing lost or duplicated in the MSHRs and the
+coherence trackers have no proof yet.

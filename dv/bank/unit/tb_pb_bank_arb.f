@@ -8,4 +8,5 @@ rtl/bank/pb_bank_park.sv
 rtl/bank/pb_bank_queue.sv
 rtl/bank/pb_bank_req_queue.sv
 rtl/bank/pb_bank_arb.sv
+dv/formal/pb_bank_arb_aging_sva.sv
 dv/bank/unit/tb_pb_bank_arb.sv

@@ -1,0 +1,21 @@
+[options]
+mode bmc
+depth 80
+
+[engines]
+abc bmc3
+
+[script]
+read_slang -DSYNTHESIS pb_pkg.sv pb_secded_pkg.sv pb_bank_pkg.sv pb_rr_arb.sv pb_bank_park.sv pb_bank_queue.sv pb_bank_req_queue.sv pb_bank_arb.sv pb_bank_arb_formal.sv --top pb_bank_arb_formal
+prep -top pb_bank_arb_formal
+
+[files]
+rtl/pb_pkg.sv
+rtl/common/pb_secded_pkg.sv
+rtl/bank/pb_bank_pkg.sv
+rtl/common/pb_rr_arb.sv
+rtl/bank/pb_bank_park.sv
+rtl/bank/pb_bank_queue.sv
+rtl/bank/pb_bank_req_queue.sv
+rtl/bank/pb_bank_arb.sv
+dv/formal/pb_bank_arb_formal.sv

@@ -1,0 +1,213 @@
+// Bank arbiter aging formal harness
+
+module pb_bank_arb_formal
+  import pb_pkg::*;
+  import pb_bank_pkg::*;
+#(
+    parameter int WAIT_CYCLES = 2
+) (
+    input logic                 i_clk,
+    input logic                 i_rst_n,
+    input logic [NUM_CORES-1:0] i_fetch_valid,
+    input logic [NUM_CORES-1:0] i_data_valid,
+    input logic [NUM_CORES-1:0] i_low_valid,
+    input logic                 i_index_valid,
+    input logic                 i_ext_snoop_valid,
+    input logic                 i_mshr_req_valid,
+    input logic                 i_coh_req_valid,
+    input logic                 i_stall,
+    input logic                 i_retry,
+    input logic                 i_wake,
+    input pb_core_t             i_track_core
+);
+
+  // Demand round robin: three queues per core and the walker, and the queues that compete here
+  localparam int DEMAND_N = 3 * NUM_CORES + 1;
+  localparam int DEMAND_PEERS = 2 * NUM_CORES;
+  localparam int AGE_W = $clog2(AGING_LIMIT + 1);
+  localparam int COUNT_W = $clog2(LOW_QUEUE_DEPTH + 1);
+  localparam int PASS_W = $clog2(DEMAND_N + 1);
+
+  logic             fetch_valid  [NUM_CORES];
+  logic             fetch_ready  [NUM_CORES];
+  pb_bank_req_t     fetch_req    [NUM_CORES];
+  logic             data_valid   [NUM_CORES];
+  logic             data_ready   [NUM_CORES];
+  pb_bank_req_t     data_req     [NUM_CORES];
+  pb_line_t         data_line    [NUM_CORES];
+  logic             low_valid    [NUM_CORES];
+  logic             low_ready    [NUM_CORES];
+  pb_bank_req_t     low_req      [NUM_CORES];
+  pb_line_t         low_line     [NUM_CORES];
+  pb_lane_room_t    lane_room    [NUM_CORES][NUM_LANES];
+  pb_bank_req_t     index_req;
+  pb_walk_req_t     walk;
+  pb_fab_snoop_t    ext_snoop;
+  pb_bk_mshr_req_t  mshr_req;
+  pb_bk_coh_req_t   coh_req;
+  logic             walk_ready;
+  logic             ext_snoop_ready;
+  logic             mshr_req_take;
+  logic             coh_req_take;
+  logic             resv_valid;
+  pb_bk_lane_resv_t resv;
+  logic             issue_valid;
+  pb_bk_op_t        issue;
+  pb_line_t         issue_line;
+  pb_bank_events_t  events;
+
+  // Feedback of the op issued last cycle
+  logic             started_r;
+  pb_core_t         track_r;
+  logic             fb_valid_r;
+  pb_bk_src_t       fb_src_r;
+  pb_bk_fb_t        fb;
+
+  // Mirror of the tracked low queue
+  logic [COUNT_W-1:0] count_r;
+  logic [  AGE_W-1:0] age_r;
+  logic               in_flight_r;
+  logic [ PASS_W-1:0] passed_r;
+  logic               push;
+  logic               tracked_issue;
+  logic               tracked_done;
+  logic               tracked_waiting;
+  logic               other_demand;
+
+  // Drive one request kind per queue, with full lanes and a free data slot
+  always_comb begin
+    for (int core = 0; core < NUM_CORES; core++) begin
+      fetch_valid[core] = i_fetch_valid[core];
+      fetch_req[core] = '0;
+      fetch_req[core].op = RQ_FETCH;
+      data_valid[core] = i_data_valid[core];
+      data_req[core] = '0;
+      data_req[core].op = RQ_READ_SHARED;
+      data_line[core] = '0;
+      low_valid[core] = i_low_valid[core] && (pb_core_t'(core) == track_r);
+      low_req[core] = '0;
+      low_req[core].op = RQ_PREFETCH;
+      low_line[core] = '0;
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        lane_room[core][lane] = pb_lane_room_t'(LANE_DEPTH);
+      end
+    end
+    index_req = '0;
+    index_req.op = RQ_INDEX_UPDATE;
+    walk = '0;
+    walk.op = WALK_FLUSH;
+    ext_snoop = '0;
+    mshr_req = '0;
+    coh_req = '0;
+    fb = '0;
+    fb.src = fb_src_r;
+    fb.retry = i_retry && !((fb_src_r.kind == SRC_LOW) && (fb_src_r.core == track_r));
+  end
+
+  pb_bank_arb #(
+      .WAIT_CYCLES(WAIT_CYCLES)
+  ) u_arb (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_fetch_valid    (fetch_valid),
+      .o_fetch_ready    (fetch_ready),
+      .i_fetch_req      (fetch_req),
+      .i_data_valid     (data_valid),
+      .o_data_ready     (data_ready),
+      .i_data_req       (data_req),
+      .i_data_line      (data_line),
+      .i_low_valid      (low_valid),
+      .o_low_ready      (low_ready),
+      .i_low_req        (low_req),
+      .i_low_line       (low_line),
+      .i_index_valid    (i_index_valid),
+      .i_index_req      (index_req),
+      .i_promote_valid  (1'b0),
+      .i_promote        ('0),
+      .i_walk_valid     (1'b0),
+      .o_walk_ready     (walk_ready),
+      .i_walk           (walk),
+      .i_ext_snoop_valid(i_ext_snoop_valid),
+      .o_ext_snoop_ready(ext_snoop_ready),
+      .i_ext_snoop      (ext_snoop),
+      .i_mshr_req_valid (i_mshr_req_valid),
+      .i_mshr_req       (mshr_req),
+      .o_mshr_req_take  (mshr_req_take),
+      .i_coh_req_valid  (i_coh_req_valid),
+      .i_coh_req        (coh_req),
+      .o_coh_req_take   (coh_req_take),
+      .i_lane_room      (lane_room),
+      .o_resv_valid     (resv_valid),
+      .o_resv           (resv),
+      .i_stall          (i_stall),
+      .i_slot_busy      (1'b0),
+      .o_issue_valid    (issue_valid),
+      .o_issue          (issue),
+      .o_issue_line     (issue_line),
+      .i_fb_valid       (fb_valid_r),
+      .i_fb             (fb),
+      .i_wake           (i_wake),
+      .o_events         (events)
+  );
+
+  // Start from a reset and keep the tracked core
+  always_comb begin
+    if (!started_r) assume (!i_rst_n);
+    if (started_r) assume (i_track_core == track_r);
+  end
+
+  // Answer every issued op in the next cycle
+  always_ff @(posedge i_clk) begin
+    started_r <= 1'b1;
+    track_r <= i_track_core;
+    if (!i_rst_n) begin
+      fb_valid_r <= 1'b0;
+      fb_src_r <= '0;
+    end else begin
+      fb_valid_r <= issue_valid && !(issue.src.kind inside {SRC_MSHR, SRC_COH});
+      fb_src_r <= issue.src;
+    end
+  end
+
+  initial started_r = 1'b0;
+
+  // Follow the tracked low queue: its count, its head's age and its op in flight
+  assign push = i_rst_n && low_valid[track_r] && low_ready[track_r];
+  assign tracked_issue = issue_valid && (issue.src.kind == SRC_LOW) && (issue.src.core == track_r);
+  assign tracked_done = fb_valid_r && !fb.retry && (fb_src_r.kind == SRC_LOW) &&
+      (fb_src_r.core == track_r);
+  assign tracked_waiting = (count_r != '0) && !in_flight_r && (int'(age_r) >= AGING_LIMIT);
+  assign other_demand = issue_valid && !tracked_issue &&
+      !(issue.src.kind inside {SRC_MSHR, SRC_COH, SRC_SNOOP, SRC_INDEX});
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      count_r <= '0;
+      age_r <= '0;
+      in_flight_r <= 1'b0;
+      passed_r <= '0;
+    end else begin
+      count_r <= count_r + COUNT_W'(push) - COUNT_W'(tracked_done);
+      if (tracked_done || (count_r == '0)) begin
+        age_r <= '0;
+      end else if (int'(age_r) < AGING_LIMIT) begin
+        age_r <= age_r + 1'b1;
+      end
+      in_flight_r <= tracked_issue;
+      if (!tracked_waiting || tracked_issue) begin
+        passed_r <= '0;
+      end else if (other_demand) begin
+        passed_r <= passed_r + 1'b1;
+      end
+    end
+  end
+
+  // An aged head is served in the demand class within one turn of the round robin, which
+  // holds the fetch and data queues of every core while the other low queues are idle
+  a_aged_served :
+  assert property (@(posedge i_clk) !i_rst_n || (int'(passed_r) <= DEMAND_PEERS));
+
+  a_aged_hurry :
+  assert property (@(posedge i_clk) !i_rst_n || !(tracked_issue && tracked_waiting) || issue.hurry);
+
+endmodule
