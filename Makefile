@@ -27,23 +27,38 @@ TEST_TIMEOUT ?= 600
 TESTS ?=
 TEST_LISTS ?=
 
+# Formal proofs at a time, and the limit of one proof in seconds
+FORMAL_JOBS ?= 2
+FORMAL_TIMEOUT ?= 600
+
+# Coverage runs the instrumented models that make test builds, in the same folder
+COVERAGE_GOAL := 90
+COVERAGE_DIR = $(BUILD_DIR)/coverage
+COVERAGE_EXCLUSIONS := dv/coverage/exclusions.txt
+# Folder of a make test run whose passing runs coverage may take instead of running them again
+COVERAGE_REUSE ?=
+
 # Open tools
 VERILATOR ?= verilator
+VERILATOR_COVERAGE ?= verilator_coverage
 VERILATOR_VERSION := 5.052
 SLANG ?= slang
 VERIBLE_FORMAT ?= verible-verilog-format
 PYTHON ?= python3
-OPEN_TOOLS := $(VERILATOR) $(SLANG) $(VERIBLE_FORMAT) $(PYTHON) g++ perl
+SBY ?= sby
+OPEN_TOOLS := $(VERILATOR) $(VERILATOR_COVERAGE) $(SLANG) $(VERIBLE_FORMAT) $(PYTHON) g++ perl $(SBY) yosys
 
 include tools/tools.mk
 
-.PHONY: help ci lint test elab mutants model synth synth-bank pnr check-tools format clean
+.PHONY: help ci lint test coverage elab mutants model synth synth-bank pnr check-tools format clean formal
 
 help:
-	@echo "make ci           lint, test and elab, as CI runs them"
+	@echo "make ci           lint, test, coverage, elab and formal, as CI runs them"
 	@echo "make lint         Verilator and slang on the full and small builds"
 	@echo "make test         every test in dv/**/tests.txt in both simulators (JOBS=$(JOBS), TESTS=name ...)"
+	@echo "make coverage     line, branch and cover point coverage of the RTL against the $(COVERAGE_GOAL) % goal"
 	@echo "make elab         synthesis lint of every top in $(ELAB_TOPS)"
+	@echo "make formal       every proof in dv/formal/*.sby (FORMAL_JOBS=$(FORMAL_JOBS))"
 	@echo "make mutants      the active rows of dv/mutants/mutants.tsv, each on its own copy (JOBS=$(JOBS))"
 	@echo "make model        protocol models (not part of CI)"
 	@echo "make synth        full-size synthesis and timing at the slow corner"
@@ -54,7 +69,7 @@ help:
 
 ci:
 	@status=0
-	for target in lint test elab; do
+	for target in lint test coverage elab formal; do
 	  $(MAKE) $$target || status=1
 	done
 	exit $$status
@@ -103,6 +118,21 @@ test:
 	  --verilator $(VERILATOR) --verilator-jobs $(VERILATOR_JOBS) --builds $(VERILATOR_BUILDS) \
 	  $(TEST_SIMULATORS) $(addprefix --list ,$(TEST_LISTS)) $(TESTS)
 
+# Run the tests of the instrumented models, then merge and judge their coverage
+coverage:
+	@status=0
+	rm -rf $(COVERAGE_DIR)
+	$(PYTHON) dv/run_tests.py --coverage $(COVERAGE_DIR) --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
+	  --build-dir $(BUILD_DIR)/test --verilator $(VERILATOR) --verilator-jobs $(VERILATOR_JOBS) \
+	  --builds $(VERILATOR_BUILDS) $(addprefix --reuse ,$(COVERAGE_REUSE)) \
+	  $(addprefix --list ,$(TEST_LISTS)) $(TESTS) || status=1
+	$(PYTHON) dv/coverage/report.py --runs $(COVERAGE_DIR)/runs.txt --exclusions $(COVERAGE_EXCLUSIONS) \
+	  --out $(COVERAGE_DIR) --goal $(COVERAGE_GOAL) --verilator-coverage $(VERILATOR_COVERAGE) || status=1
+	if [ $$status -ne 0 ]; then
+	  echo "coverage: FAILED, see the lines above and $(COVERAGE_DIR)"
+	fi
+	exit $$status
+
 # Elaborate every listed top in both builds
 elab:
 	@status=0
@@ -134,6 +164,11 @@ elab-%:
 	  exit 1
 	fi
 	exit $$status
+
+# Run every proof, and fail on any that fails or ends undecided
+formal:
+	@$(PYTHON) dv/formal/run.py --jobs $(FORMAL_JOBS) --timeout $(FORMAL_TIMEOUT) \
+	  --build-dir $(BUILD_DIR)/formal --sby $(SBY)
 
 # Run each active mutant on its own copy of rtl/ and dv/, in the simulator that builds fastest
 mutants:
@@ -242,4 +277,4 @@ format:
 	@$(VERIBLE_FORMAT) --inplace $$(find rtl -name '*.sv')
 
 clean:
-	rm -rf $(BUILD_DIR)/lint $(BUILD_DIR)/test $(BUILD_DIR)/elab $(BUILD_DIR)/ci
+	rm -rf $(BUILD_DIR)/lint $(BUILD_DIR)/test $(BUILD_DIR)/coverage $(BUILD_DIR)/elab $(BUILD_DIR)/formal $(BUILD_DIR)/ci

@@ -19,10 +19,25 @@ DEFAULT_LISTS = "dv/**/tests.txt"
 KNOWN_ISSUE = "known-issue"
 FAIL_PATTERNS = [r"^\s*FAIL\b", r"%Error", r"%Fatal", r"Assertion failed"]
 
-# Verilator's C++ output: statements per file and per function, and the compiler's optimization
-OUTPUT_SPLIT = 5000
+# Verilator's C++ output: statements per file and per function. Every file loads the model's
+# precompiled header, about 1.4 s of compiler time for the full top, so the files are kept
+# large and few, and the functions short.
+OUTPUT_SPLIT = 30000
 OUTPUT_SPLIT_CFUNCS = 1000
-OPTIMIZE = "-O2"
+
+# Compiler optimization of the model code and of Verilator's runtime library. -O1 takes about
+# 30 % less compiler time than -O2 on the model, for a small loss of simulation speed.
+OPTIMIZE_MODEL = "-O1"
+OPTIMIZE_RUNTIME = "-O2"
+
+# Compiler cache for the runtime library, which every model compiles again with the same flags
+CCACHE = "ccache"
+
+# Line, branch and cover point coverage of rtl/ in every model but the full top, whose
+# instrumented build would cost more than the reduced top that runs the same units
+COVERAGE_DIR = "dv/coverage"
+COVERAGE_CONFIG = os.path.join(COVERAGE_DIR, "coverage.vlt")
+UNCOVERED_LISTS = {"dv/top/tb_pb_l2.f"}
 
 
 @dataclasses.dataclass
@@ -67,6 +82,13 @@ def parse_arguments():
                              "{build}, and {dut} for each design module that the top instantiates")
     parser.add_argument("--fail-pattern", action="append", default=[], metavar="REGEX",
                         help="a log line matching this fails the run")
+    parser.add_argument("--coverage", metavar="DIR",
+                        help="run the tests of the instrumented models in Verilator only, leaving "
+                             "out known issues, with their runs and coverage files in DIR")
+    parser.add_argument("--reuse", metavar="DIR",
+                        help="with --coverage, take the coverage file of a passing run in DIR "
+                             "(the folder of make test) that is newer than its model, and run "
+                             "only the other tests")
     return parser.parse_args()
 
 
@@ -122,6 +144,31 @@ def list_files(path, seen=None):
         if not word.startswith(("+", "-")):
             files.append(word)
         index += 1
+    return files
+
+
+def write_runs(directory, tests):
+    os.makedirs(directory, exist_ok=True)
+    with open(os.path.join(directory, "runs.txt"), "w", encoding="utf-8") as handle:
+        for test in tests:
+            handle.write(f"{test.name} {os.path.join(directory, test.name, 'coverage.dat')}\n")
+
+
+def covered(test):
+    return test.filelist not in UNCOVERED_LISTS
+
+
+def cover_files(test):
+    # Bind files of the cover points whose module the bench compiles
+    defined = set()
+    for path in list_files(test.filelist):
+        if path.startswith("rtl/"):
+            with open(path, encoding="utf-8", errors="replace") as handle:
+                defined |= set(re.findall(r"^\s*module\s+(\w+)", handle.read(), re.MULTILINE))
+    files = []
+    for path in sorted(glob.glob(os.path.join(COVERAGE_DIR, "*_cover.sv"))):
+        if os.path.basename(path)[:-len("_cover.sv")] in defined:
+            files.append(path)
     return files
 
 
@@ -249,13 +296,21 @@ class Runner:
             "--timescale", "1ns/1ps",
             "--x-assign", "unique", "--x-initial", "unique",
             "--skip-identical",
-            "-MAKEFLAGS", f"OPT_FAST={OPTIMIZE}", "-MAKEFLAGS", f"OPT_GLOBAL={OPTIMIZE}",
+            "-MAKEFLAGS", f"OPT_FAST={OPTIMIZE_MODEL}", "-MAKEFLAGS", f"OPT_GLOBAL={OPTIMIZE_RUNTIME}",
             "--top-module", test.top, "-f", test.filelist,
             "-Mdir", model_dir, "-o", "sim",
         ]
         try:
             if not os.path.isfile(test.filelist):
                 return f"file list {test.filelist} not found ({test.origin})", 0.0
+
+            # Take compiled objects from the cache when it is installed
+            if shutil.which(CCACHE):
+                command += ["-MAKEFLAGS", f"OBJCACHE={CCACHE}"]
+
+            # Instrument the RTL, and bind the cover points of the units the bench holds
+            if covered(test):
+                command += ["--coverage-line", "--coverage-user", COVERAGE_CONFIG] + cover_files(test)
             os.makedirs(model_dir, exist_ok=True)
 
             # Reuse the model when sources and options are unchanged
@@ -278,6 +333,13 @@ class Runner:
             f"+pb_ram_seed={test.seed}", f"+pb_test={test.name}",
         ]
         run_log = os.path.join(directory, "verilator.log")
+
+        # Write the coverage of an instrumented model into the run's folder, never an older file
+        if covered(test):
+            data = os.path.join(directory, "coverage.dat")
+            if os.path.exists(data):
+                os.remove(data)
+            run.append(f"+verilator+coverage+file+{data}")
         failure = self.result(self.call(run, run_log, deadline), run_log, "simulation")
         return failure or self.check(run_log, test)
 
@@ -308,7 +370,7 @@ class Runner:
     def run(self, test, label, template, build_failure=None):
         start = time.monotonic()
         deadline = start + self.arguments.timeout
-        directory = os.path.join(self.arguments.build_dir, test.name)
+        directory = os.path.join(self.arguments.coverage or self.arguments.build_dir, test.name)
         try:
             os.makedirs(directory, exist_ok=True)
             if build_failure:
@@ -328,7 +390,10 @@ def main():
     arguments = parse_arguments()
     patterns = [re.compile(text) for text in FAIL_PATTERNS + arguments.fail_pattern]
 
-    # Collect the simulators
+    # Collect the simulators, only Verilator for coverage
+    if arguments.coverage and (arguments.no_verilator or arguments.simulator):
+        print("--coverage runs Verilator alone, without --no-verilator or --simulator", flush=True)
+        return 2
     simulators = [] if arguments.no_verilator else [("verilator", None)]
     for entry in arguments.simulator:
         label, separator, template = entry.partition("=")
@@ -357,6 +422,37 @@ def main():
         for name in unknown:
             errors.append(("command line", f"no test named {name}"))
         tests = [test for test in tests if test.name in arguments.tests]
+    if arguments.coverage:
+        left_out = [test.name for test in tests if not covered(test) or test.known_issue]
+        tests = [test for test in tests if covered(test) and not test.known_issue]
+        print(f"coverage: {len(tests)} tests of instrumented models, {len(left_out)} left out "
+              f"(full top or known issue)", flush=True)
+
+    # Take the coverage of passing runs that make test has just made with the same models
+    reused = []
+    if arguments.coverage and arguments.reuse:
+        probe = Runner(arguments, patterns)
+        to_run = []
+        for test in tests:
+            source = os.path.join(arguments.reuse, test.name)
+            data = os.path.join(source, "coverage.dat")
+            model = os.path.join(probe.model_dir(test), "sim")
+            fresh = (os.path.isfile(data) and os.path.isfile(model)
+                     and os.path.getmtime(data) >= os.path.getmtime(model)
+                     and probe.check(os.path.join(source, "verilator.log"), test) is None)
+            if fresh:
+                target = os.path.join(arguments.coverage, test.name)
+                os.makedirs(target, exist_ok=True)
+                shutil.copy2(data, os.path.join(target, "coverage.dat"))
+                reused.append(test)
+            else:
+                to_run.append(test)
+        print(f"coverage: {len(reused)} runs of {arguments.reuse} reused, {len(to_run)} to run",
+              flush=True)
+        tests = to_run
+        if not tests and not errors:
+            write_runs(arguments.coverage, reused)
+            return 0
     if not tests and not errors:
         print(f"no tests listed in {' '.join(lists) or DEFAULT_LISTS}", flush=True)
         return 1
@@ -374,6 +470,9 @@ def main():
     models = {}
     for test in order:
         models.setdefault((test.top, test.filelist), []).append(test)
+
+    # Keep the compiler cache with the builds, so that a clean build folder starts it empty
+    os.environ.setdefault("CCACHE_DIR", os.path.abspath(os.path.join(arguments.build_dir, "ccache")))
 
     runner = Runner(arguments, patterns)
     print(f"running {len(tests)} tests in {len(simulators)} simulators, "
@@ -446,6 +545,10 @@ def main():
         else:
             passed += 1
     failed += errors
+
+    # List the coverage file of every run for the report, which fails on a missing one
+    if arguments.coverage:
+        write_runs(arguments.coverage, reused + tests)
     for name, reason in known:
         print(f"known issue (not counted): {name}: {reason}")
     for name, reason in failed:

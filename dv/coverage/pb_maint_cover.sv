@@ -1,0 +1,24 @@
+// Maintenance engine cover points
+
+// Ports take the names of the engine's own signals, which the bind connects by name
+module pb_maint_cover (
+    input logic       i_clk,
+    input logic       i_rst_n,
+    input logic [2:0] state_r,
+    input logic       walk_grow_r
+);
+
+  // Engine states in their declared order
+  localparam logic [2:0] STATE_INIT = 3'd0;
+  localparam logic [2:0] STATE_WALK = 3'd3;
+
+  c_grow_walk :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) state_r == STATE_WALK && walk_grow_r);
+  c_reset_during_init :
+  cover property (@(posedge i_clk) i_rst_n ##1 !i_rst_n && state_r == STATE_INIT);
+  c_reset_during_walk :
+  cover property (@(posedge i_clk) i_rst_n ##1 !i_rst_n && state_r == STATE_WALK);
+
+endmodule
+
+bind pb_maint pb_maint_cover u_cover (.*);
