@@ -152,4 +152,37 @@ class pb_top_apb;
     value[pb_regs_map_pkg::CTRL_MEM_FILL_EN_LSB] = mem_fill;
     write(pb_regs_map_pkg::REG_CTRL, value);
   endtask
+
+  // MAINT_CMD word of one command
+  function logic [31:0] maint_word(pb_maint_op_e op, int bank, int set, int way);
+    logic [31:0] command;
+    command = '0;
+    command[pb_regs_map_pkg::MAINT_CMD_OP_LSB+:pb_regs_map_pkg::MAINT_CMD_OP_W] = op;
+    command[pb_regs_map_pkg::MAINT_CMD_BANK_LSB+:pb_regs_map_pkg::MAINT_CMD_BANK_W] = pb_regs_map_pkg::MAINT_CMD_BANK_W'(bank);
+    command[pb_regs_map_pkg::MAINT_CMD_SET_LSB+:pb_regs_map_pkg::MAINT_CMD_SET_W] = pb_regs_map_pkg::MAINT_CMD_SET_W'(set);
+    command[pb_regs_map_pkg::MAINT_CMD_WAY_LSB+:pb_regs_map_pkg::MAINT_CMD_WAY_W] = pb_regs_map_pkg::MAINT_CMD_WAY_W'(way);
+    return command;
+  endfunction
+
+  // Write a maintenance command without waiting; PSLVERR means it was refused
+  task maint_try(pb_maint_op_e op, int bank, int set, int way, output bit refused);
+    logic [31:0] unused;
+    access (1'b1, pb_regs_map_pkg::REG_MAINT_CMD, maint_word(op, bank, set, way), unused, refused);
+  endtask
+
+  // Poll MAINT_STATUS until DONE, counting the reads that saw BUSY
+  task maint_wait(string what, int polls_max, output logic [31:0] status, output int busy_reads);
+    busy_reads = 0;
+    for (int poll = 0; poll < polls_max; poll++) begin
+      read(pb_regs_map_pkg::REG_MAINT_STATUS, status);
+      if (status[pb_regs_map_pkg::MAINT_STATUS_DONE_LSB]) begin
+        if (status[pb_regs_map_pkg::MAINT_STATUS_BUSY_LSB])
+          fail($sformatf("%s: MAINT_STATUS reads DONE and BUSY together", what));
+        if (status[pb_regs_map_pkg::MAINT_STATUS_ERROR_LSB]) fail($sformatf("%s ended with ERROR", what));
+        return;
+      end
+      busy_reads += status[pb_regs_map_pkg::MAINT_STATUS_BUSY_LSB];
+    end
+    fail($sformatf("%s not done after %0d reads of MAINT_STATUS", what, polls_max));
+  endtask
 endclass
