@@ -79,6 +79,11 @@ engine has finished. When the engine finishes it sets ``DONE``, and it also sets
 command failed. Both stay set until you write 1 to them or the next command is accepted.
 ``MAINT_CMD`` reads back the last accepted command.
 
+``FLUSH_ALL`` and ``FLUSH_SET_WAY`` write back modified lines, take every L1 and SVB copy of the
+flushed lines back, and leave the flushed entries invalid. The log ways hold no cached lines, so a
+flush leaves the log lines in place and readable, and ``FLUSH_SET_WAY`` on a log way has no
+effect. The completion is seen only in ``MAINT_STATUS``. ``o_irq`` carries the error log alone.
+
 Resizing the logs
 ~~~~~~~~~~~~~~~~~
 
