@@ -55,6 +55,16 @@ class pb_top_log_epoch;
     return addr.size() <= (written + lines) * LOG_ENTRIES_PER_LINE;
   endfunction
 
+  // Readable by the window of the writer, which moves onto the next line of the share as soon as
+  // the previous one is full. A line of the last lap stops being readable then, so a line of a
+  // one-line share never is
+  function bit surely_readable(int seq);
+    int written;
+    if (!readable(seq)) return 0;
+    written = seq / LOG_ENTRIES_PER_LINE;
+    return addr.size() < (written + lines) * LOG_ENTRIES_PER_LINE;
+  endfunction
+
   // Cycle at which the line of entry seq was filled, or -1
   function longint full_time(int seq);
     int written;
@@ -203,6 +213,10 @@ class pb_top_stream_ref;
   bit stream_en[NUM_CORES];
   bit mem_fill;
 
+  // Cores whose writer may drop reports, so that their log holds only some of the reports and
+  // its entries sit at other places than the model's
+  bit lossy[NUM_CORES];
+
   // Logs, newest epoch last, and the index updates of every line
   pb_top_log_epoch epochs[NUM_CORES][$];
   int epoch_count;
@@ -259,6 +273,7 @@ class pb_top_stream_ref;
       share_lines[core] = 0;
       log_en[core] = 0;
       stream_en[core] = 0;
+      lossy[core] = 0;
       epochs[core].delete();
       tracks[core].delete();
       blocks[core].delete();
@@ -305,6 +320,14 @@ class pb_top_stream_ref;
   function void set_log_en(int core, bit enable);
     log_en[core] = enable;
     refresh_activity(core);
+  endfunction
+
+  // A share so small, or acknowledgments so slow, that the writer may drop reports
+  function void set_lossy(int core, bit value);
+    lossy[core] = value;
+    if (value) begin
+      foreach (tracks[core][i]) tracks[core][i].strict = 0;
+    end
   endfunction
 
   function void set_log_ways(int ways);
@@ -415,7 +438,7 @@ class pb_top_stream_ref;
       blocks_consumed++;
       return;
     end
-    if (!explained(core, addr, 1)) begin
+    if (!explained(core, addr, 1) && !in_lossy_log(addr)) begin
       streamed_unexplained++;
       fail($sformatf(
            "core %0d fetch of line %0h at cycle %0d is streamed, but no stream of the core could have prefetched it",
@@ -435,6 +458,20 @@ class pb_top_stream_ref;
       if (tracks[core][i].in_window(addr, WINDOW_SLACK + tracks[core][i].consumed, seq)) begin
         if (credit) tracks[core][i].consumed++;
         return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  // A log that lost reports may send a stream anywhere along it, so a line it holds explains a
+  // streamed answer
+  function bit in_lossy_log(pb_line_addr_t addr);
+    for (int core = 0; core < NUM_CORES; core++) begin
+      if (!lossy[core]) continue;
+      foreach (epochs[core][e]) begin
+        pb_top_log_epoch epoch;
+        epoch = epochs[core][e];
+        foreach (epoch.addr[i]) if (epoch.addr[i] == addr) return 1;
       end
     end
     return 0;
@@ -581,7 +618,8 @@ class pb_top_stream_ref;
         if (!owner_epochs[e].readable(seq) || owner_epochs[e].addr[seq] != addr) continue;
         if (owner_epochs[e].damaged.exists(found[c].log_line)) continue;
         strict = settled && newest_sure && c == 0 && owner_strict[e]
-            && owner_epochs[e].full_time(seq) + SETTLE <= t0;
+            && owner_epochs[e].full_time(seq) + SETTLE <= t0
+            && owner_epochs[e].surely_readable(seq) && !lossy[owner_epochs[e].core];
         track = new(core, track_count++, addr, owner_epochs[e], seq, now, strict);
         track.sole = found.size() == 1 && owner_epochs.size() == 1;
         tracks[core].push_back(track);
@@ -618,7 +656,7 @@ class pb_top_stream_ref;
     longint full;
     first = track.need_line * LOG_ENTRIES_PER_LINE;
     full  = track.epoch.full_time(first);
-    if (full < 0 || full + SETTLE > now || !track.epoch.readable(first)) track.strict = 0;
+    if (full < 0 || full + SETTLE > now || !track.epoch.surely_readable(first)) track.strict = 0;
   endfunction
 
   function void touch_slot(pb_top_stream_track track, longint now);
