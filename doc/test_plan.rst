@@ -76,11 +76,11 @@ list passed at its listed seed in both simulators.
      - Directed and random tests of the bank testbench, listed below
      - Passes
    * - ``dv/stream/tests.txt``
-     - Directed and random tests of the SVB and stream engine unit bench
-     - Passes, except ``rt_stream_5`` (``known-issue``)
+     - Directed and random tests of the stream testbench, listed below
+     - Passes
    * - ``dv/top/tests.txt``
      - Tests of the top-level testbench, listed below
-     - Passes, except the ten tests marked ``known-issue``, which *Known
+     - Passes, except the eleven tests marked ``known-issue``, which *Known
        issues* lists with their reasons
 
 Tests named in this plan but in no list are planned and not written yet.
@@ -99,6 +99,18 @@ with random backpressure. It reaches the RAM models to inject single-bit,
 double-bit and stuck-bit errors. This is the place for pipeline hazards, MSHR
 and tracker limits, tag errors and the writeback rules, because the inputs can
 be timed to the cycle.
+
+Stream testbench
+~~~~~~~~~~~~~~~~
+
+The stream testbench connects the SVB and the stream engine of one core. It
+plays the core port, which looks up, claims and kills lines and takes the
+answers with random backpressure, and the bank side, which answers log reads
+and prefetches with random latency, drops and poison. A log model holds the
+shares, windows and log lines of all four cores, and a test can mark a line
+bad or change its core number or lap bit. A reference model of the pair is
+stepped every cycle and checks the outputs, and at the end of each test it
+compares the event counts of the pair with its own.
 
 Top-level testbench
 ~~~~~~~~~~~~~~~~~~~
@@ -279,12 +291,12 @@ whose name ends in ``_bank``. DR-13 and DR-14 are covered by
      - bank, top
      - DR-1. Same-line pairs a few cycles apart: write then prefetch, miss
        then miss, write then fetch
-     - Bank passes, top known issue
+     - Both pass
    * - ``tc_same_line_after_fill``
      - top
      - A store right behind a shared fill of the same line while the fabric
        holds off CompAcks, one fabric transaction per line
-     - Known issue
+     - Passes
    * - ``tc_miss_miss_same_line``
      - bank
      - DR-1 model case. Two ReadShared misses of one line a cycle apart
@@ -297,11 +309,18 @@ whose name ends in ``_bank``. DR-13 and DR-14 are covered by
      - bank
      - PM-1. The owner's fetch and another core's ReadShared a cycle apart
      - Passes
+   * - ``tc_replay_miss_same_line``
+     - bank
+     - A ReadUnique that joined a ReadShared miss misses again on the shared
+       fill and takes a second MSHR of the line while fetches still wait to
+       replay on the first. A CboClean and an external SnoopShared meet the
+       first read. Each line is read from the fabric exactly twice
+     - Passes
    * - ``tc_svb_hit_vs_invalidate``
      - top
      - DR-2. SVB hit with an InvalidateI of the same line in each cycle before
        the first beat
-     - Known issue
+     - Passes
    * - ``tc_victim_under_snoop``
      - bank
      - DR-3. External snoop on an owned line and a same-set miss that would
@@ -318,9 +337,10 @@ whose name ends in ``_bank``. DR-13 and DR-14 are covered by
        wrapped share
      - Planned
    * - ``tc_svb_poison``
-     - top
-     - DR-6. A poisoned line streamed into the SVB and fetched
-     - Planned
+     - stream
+     - DR-6. Streamed lines with poisoned granules, returned through hits and
+       through claims of pending entries
+     - Passes
    * - ``tc_stuck_tag_bit``
      - bank
      - DR-7. Stuck correctable tag bit under traffic to its set, hard error
@@ -335,10 +355,19 @@ whose name ends in ``_bank``. DR-13 and DR-14 are covered by
      - top
      - DR-8. Log way grown through the registers under traffic
      - Planned
+   * - ``tc_log_grow_live``
+     - top
+     - Logs grown from one way to two with GROW_LOG while every core logs and
+       streams. ``LOG_STATUS.WAYS`` changes only when the command ends and
+       ``PENDING`` reads 1 meanwhile. Each set filled with modified data in
+       every allocatable way reads a line from the fabric again, and cores
+       whose shares move into the new way write log lines and get streamed
+       fetches
+     - Passes
    * - ``tc_reset_reads_outstanding``
      - top
      - DR-9. Reset with fabric reads outstanding
-     - Known issue
+     - Passes
    * - ``tc_stray_fabric_response``
      - bank
      - DR-9. Reset with reads outstanding, then read data and completions for
@@ -361,7 +390,7 @@ whose name ends in ``_bank``. DR-13 and DR-14 are covered by
    * - ``tc_writeback_throughput``
      - top
      - DR-15. Copy loop with modified victims, fabric utilization reported
-     - Known issue
+     - Passes
    * - ``tc_reread_writeback_buffer``
      - bank
      - SR-1. Re-read of a line whose WriteBack or Evict is outstanding
@@ -380,6 +409,15 @@ whose name ends in ``_bank``. DR-13 and DR-14 are covered by
      - SR-2 model case. The cluster's WriteBack reaches the home after
        another agent took the line
      - Passes
+   * - ``tc_second_snoop_bank``, ``tc_second_snoop``
+     - bank, top
+     - A modified line whose WriteBack the owning core holds back is snooped
+       twice, by fetches, loads, stores, Cbo operations and external snoops.
+       The core gives its data to the first snoop only and answers the second
+       without data. A core that stored to the line in between writes it
+       back before the held WriteBack goes out, and the line then reads its
+       newest value
+     - Both pass
    * - ``tc_cmo_outstanding_snoop``
      - bank
      - SR-3. External snoops and core requests while a maintenance request is
@@ -402,24 +440,24 @@ whose name ends in ``_bank``. DR-13 and DR-14 are covered by
    * - ``tc_one_core``
      - top
      - One core, fetch and data traffic end to end
-     - Known issue
+     - Passes
    * - ``tc_svb_store_held``
      - top
      - Another core's ReadUnique and Upgrade of lines held valid in an SVB.
        The SVB copies are invalidated and counted, the next fetches return
        the new values without ``streamed``, and untouched lines still stream
-     - Known issue
+     - Passes
    * - ``tc_svb_snoop_held``
      - top
      - External SnoopUnique to a line held valid in an SVB, and a SnoopShared
        to another that stays in the SVB
-     - Known issue
+     - Passes
    * - ``tc_prefetch_store_race``, ``tc_prefetch_snoop_race``
      - top
      - A store of another core, or an external write, to a line whose
        prefetch is in flight, at offsets of 0 to 46 cycles after the stream
        starts
-     - Known issue
+     - Passes
    * - ``tc_stale_pointer_wrap``
      - top
      - Pointers into a four-line share that other lines have overwritten on
@@ -427,20 +465,20 @@ whose name ends in ``_bank``. DR-13 and DR-14 are covered by
        no prefetch is issued, and only blocks that earlier streams left valid
        in the SVB are streamed. Then a twenty-line loop wraps the share again
        and again and must be streamed
-     - Known issue
+     - Passes
    * - ``tc_stale_pointer_resize``
      - top
      - Logs shrunk, grown and disabled through the registers while four cores
        stream. A share left past the capacity is reported, the sets of its
        next log lines are filled with data that must stay intact, and the
        moved shares start afresh
-     - Known issue
+     - Passes
    * - ``tc_log_double_error``
      - top
      - Double-bit errors in every written log line of a core. Streams reading
        them end, ``LOG_BAD`` and the ending are counted, ``LOG_DOUBLE`` is
        reported and no fetch is poisoned
-     - Known issue
+     - Passes
    * - ``tc_demand_meets_prefetch_mshr_bank``
      - bank
      - Demand miss joining a prefetch MSHR before and after its request is
@@ -454,7 +492,7 @@ whose name ends in ``_bank``. DR-13 and DR-14 are covered by
        lines are served by the stream. The core waits 60 cycles after each
        miss, because the stream pauses after every entry whose hit bit is
        clear until that block is used
-     - Known issue
+     - Passes
    * - ``tc_stream_reset``
      - top
      - Reset with the streams of all four cores active, requests in the
@@ -462,37 +500,54 @@ whose name ends in ``_bank``. DR-13 and DR-14 are covered by
        is allocated and nothing is streamed until software brings streaming
        up again. After that streams are allocated, answers are streamed, and
        the counters, which the reset cleared, match the answers seen since
-     - Known issue
+     - Passes
    * - ``tc_reset_alone_bank``, ``tc_reset_alone``
      - bank, top
      - Reset pulses of one and several cycles with no traffic. Outputs low,
        credits only after the walk
-     - Bank passes, top known issue
+     - Both pass
    * - ``tc_reset_mid_traffic_bank``, ``tc_reset_mid_traffic``
      - bank, top
      - Reset at random cycles under mixed traffic, the models reset with the
        block
-     - Bank passes, top known issue
+     - Both pass
    * - ``tc_first_cycle_access_bank``, ``tc_first_cycle_access``
      - bank, top
      - A request in the first cycle it is allowed after each reset, on each
        channel
-     - Bank passes, top known issue
+     - Both pass
    * - ``tc_fetch_vs_store``
      - top
      - Fetch and ReadUnique of one line from two cores in each relative
        timing
-     - Known issue
+     - Passes
    * - ``tc_data_ops_bank``, ``tc_data_ops``
      - bank, top
      - Each data operation and its answer, grant rules, Upgrade from a former
        sharer, WriteBack from a former owner
-     - Bank passes, top known issue
+     - Both pass
+   * - ``tc_shared_no_copy``
+     - bank
+     - ReadShared of a line that the fabric granted Shared and its holder
+       dropped silently, by that core and by another, answered Shared. A line
+       granted Unique and dropped is granted Unique again to its only former
+       holder
+     - Passes
    * - ``tc_cbo_ops_bank``, ``tc_cbo_ops``
      - bank, top
      - CboClean, CboFlush and CboInval on lines in each state, modified data
        discarded by CboInval
-     - Bank passes, top known issue
+     - Both pass
+   * - ``tc_cbo_race``
+     - top
+     - Four cores stream the trace with data traffic and Cbo operations.
+       Each Cbo first meets a line in each of eight states and must make one
+       maintenance request and write modified data only for CboClean and
+       CboFlush. CboClean leaves the copies without an owner, and CboFlush
+       and CboInval remove the line from the cluster. Then 144 rounds put a
+       Cbo of one core, a store, a load and a fetch of the other three and an
+       external read or write on one line within four cycles
+     - Passes
    * - ``tc_ext_snoop_states``
      - bank
      - SnoopShared and SnoopUnique against each line state of the snoop table,
@@ -503,10 +558,35 @@ whose name ends in ``_bank``. DR-13 and DR-14 are covered by
      - Log reads and writes with and without a log way, a full set that never
        takes the log way
      - Passes
-   * - ``tc_log_shrink_under_traffic``
+   * - ``tc_log_shrink_live``
      - top
-     - Log way removed with log reads and writes in flight
-     - Planned
+     - Logs shrunk from two ways to one while logs are written and read.
+       Core 3 moves below the smaller capacity and core 2 stops logging, so
+       its streams on pointers into the removed way end without a prefetch.
+       The removed way then takes data, and cores 2 and 3 log and stream in
+       new shares
+     - Known issue
+   * - ``tc_log_disable_live``
+     - top
+     - Logging and streaming turned off and both log ways removed under
+       traffic. No stream, log entry or log write is counted and all sixteen
+       ways hold data. After two grows and new shares every core logs and
+       streams again
+     - Passes
+   * - ``tc_log_small_share``
+     - top
+     - Core 0 logs into a one-line share, then into a two-line share whose
+       banks the other cores keep busy with hits. Every report is counted as
+       logged or dropped, and the log lines written match the entries. In
+       the one-line share at most a quarter of the reports is dropped, and
+       streams end without a prefetch
+     - Passes
+   * - ``tc_log_share_to_one_line``
+     - top
+     - The share of a streaming core moved to one line elsewhere while its
+       streams follow the old share, whose lines past the writer were never
+       written and must not be streamed. No error may be reported
+     - Known issue
    * - ``tc_walk_flush_bank``
      - bank
      - Set flushes under traffic, every line of the set leaves the cluster
@@ -516,7 +596,29 @@ whose name ends in ``_bank``. DR-13 and DR-14 are covered by
      - top
      - Set/way flush of the whole cache after traffic, memory checked line
        by line
-     - Known issue
+     - Passes
+   * - ``tc_flush_range_streaming``
+     - top
+     - FLUSH_SET_WAY of every way of four sets that hold the newest log lines
+       of core 0, while the cores stream and store. Lines left there in
+       several states reach memory and leave the cluster, no log line is
+       written back as data, and the next access of each reads the fabric.
+       The streams go on over the flushed log lines. The sets of lines held
+       in the SVBs are flushed as well, and each holder gets an InvalidateI
+     - Passes
+   * - ``tc_flush_all_streaming``
+     - top
+     - FLUSH_ALL while four cores stream and store with external snoops, then
+       FLUSH_ALL for power-down once the cores stop. No L1 keeps a line, and
+       memory holds every written line and the trace. A third FLUSH_ALL of
+       the empty cache makes no fabric request, and the log ways stay
+     - Passes
+   * - ``tc_maint_busy``
+     - top
+     - Commands written under traffic while a FLUSH_ALL or a GROW_LOG runs
+       are refused with PSLVERR and leave ``MAINT_CMD`` as it was. The grow
+       then ends with ``PENDING`` seen, and every core logs and streams again
+     - Passes
    * - ``tc_aging``
      - bank
      - Low queue starved by demand, head served after joining the demand round
@@ -539,16 +641,141 @@ whose name ends in ``_bank``. DR-13 and DR-14 are covered by
      - bank, top
      - Single and double-bit data errors and poisoned fills, poison on each
        response path
-     - Bank passes, top known issue
-   * - ``tc_config_errors``
+     - Both pass
+   * - ``tc_error_log_capture``
      - top
-     - Empty way mask and oversized log share
-     - Planned
+     - The first error is recorded whole and later ones are counted with
+       ``OVERFLOW`` set. A report near a release is recorded or counted, never
+       lost. Each kind is then recorded in turn: tag and data errors, a
+       poisoned fill, a stray completion, a snoop answer that no snoop asked
+       for, an empty way mask, log enables whose shares do not fit,
+       double-bit errors in log lines, and a stuck tag bit reported as hard
+     - Passes
+   * - ``tc_error_interrupt``
+     - top
+     - ``o_irq`` against ``ERR_IRQ_ENABLE`` and ``ERR_IRQ_STATUS``. A kind seen
+       while masked raises the pin once enabled, the pin follows the enable
+       and drops when its status bit is written with 1, and a new error
+       raises it again. A maintenance command does not raise it, and reset
+       clears the status and the enables
+     - Passes
+   * - ``tc_error_counters``
+     - top
+     - Data and code traffic with Cbo operations, evictions, external snoops,
+       stream prefetches, stray read data and completions, then errors
+       injected in every bank. The bank and fabric interface counters and
+       ``ERR_COUNT`` match the counts taken at the ports, and
+       ``CTRL.COUNT_CLEAR`` clears them
+     - Passes
    * - ``tc_registers``
      - top
      - Reset values of the identification registers, an unmapped address
        answered with PSLVERR
-     - Known issue
+     - Passes
+   * - ``tc_svb_hit_latency``
+     - stream
+     - A stream fills the SVB, then isolated hits and hits every second cycle
+       each give beat 0 two cycles after the lookup, four on the pins
+     - Passes
+   * - ``tc_svb_claim``
+     - stream
+     - DR-4, DR-12. Fetches claim pending entries, a claimed line is not
+       claimed twice, and claimed data waits while every cycle has a lookup
+     - Passes
+   * - ``tc_svb_kill_states``
+     - stream
+     - InvalidateI of a valid entry, a pending one with late data and a late
+       drop, a claimed one, and a claimed one that holds its data
+     - Passes
+   * - ``tc_svb_kill_vs_lookup``
+     - stream
+     - DR-2. InvalidateI and lookup of one line in one cycle for valid,
+       pending and claimed entries, and a kill beside a hit on another line
+     - Passes
+   * - ``tc_svb_claim_drop``
+     - stream
+     - DR-4. Fetches claim four held entries, two of whose prefetches are
+       dropped, and each fetch of a dropped block is resent once under
+       backpressure
+     - Passes
+   * - ``tc_svb_lru``
+     - stream
+     - Replaced streams fill all 32 entries, further streams replace valid
+       blocks in least recently used order and no pending or claimed one, and
+       with every entry pending the allocation waits
+     - Passes
+   * - ``tc_svb_fill_and_hit``
+     - stream
+     - DR-11. Four streams fill the SVB while lookups hit at the pin rate, at
+       least 600 hits in 3,000 cycles
+     - Passes
+   * - ``tc_stream_follow``
+     - stream
+     - A stream follows a log four blocks ahead to the end of its share and
+       ends there once
+     - Passes
+   * - ``tc_stream_pause``
+     - stream
+     - A clear hit bit pauses the stream until that block is consumed.
+       Consuming another block does not resume it, and a paused block that is
+       invalidated leaves it paused
+     - Passes
+   * - ``tc_stream_check_fail``
+     - stream
+     - DR-5. Streams end on an entry that differs from the miss, a bad first
+       or later line, a line of another core or lap, and pointers to an
+       unreadable line, a line in no share and a line past the window
+     - Passes
+   * - ``tc_stream_wrap``
+     - stream
+     - DR-5, ST-2. A stream across the wrap of a share with the lap bit
+       toggled, and one that ends at the wrap because offset 0 still holds
+       the previous lap
+     - Passes
+   * - ``tc_stream_generation``
+     - stream
+     - DR-10, SR-4. Streams replaced while their first log read or four
+       dropped blocks are in flight. The replacing stream still has exactly
+       four blocks ahead
+     - Passes
+   * - ``tc_stream_skip``
+     - stream
+     - Entries whose lines are valid in the SVB are skipped and counted, and
+       a line that was killed is not skipped
+     - Passes
+   * - ``tc_stream_skip_withdrawn``
+     - stream
+     - A stream reaches a line that another stream's allocation holds, and
+       that stream is then replaced, which withdraws the allocation. No skip
+       is counted and the line is prefetched after the replacement. This is
+       the case of ``rt_stream_5``
+     - Passes
+   * - ``tc_stream_gen_alias``
+     - stream
+     - SR-4, ST-1. A block left pending while its stream is replaced four
+       times, so that the stream's generation comes round again before the
+       block is dropped
+     - Passes
+   * - ``tc_stream_read_alias``
+     - stream
+     - A log read left outstanding while its stream is replaced four times.
+       The old line returns first and must not be taken for the new stream
+     - Passes
+   * - ``tc_stream_pointer_burst``
+     - stream
+     - Pointers every second cycle, the fetch lane's rate, each stream
+       replaced again at once
+     - Passes
+   * - ``tc_stream_disable``
+     - stream
+     - Pointers while streaming is disabled start no stream, and a live
+       stream stops when streaming is disabled while its blocks still end
+     - Passes
+   * - ``tc_svb_stream_reset``
+     - stream
+     - Reset with streams, claims and fills in flight. A lookup in the first
+       cycle after it finds no entry, and streams start again
+     - Passes
 
 Random tests
 ------------
@@ -580,37 +807,65 @@ seed has a line of its own, named with a number at the end.
      - Fetches, loads, stores and Cbo operations from four cores on a small
        pool of lines, with external snoops, on seeds 1 to 3 and seed 4 in
        the reduced build
-     - Known issue
+     - Passes
    * - ``rt_top_streaming_1`` to ``_3``
      - top
      - The call-graph trace on all four cores with stores into code lines,
        external reads and writes of code and data lines and fabric
        backpressure, streaming and logging enabled, on seeds 1 to 3
-     - Known issue
+     - Passes
    * - ``rt_top_errors_1``
      - top
      - Mixed traffic with poisoned memory and single-bit errors in the tag and
        data arrays
-     - Known issue
+     - Passes
    * - ``rt_top_reset_1``, ``rt_top_reset_2``
      - top
      - Mixed traffic with resets at random cycles
-     - Known issue
+     - Passes
+   * - ``rt_top_second_snoop_1``
+     - top
+     - Four cores storing to and evicting a small pool beside code traffic,
+       with Cbo operations, WriteBacks held back for up to 200 cycles,
+       external snoops and random fabric readiness. At least 20 second
+       snoops must meet an outstanding WriteBack
+     - Passes
+   * - ``rt_top_cbo_1``, ``rt_top_cbo_2``
+     - top
+     - The traffic of ``tc_cbo_race`` with random fabric readiness, more
+       external snoops and 400 rounds of random lines, cores, Cbo operations
+       and offsets, on seeds 1 and 2
+     - Known issue (both)
+   * - ``rt_top_log_resize_1``, ``rt_top_log_resize_2``
+     - top
+     - Fourteen random steps of log grows, shrinks, shares (some of one or
+       two lines) and log and stream enables, each done as software must,
+       while every core loops over lines of its own beside data traffic, on
+       seeds 1 and 2
+     - Known issue (both)
+   * - ``rt_stream_1`` to ``_5``
+     - stream
+     - Random pointers, lookups, kills and bank answers with drops, poison
+       and backpressure over random logs, on seeds 1 to 4. From
+       ``rt_stream_2`` on, some log lines are damaged. ``rt_stream_3`` has
+       small shares, toggles streaming and resets three times.
+       ``rt_stream_5`` is the traffic of ``rt_stream_2`` on seed 13
+     - Passes
 
 Call-graph traces with hammocks come from ``dv/cases/gen_callgraph.py`` and
 from the trace class of the top testbench, which makes them at test time from
 the seed. Any trace kept as a test input is committed in ``dv/cases/`` with
-the generator that made it. Traces of RISC-V programs built with
-``gcc-riscv64-unknown-elf`` and run in an instruction-set simulator are
-planned.
+the generator that made it. The RISC-V traces of ``dv/cases/`` come from
+programs built with ``gcc-riscv64-unknown-elf`` and run in the user-mode
+emulator of QEMU, as ``dv/cases/README.rst`` describes.
 
 Measured targets
 ----------------
 
-No target has been met yet. The tests exist in ``dv/top/tests.txt`` and are
-marked ``known-issue``, and every target except the L2-hit latency needs the
-streaming units. A run of ``tc_loaded_latency`` without streaming gave a
-99th percentile of 22 cycles, which *Known issues* lists.
+The unloaded latency target is met, and ``tc_unloaded_latency`` and
+``tc_unloaded_latency_svb`` pass. The loaded latency and coverage targets are
+missed, and *Known issues* gives the figures measured. Their tests and
+``tc_log_traffic`` stay marked ``known-issue`` in ``dv/top/tests.txt``.
 
 .. list-table::
    :header-rows: 1
