@@ -26,21 +26,24 @@ Not built or not run
        gate-level reset check have not been run
      - No make target runs them yet. They are to be called from
        ``make pnr``
-   * - Line and branch coverage, the cover points and the formal proofs are
-       not in CI
-     - Every unit now runs at the top level, so they are due next. No
-       coverage target or proof has been run on the design
-   * - The maintenance engine is not tested at the top level under streaming
-       traffic: Cbo operations from every core racing stores, fetches and
-       external snoops, set/way flush of a range and of the whole cache with
-       streams active, and log grow while cores log and stream
-     - ``tc_cbo_ops``, ``tc_flush_all`` and ``tc_stale_pointer_resize`` cover
-       part of it. The rest is not written
-   * - The core model and the reference model do not yet follow the rule of
-       *Interface* for a second snoop of a line whose WriteBack is
-       outstanding (answered without data)
-     - The rule was settled in the specification after the models were
-       written, and no test makes the case
+   * - Coverage is measured on every Verilator model but the full-size top
+     - The reduced top runs the same units, and an instrumented build of the
+       full top costs more than the reduced one. Only
+       ``rt_top_coherence_small`` runs on the reduced top, so most top-level
+       tests add no coverage
+   * - Seven cover points of the test plan are not written, and ten written
+       ones are known gaps that no run hits (``dv/coverage/exclusions.txt``)
+     - The gaps are listed with their reasons in the exclusions file. Several
+       are hit only by tests that run on the uninstrumented full top
+   * - No proof is written for a single L1-D owner or for nothing lost or
+       duplicated in the MSHRs and coherence trackers. The SVB and arbiter
+       aging proofs are bounded, at 14 and 80 cycles
+     - The MSHR environment needs merge and in-flight state that its ports do
+       not show. The unbounded engine ran 15 minutes on the SVB and the
+       arbiter without closing
+   * - The bank's ``MSHR_FULL`` counter is checked at the top level only
+       against the number of cycles counted
+     - No test counts the cycles with every MSHR of a bank live on its own
    * - ``tc_stream_coverage`` runs four cores on one trace in near lockstep and
        reaches 21.1 % coverage of opportunity misses
      - The newest index pointer often points at the end of another core's log
@@ -57,15 +60,16 @@ Timing
    * - Issue
      - Reason
    * - The full-size top misses 450 MHz at the slow corner with a worst slack
-       of -503.3 ps and a total negative slack of -230,044 ps, measured by
-       ``make synth``. The layout estimate misses by 28 ps. One bank alone
-       meets the clock with +17.3 ps (``make synth-bank``)
-     - The worst paths run inside the banks, from an MSHR entry's kind through
-       the lane reservation and the A-stage issue into the tag RAM row address
-       registers. The same paths close when the bank is synthesized alone, so
-       the difference comes from how synthesis treats the larger design. Two
-       attempts were made on the bank's timing, and further changes on this
-       path moved the slack by tens to hundreds of picoseconds either way
+       of -230.5 ps and a total negative slack of -44,672 ps, measured by
+       ``make synth``. The layout estimate meets the clock with +57 ps. One
+       bank alone meets it with +11.1 ps (``make synth-bank``)
+     - The worst paths run inside the banks, about 45 logic levels from an
+       MSHR entry through the arbiter's issue decision into the tag RAM issue
+       address, with nets of 20 to 40 loads on small cells. The second attempt
+       gave the top the cells' transition limit that the bank constraints
+       already had (from -503.3 ps) and tried the bank as a block synthesized
+       on its own (-267.4 ps, not kept). No RTL pipelining change was made
+       in this attempt
 
 Missed targets
 --------------
@@ -122,24 +126,26 @@ target. A test stays marked until it has passed in both simulators.
        ``tc_stream_coverage_riscv``, ``tc_stream_coverage``
      - The design misses the target, as given above. ``tc_log_traffic``
        meets its own target (6.2 % log traffic)
-   * - ``rt_top_errors_1``
-     - The test flips one bit of each data RAM row to make correctable
-       errors, and at seed 1 it now flips bit 0 of granules that hold
-       poisoned data. Both simulators then return the granule with two bits
-       changed and the poison lost, which is the limitation of the poison code
-       given below. The test has to keep its flips off poisoned granules, or
-       the code has to change
-   * - ``tc_stale_pointer_wrap``
-     - In Verilator a stream on a stale pointer issued one prefetch where the
-       test expects none. It passes in the second simulator. Not analysed yet
-   * - ``rt_top_streaming_1`` to ``_3`` and ``tc_log_traffic``
-     - They pass in the second simulator. In Verilator the trace reader did
-       not read a line without a count, which is now fixed, and they have not
-       been run in Verilator since
-   * - ``rt_stream_5`` (stream unit bench, seed 13)
-     - In Verilator the stream engine counts a skip for line 2000000a41 at
-       cycle 7857, which the SVB no longer held in any state but killed, so
-       the line is never prefetched. It passes in the second simulator
+   * - ``tc_log_traffic``
+     - It passes in the second simulator (6.2 % log traffic). In Verilator the
+       stream model finds a streamed fetch of line 1400b0 of core 1 at cycle
+       259059 that no stream of the core could have prefetched
+   * - ``rt_top_cbo_1`` and ``rt_top_cbo_2``
+     - A line hangs after a CboClean meets a ReadShared, a ReadUnique, a
+       fetch and a fabric snoop of the same line within a few cycles. Both
+       fabric reads are filled and acknowledged, and no core request of the
+       line is answered after them (line 102e04 at seed 1 in the second
+       simulator, line 102e06 at seed 2 in Verilator)
+   * - ``tc_log_share_to_one_line``, ``rt_top_log_resize_1`` and
+       ``rt_top_log_resize_2``
+     - When a core's share is moved while it logs and streams, a stream that
+       still follows the old share reads a line that no writer has written,
+       and the block reports ``ERR_LOG_DOUBLE``. The stream judges the line
+       against the window of the new share
+   * - ``tc_log_shrink_live``
+     - It passes in the second simulator. Its count of ended streams was
+       loosened for counters read one at a time under traffic, and the
+       changed test has not yet run in Verilator
 
 CI
 --
@@ -150,11 +156,13 @@ CI
 
    * - Issue
      - Reason
-   * - ``.ci/run`` took about 30 minutes on an eight-core machine, past its
-       aim of ten
-     - Verilator builds the full top testbench in about 15 minutes with eight
-       compile jobs and the reduced top in about 10, and every test runs in
-       both simulators
+   * - ``.ci/run`` took about 30 minutes on an eight-core machine, before
+       coverage and the proofs joined it, against an aim of half an hour with
+       them
+     - Verilator built the full top testbench in about 9 minutes with four
+       compile jobs on a loaded machine after its C++ files were made fewer
+       and larger and compiled at ``-O1``, and every test runs in both
+       simulators
 
 Mutants
 -------
@@ -165,12 +173,6 @@ Mutants
 
    * - Issue
      - Reason
-   * - Mutant M38 in the log writer is waived
-     - It changes the writer only while as many lines wait for their
-       acknowledgment as the share holds less one, or for a share of one line.
-       No top-level test holds acknowledgments back that long or programs a
-       one-line share, so a directed test of small shares is still to be
-       written
    * - Mutant M23 left the table
      - Its line in the tag pipeline is gone since the bank was retimed
 
@@ -189,11 +191,6 @@ Found by probes
        every bank queue does since the bank was retimed. A walk step retired
        one cycle after issue halves it, but cost 54 ps on the arbitration
        path, so it was not kept
-   * - ``pb_tag_ram`` and ``pb_data_ram`` tile their macros themselves, with
-       a register for the address of each macro row
-     - Synthesis needs those registers to meet the clock, and the shared RAM
-       wrappers have no option for them yet. The tiling is repeated there
-       until the wrappers take it
 
 Simulator workarounds
 ---------------------
