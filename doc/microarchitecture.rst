@@ -714,6 +714,11 @@ entry still holds one of the stream's blocks, because a 2-bit generation
 repeats after four replacements. A waiting SVB request whose stream was
 replaced or ended is withdrawn.
 
+A stream number has at most one log read in flight. A read outlives the
+replacement of its stream, and the generation repeats after four
+replacements, so the first read of a new stream waits until any earlier read
+of that stream number is back.
+
 A stream that ends is counted once by its cause.
 
 .. list-table::

@@ -332,6 +332,8 @@ package pb_stream_tb_pkg;
     pb_stream_occ all_occs[$];
     bit never_used[STREAMS];
     int gen_known[STREAMS];
+    bit read_busy[STREAMS];
+    pb_stream_occ read_owner[STREAMS];
     pb_expected_prefetch_t expected_prefetches[$];
     bit low_held;
     pb_bank_req_t low_last;
@@ -457,6 +459,8 @@ package pb_stream_tb_pkg;
         previous[s] = null;
         never_used[s] = 1;
         gen_known[s] = -1;
+        read_busy[s] = 0;
+        read_owner[s] = null;
       end
       foreach (unbound[i]) leftover(unbound[i]);
       unbound.delete();
@@ -1392,6 +1396,16 @@ package pb_stream_tb_pkg;
       int s;
       s = int'(id.stream);
       n_log_read++;
+
+      // A read outlives the replacement of its stream, and the generation repeats after four, so
+      // a stream number has one read in flight and its owner takes the line
+      if (read_busy[s]) begin
+        pb_stream_report::error($sformatf(
+                                "log read of line %0d by stream %0d while its earlier read is in flight",
+                                req.log_line, s));
+      end
+      read_busy[s] = 1;
+      read_owner[s] = null;
       if (id.entry != '0) begin
         pb_stream_report::error($sformatf("log read of line %0d with entry %0d in its id",
                                           req.log_line, id.entry));
@@ -1487,6 +1501,7 @@ package pb_stream_tb_pkg;
       end
       occ.read_needed = 0;
       occ.read_outstanding = 1;
+      read_owner[s] = occ;
     endfunction
 
     function string fifo_text(pb_stream_occ occ);
@@ -1659,6 +1674,7 @@ package pb_stream_tb_pkg;
       pb_prefetch_id_t id;
       pb_prefetch_id_t id0;
       pb_stream_occ occ;
+      pb_stream_occ owner;
       pb_log_data_t line;
       bit bad;
       id = pb_prefetch_id_t'(beat.id);
@@ -1676,8 +1692,15 @@ package pb_stream_tb_pkg;
       line = {beat.data, log_beat0.data};
       bad = beat.log_bad || log_beat0.log_bad;
       if (bad) n_log_bad_any++;
+      owner = read_owner[id.stream];
+      if (!read_busy[id.stream]) begin
+        pb_stream_report::error($sformatf("log line for stream %0d, which has no read in flight",
+                                          id.stream));
+      end
+      read_busy[id.stream] = 0;
+      read_owner[id.stream] = null;
       occ = occ_by_stream[id.stream];
-      if (occ == null || occ.gen != int'(id.gen) || !occ.read_outstanding ||
+      if (occ == null || occ != owner || occ.gen != int'(id.gen) || !occ.read_outstanding ||
           occ.phase inside {OCC_DEAD, OCC_ENDED}) begin
         return;
       end
@@ -1902,6 +1925,7 @@ package pb_stream_tb_pkg;
     pb_answer_kind_e kind;
     logic [REQ_ID_W-1:0] id;
     pb_line_addr_t addr;
+    int log_line;
     pb_log_data_t data;
     pb_line_poison_t poison;
     bit log_bad;
@@ -1919,6 +1943,7 @@ package pb_stream_tb_pkg;
     int ack_percent;
     bit hold_all;
     bit hold_line[pb_line_addr_t];
+    bit hold_log[int];
     bit drop_line[pb_line_addr_t];
     pb_line_poison_t poison_line[pb_line_addr_t];
     bit sending;
@@ -1962,6 +1987,7 @@ package pb_stream_tb_pkg;
       answer.ready = pb_stream_report::cycle + $urandom_range(latency_max, latency_min);
       answer.id = req.id;
       answer.addr = req.addr;
+      answer.log_line = int'(req.log_line);
       answer.log_bad = 0;
       answer.poison = '0;
       if (req.op == RQ_LOG_READ) begin
@@ -1993,7 +2019,8 @@ package pb_stream_tb_pkg;
       if ($urandom_range(99) < gap_percent) return;
       foreach (answers[i]) begin
         if (answers[i].ready <= pb_stream_report::cycle &&
-            !(answers[i].kind != ANSWER_LOG && (hold_all || hold_line.exists(answers[i].addr)))) begin
+            !(answers[i].kind != ANSWER_LOG && (hold_all || hold_line.exists(answers[i].addr))) &&
+            !(answers[i].kind == ANSWER_LOG && hold_log.exists(answers[i].log_line))) begin
           current = answers[i];
           answers.delete(i);
           valid = 1;
@@ -2007,6 +2034,7 @@ package pb_stream_tb_pkg;
         ack.kind = ANSWER_ACK;
         ack.id = REQ_ID_W'($urandom());
         ack.addr = '0;
+        ack.log_line = 0;
         ack.data = '0;
         ack.poison = '0;
         ack.log_bad = 0;

@@ -563,6 +563,7 @@ module tb_pb_stream #(
     bank.gap_percent = 0;
     bank.hold_all = 0;
     bank.hold_line.delete();
+    bank.hold_log.delete();
     wait_idle();
     ref_model.final_check(stream_en);
     ref_model.compare_events();
@@ -1173,6 +1174,37 @@ module tb_pb_stream #(
     finish();
   endtask
 
+  task automatic tc_stream_read_alias();
+    int first_line;
+    int last_line;
+    $display("[%0d] log read left outstanding while its stream is replaced four times", cycle);
+    standard_logs();
+    bank.latency_min = 2;
+    bank.latency_max = 4;
+
+    // Stream 0 takes every fourth pointer, so the fifth one brings its generation back
+    first_line = 10;
+    last_line = 14;
+    bank.hold_log[first_line] = 1;
+    bank.hold_log[last_line] = 1;
+    for (int round = 0; round <= 4; round++) begin
+      for (int core = 0; core < NUM_CORES; core++) begin
+        if (round == 4 && core != 0) break;
+        start_stream(core * 64 + first_line + round, 0);
+        step(6);
+      end
+    end
+    step(10);
+
+    // The old line comes back first and must not be taken for the new one
+    $display("[%0d] old log line returned", cycle);
+    bank.hold_log.delete(first_line);
+    step(20);
+    bank.hold_log.delete(last_line);
+    wait_issued(last_line, BLOCKS_AHEAD);
+    finish();
+  endtask
+
   task automatic tc_stream_skip();
     pb_line_addr_t shared[4];
     $display("[%0d] entries already in the SVB are skipped", cycle);
@@ -1515,6 +1547,7 @@ module tb_pb_stream #(
       "tc_stream_skip": tc_stream_skip();
       "tc_stream_skip_withdrawn": tc_stream_skip_withdrawn();
       "tc_stream_gen_alias": tc_stream_gen_alias();
+      "tc_stream_read_alias": tc_stream_read_alias();
       "tc_stream_pointer_burst": tc_stream_pointer_burst();
       "tc_stream_disable": tc_stream_disable();
       "tc_svb_stream_reset": tc_stream_reset();

@@ -19,8 +19,9 @@ module pb_stream
     input pb_log_window_t i_windows [NUM_CORES],
     input pb_share_end_t  i_capacity,
 
-    // Checked log line
+    // Checked log line, and any line back for this stream number
     input logic                                    i_line_valid,
+    input logic                                    i_line_back,
     input pb_line_result_t                         i_line_result,
     input logic            [STREAM_FIFO_DEPTH-1:0] i_fifo_write,
     input pb_log_entry_t                           i_fifo_data  [STREAM_FIFO_DEPTH],
@@ -72,6 +73,8 @@ module pb_stream
   logic                                 read_req_nxt;
   logic                                 read_wait_r;
   logic                                 read_wait_nxt;
+  logic                                 read_out_r;
+  logic                                 read_out_nxt;
   logic                                 pause_known_r;
   logic                                 pause_known_nxt;
   logic             [        SVB_W-1:0] pause_entry_r;
@@ -277,6 +280,27 @@ module pb_stream
     end
   end
 
+  // Keep one log read of this stream number in flight. A read survives the
+  // replacement of its stream, and its generation can repeat after four
+  // replacements, so the next read waits until the line is back.
+  always_comb begin
+    read_out_nxt = read_out_r;
+    if (i_line_back) begin
+      read_out_nxt = 1'b0;
+    end
+    if (i_read_grant) begin
+      read_out_nxt = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_out_r <= 1'b0;
+    end else begin
+      read_out_r <= read_out_nxt;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r       <= STREAM_IDLE;
@@ -345,7 +369,7 @@ module pb_stream
       (ahead_sum_t'(ahead_r) + ahead_sum_t'(i_held) < ahead_sum_t'(BLOCKS_AHEAD));
   assign o_head = fifo_r[rd_ptr_r];
 
-  assign o_read_req = i_stream_en && read_req_r;
+  assign o_read_req = i_stream_en && read_req_r && !read_out_r;
   assign o_read_line = read_line_r;
 
   assign o_touch = consumed;
@@ -434,6 +458,11 @@ module pb_stream
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
     i_line_valid |-> read_wait_r && (i_line_result.first == (state_r == STREAM_CHECK)))
   else $error("pb_stream %0d: log line that was not read", STREAM_ID);
+
+  a_line_back_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+    (i_line_back || i_line_valid) |-> read_out_r)
+  else $error("pb_stream %0d: log line back with no read in flight", STREAM_ID);
 
   a_grant_requested :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)

@@ -14,8 +14,9 @@ module pb_stream_check
     // Streams waiting for their lines
     input pb_stream_view_t i_views[STREAMS],
 
-    // Line handed to its stream
+    // Line handed to its stream, and any line back for each stream number
     output logic            [          STREAMS-1:0] o_line_valid,
+    output logic            [          STREAMS-1:0] o_line_back,
     output pb_line_result_t                         o_result,
     output logic            [STREAM_FIFO_DEPTH-1:0] o_fifo_write,
     output pb_log_entry_t                           o_fifo_data [STREAM_FIFO_DEPTH],
@@ -123,6 +124,12 @@ module pb_stream_check
   always_comb begin
     o_line_valid = '0;
     o_line_valid[line_id.stream] = line_valid_r && match;
+  end
+
+  // Report every line to its stream number, whatever its generation
+  always_comb begin
+    o_line_back = '0;
+    o_line_back[line_id.stream] = line_valid_r;
   end
 
   assign o_result.verdict = verdict;

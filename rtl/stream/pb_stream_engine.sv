@@ -83,6 +83,7 @@ module pb_stream_engine
 
   // Log line check
   logic                [                       STREAMS-1:0] line_valid;
+  logic                [                       STREAMS-1:0] line_back;
   pb_line_result_t                                          line_result;
   logic                [             STREAM_FIFO_DEPTH-1:0] fifo_write;
   pb_log_entry_t                                            fifo_data          [STREAM_FIFO_DEPTH];
@@ -247,6 +248,7 @@ module pb_stream_engine
         .i_windows          (i_windows),
         .i_capacity         (capacity),
         .i_line_valid       (line_valid[stream]),
+        .i_line_back        (line_back[stream]),
         .i_line_result      (line_result),
         .i_fifo_write       (fifo_write),
         .i_fifo_data        (fifo_data),
@@ -279,6 +281,7 @@ module pb_stream_engine
       .i_pf_beat   (i_pf_beat),
       .i_views     (views),
       .o_line_valid(line_valid),
+      .o_line_back (line_back),
       .o_result    (line_result),
       .o_fifo_write(fifo_write),
       .o_fifo_data (fifo_data),
