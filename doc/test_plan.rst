@@ -238,6 +238,9 @@ the model sees the block only at the pins, the checks use this tolerance:
   not strict. When another stream of the core was last active within 32
   cycles of the one the model replaces, the engine may have replaced that one
   instead, and that stream and its recent blocks are not strict either.
+* The model keeps the blocks of every candidate stream, so its copy of the
+  SVB can discard a block that the SVB still holds. A stream paused on such a
+  block resumes when the core is answered that line streamed.
 * A strict block fails the test when a fetch of its line, sent 40 cycles or
   more after the model issued the block, is answered without ``streamed``,
   unless the core saw an InvalidateI for the line, the line was written, an

@@ -99,6 +99,7 @@ class pb_top_stream_block;
   longint issued;
   longint last_use;
   bit strict;
+  bit discarded;
   pb_top_stream_track track;
 
   function new(pb_line_addr_t addr, int seq, longint issued, bit strict, pb_top_stream_track track);
@@ -438,12 +439,32 @@ class pb_top_stream_ref;
       blocks_consumed++;
       return;
     end
+    if (resume_paused(core, addr, now)) return;
     if (!explained(core, addr, 1) && !in_lossy_log(addr)) begin
       streamed_unexplained++;
       fail($sformatf(
            "core %0d fetch of line %0h at cycle %0d is streamed, but no stream of the core could have prefetched it",
            core, addr, now));
     end
+  endfunction
+
+  // The model keeps the blocks of every candidate stream, so it may discard a block that the SVB
+  // still holds. A stream paused on such a block resumes when the core is served it streamed
+  function bit resume_paused(int core, pb_line_addr_t addr, longint now);
+    bit found;
+    found = 0;
+    foreach (tracks[core][i]) begin
+      pb_top_stream_track track;
+      track = tracks[core][i];
+      if (track.replaced || track.paused_on == null || !track.paused_on.discarded
+          || track.paused_on.addr != addr) continue;
+      track.paused_on = null;
+      track.consumed++;
+      touch_slot(track, now);
+      advance(track, now);
+      found = 1;
+    end
+    return found;
   endfunction
 
   function bit any_track(int core);
@@ -740,6 +761,7 @@ class pb_top_stream_ref;
     end
     if (victim < 0) victim = 0;
     blocks[core][victim].track.strict = 0;
+    blocks[core][victim].discarded = 1;
     end_block(blocks[core][victim], now, "discarded");
   endfunction
 
