@@ -502,6 +502,11 @@ owes its CompAck holds its fabric request until that CompAck has left on the
 fabric pins, and victims and walker flushes stay off that way until then.
 This keeps one fabric transaction per line at the home.
 
+A waiter that misses again on the fill, such as a ReadUnique that finds the
+line shared, allocates a second MSHR of the line. Replays pass an MSHR of
+their line whose fill has been written, so both MSHRs drain their waiters.
+New requests wait for both.
+
 With memory fills disabled, a prefetch that misses is answered with a drop and
 allocates nothing. A prefetch that finds an L1-D owner is dropped, and a
 prefetch whose line has an MSHR waits behind it like any request.

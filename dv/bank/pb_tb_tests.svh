@@ -43,6 +43,7 @@ class pb_tb_tests;
       "tc_second_snoop_bank": second_snoop();
       "tc_late_make_invalid": late_make_invalid();
       "tc_cmo_snoop_deadlock": cmo_snoop_deadlock();
+      "tc_replay_miss_same_line": replay_miss_same_line();
       "tc_walk_flush_bank": walk_flush();
       "tc_log_grow_bank": log_grow();
       "rt_bank_mixed_1", "rt_bank_mixed_2", "rt_bank_mixed_3": random_mixed(name);
@@ -1454,6 +1455,60 @@ class pb_tb_tests;
       owner = env.cores[2].data_op(pb_pkg::RQ_READ_SHARED, addr);
       env.wait_done(owner);
       env.drain();
+    end
+  endtask
+
+  // A ReadUnique that joined a ReadShared miss misses again on the shared fill and takes a second
+  // MSHR of the line while fetches of the first MSHR still wait to replay. The second read returns
+  // quickly, so both MSHRs hold replays of one line at once. A CboClean and a fabric SnoopShared meet
+  // the first read, and more requests arrive behind them.
+  task replay_miss_same_line();
+    int tag;
+    tag = 1900;
+    knobs.grant_unique_pct = 0;
+    setup();
+    for (int round = 0; round < 12; round++) begin
+      pb_pkg::pb_line_addr_t addr;
+      pb_tb_req requests[$];
+      longint start;
+      int quick;
+      addr = line(59 + round % 3, tag++);
+      quick = 1 + (round % 6) * 2;
+      knobs.read_latency_min = 60;
+      knobs.read_latency_max = 60;
+
+      // Miss with ReadShared and let a ReadUnique and three fetches join it
+      requests.push_back(env.cores[3].data_op(pb_pkg::RQ_READ_SHARED, addr));
+      env.cycles(2);
+      requests.push_back(env.cores[1].data_op(pb_pkg::RQ_READ_UNIQUE, addr));
+      for (int core = 0; core < 3; core++) begin
+        env.cycles(1);
+        requests.push_back(env.cores[core].fetch(addr));
+      end
+
+      // Meet the read with a snoop and a CboClean, and queue more readers behind them
+      env.fabric.add_snoop(addr, pb_pkg::FSNP_SHARED);
+      requests.push_back(env.cores[2].data_op(pb_pkg::RQ_CBO_CLEAN, addr));
+      env.cycles(round < 6 ? 1 : 8);
+      requests.push_back(env.cores[3].fetch(addr));
+      requests.push_back(env.cores[0].data_op(pb_pkg::RQ_READ_SHARED, addr));
+
+      // Serve the next read of the line quickly, once the home has taken the first
+      start = pb_tb_log::cycle;
+      while (!env.fabric.reads_of.exists(addr) && pb_tb_log::cycle - start < 1000) env.cycles(1);
+      env.cycles(3);
+      knobs.read_latency_min = quick;
+      knobs.read_latency_max = quick;
+      pb_tb_log::info($sformatf("round %0d: line %h, second read served in %0d cycles", round, addr, quick));
+
+      foreach (requests[i]) env.wait_done(requests[i], 3000);
+      wait_snoop(addr, 300);
+      env.fabric.last_answer.delete(addr);
+      env.drain();
+      if (env.fabric.reads_of[addr] != 2) begin
+        pb_tb_log::error($sformatf("%0d fabric reads of line %h, expected the ReadShared and one ReadUnique", env.fabric.reads_of[addr], addr));
+      end
+      if (pb_tb_log::errors != 0) break;
     end
   endtask
 

@@ -250,11 +250,15 @@ module pb_mshr
     );
   end
 
-  // Match the T2 line against read lines and owned writebacks
+  // Match the T2 line against read lines and owned writebacks. A replay
+  // passes entries of its line that have written their fill and only replay.
+  // A replay that misses again allocates a second entry of the line, and the
+  // two would otherwise wait for each other's replays without end.
   always_comb begin
     for (int entry = 0; entry < ENTRIES; entry++) begin
       skip[entry] = i_look.skip_mshr_valid && (i_look.skip_mshr == pb_mshr_t'(entry));
-      read_match[entry] = entry_read_live[entry] && !skip[entry] &&
+      read_match[entry] = (i_look.skip_mshr_valid ? entry_outstanding[entry] :
+                                                    entry_read_live[entry]) && !skip[entry] &&
           (entry_addr[entry] == i_look.addr);
       wb_match[entry] = entry_wb_live[entry] && !skip[entry] &&
           (entry_wb_addr[entry] == i_look.addr);

@@ -106,6 +106,7 @@ module tb_pb_mshr;
   pb_line_t fill_line;
   logic release_pulse;
   pb_bank_events_t events;
+  pb_bank_events_t pipe_events;
   logic err_valid;
   pb_err_rec_t err;
 
@@ -117,6 +118,7 @@ module tb_pb_mshr;
   flight_t flights[$];
   pb_fab_id_t stray_acks[$];
   bit expect_release;
+  bit expect_full;
   bit expect_err;
   pb_err_rec_t expect_err_rec;
   bit check_fill;
@@ -269,9 +271,11 @@ module tb_pb_mshr;
     return item;
   endfunction
 
-  // Entries that match a line as read line or owned writeback
-  function automatic bit read_match(int entry, pb_line_addr_t addr);
-    return model[entry].valid && model[entry].read_live && model[entry].addr == addr;
+  // Entries that match a line as read line or owned writeback. A replay passes the entries that
+  // have written their fill and only replay.
+  function automatic bit read_match(int entry, pb_line_addr_t addr, bit replay);
+    return model[entry].valid && model[entry].read_live && model[entry].addr == addr &&
+        !(replay && model[entry].fill_done);
   endfunction
 
   function automatic bit wb_match(int entry, pb_line_addr_t addr);
@@ -280,7 +284,7 @@ module tb_pb_mshr;
 
   function automatic bit line_busy(pb_line_addr_t addr);
     for (int entry = 0; entry < ENTRIES; entry++) begin
-      if (read_match(entry, addr) || wb_match(entry, addr)) return 1'b1;
+      if (read_match(entry, addr, 1'b0) || wb_match(entry, addr)) return 1'b1;
     end
     return 1'b0;
   endfunction
@@ -398,7 +402,7 @@ module tb_pb_mshr;
     for (int entry = 0; entry < ENTRIES; entry++) begin
       bit skipped;
       skipped = skip_valid && (skip == pb_mshr_t'(entry));
-      if (!skipped && read_match(entry, addr)) begin
+      if (!skipped && read_match(entry, addr, skip_valid)) begin
         on_read = 1'b1;
         if (read_entry < 0) read_entry = entry;
       end
@@ -430,7 +434,8 @@ module tb_pb_mshr;
     if (look_rsp.on_wb && !wb_match(int'(look_rsp.idx), addr)) begin
       fail($sformatf(
            "lookup of %h names entry %0d, which owns no such writeback", addr, look_rsp.idx));
-    end else if (look_rsp.on_read && !look_rsp.on_wb && !read_match(int'(look_rsp.idx), addr)) begin
+    end else if (look_rsp.on_read && !look_rsp.on_wb &&
+                 !read_match(int'(look_rsp.idx), addr, skip_valid)) begin
       fail($sformatf("lookup of %h names entry %0d, which does not read it", addr, look_rsp.idx));
     end else if (look_rsp.hit && look_rsp.kind != model[look_rsp.idx].kind) begin
       fail($sformatf(
@@ -661,9 +666,11 @@ module tb_pb_mshr;
   task automatic update_model();
     bit released;
     entry_t prior[ENTRIES];
+    expect_full = 1'b1;
     for (int entry = 0; entry < ENTRIES; entry++) begin
       prior[entry] = model[entry];
       model[entry].kind_before = model[entry].kind;
+      if (!model[entry].valid) expect_full = 1'b0;
     end
 
     // Allocation, merge and promotion
@@ -707,7 +714,7 @@ module tb_pb_mshr;
     end
     if (promote_valid) begin
       for (int entry = 0; entry < ENTRIES; entry++) begin
-        if (read_match(entry, promote.addr) && model[entry].kind == MK_PREFETCH) begin
+        if (read_match(entry, promote.addr, 1'b0) && model[entry].kind == MK_PREFETCH) begin
           model[entry].kind = MK_DEMAND;
           promotions++;
         end
@@ -945,6 +952,9 @@ module tb_pb_mshr;
     if (release_pulse != expect_release) begin
       fail($sformatf("release %0b, want %0b", release_pulse, expect_release));
     end
+    if (events.mshr_full != expect_full) begin
+      fail($sformatf("full-cycle count %0b, want %0b", events.mshr_full, expect_full));
+    end
     if (err_valid != expect_err || (expect_err && err != expect_err_rec)) begin
       fail($sformatf(
            "error record %0b %s, want %0b %s",
@@ -1016,7 +1026,9 @@ module tb_pb_mshr;
       fab_data.poison = '0;
     end
     #1;
-    if (events != '0) begin
+    pipe_events = events;
+    pipe_events.mshr_full = 1'b0;
+    if (pipe_events != '0) begin
       fail("the MSHRs count an event that the tag pipeline counts");
     end
     fab_shown = fab_req_valid && !fab_req_ready;
@@ -1067,6 +1079,7 @@ module tb_pb_mshr;
     flights.delete();
     stray_acks.delete();
     expect_release = 1'b0;
+    expect_full = 1'b0;
     expect_err = 1'b0;
     check_fill = 1'b0;
     fab_shown = 1'b0;
@@ -1121,6 +1134,7 @@ module tb_pb_mshr;
     comp_ack_ready = 1'b0;
     fill_idx = '0;
     expect_release = 1'b0;
+    expect_full = 1'b0;
     expect_err = 1'b0;
     check_fill = 1'b0;
     fab_shown = 1'b0;
