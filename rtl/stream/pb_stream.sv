@@ -15,8 +15,9 @@ module pb_stream
     input logic             i_setup_valid,
     input pb_stream_setup_t i_setup,
 
-    // Readable lines
+    // Readable lines, and the shares that the windows belong to
     input pb_log_window_t i_windows [NUM_CORES],
+    input pb_log_share_t  i_shares  [NUM_CORES],
     input pb_share_end_t  i_capacity,
 
     // Checked log line, and any line back for this stream number
@@ -119,6 +120,7 @@ module pb_stream
   logic                                 need;
   pb_stream_count_t                     left;
   logic                                 next_readable;
+  logic                                 same_share;
   pb_log_offset_t                       offset_inc;
   logic                                 offset_wrap;
 
@@ -168,7 +170,11 @@ module pb_stream
   assign left = count_r + pb_stream_count_t'(i_held) + pb_stream_count_t'(i_staged);
   assign need = (state_r == STREAM_STREAMING || state_r == STREAM_PAUSED) && !read_req_r &&
       !read_wait_r && (left <= REFILL_COUNT);
-  assign next_readable = (share_end_r <= i_capacity) && pb_log_readable(
+  // A window counts only while its share is the one the stream follows. A
+  // writer moved to a new share publishes offsets from the new base, and an
+  // active window always belongs to the share now programmed.
+  assign same_share = (i_shares[core_r].base == base_r) && (i_shares[core_r].lines == lines_r);
+  assign next_readable = same_share && (share_end_r <= i_capacity) && pb_log_readable(
       next_offset_r, i_windows[core_r]
   );
   assign offset_inc = next_offset_r + 1'b1;

@@ -246,6 +246,7 @@ module pb_stream_engine
         .i_setup_valid      (setup_here[stream]),
         .i_setup            (setup),
         .i_windows          (i_windows),
+        .i_shares           (i_shares),
         .i_capacity         (capacity),
         .i_line_valid       (line_valid[stream]),
         .i_line_back        (line_back[stream]),
