@@ -175,6 +175,9 @@ Mutants
      - Reason
    * - Mutant M23 left the table
      - Its line in the tag pipeline is gone since the bank was retimed
+   * - Mutant M07 left the table
+     - Its line in the RAM row split is gone since the shared wrappers took
+       the per-row held addresses
 
 Found by probes
 ---------------

@@ -965,13 +965,14 @@ Later checks
 ------------
 
 ``make mutants`` is part of CI. It applies each active row of the mutant
-table (``dv/mutants/mutants.tsv``, 32 one-line RTL faults, each with the test
-that must catch it) to its own copy of the sources. All rows are active: the
-common cells, the registers, the maintenance engine, the fabric interface, the
-writeback buffer, the core port, the crossbar and, since their tests pass, the
-bank units. Two rows were added for the coherence engine, which was written
-after the first draw. Row M11 is an equivalent fault, proved with the proof
-that the table names.
+table (``dv/mutants/mutants.tsv``, 36 one-line RTL faults, each with the test
+that must catch it) to its own copy of the sources. All rows are active and
+cover every unit: the common cells, the registers, the maintenance engine, the
+fabric interface, the writeback buffer, the core port, the crossbar, the bank
+units, the top level and the streaming units. Rows were added for the
+coherence engine and the streaming units, which were written after the first
+draw, and rows M07 and M23 left the table when their lines were rewritten.
+Row M11 is an equivalent fault, proved with the proof that the table names.
 
 CI also runs line and branch coverage of ``rtl/`` with a 90 % goal and the
 cover points above (``make coverage``), and the formal proofs at small sizes
