@@ -287,7 +287,7 @@
              log_delta(start_counts, end_counts, core, pb_regs_map_pkg::CORE_COUNT_STREAM_END_BAD), issued);
     if (allocated == 0) fail($sformatf("core %0d %s allocated no stream", core, what));
     // Counters read one at a time under traffic may each miss a stream at either end
-    if (ended < allocated - STREAMS || ended > allocated + STREAMS)
+    if (ended < allocated - longint'(STREAMS) || ended > allocated + longint'(STREAMS))
       fail($sformatf("core %0d %s allocated %0d streams and ended %0d", core, what, allocated, ended));
     if (issued != 0) fail($sformatf("core %0d %s issued %0d prefetches", core, what, issued));
   endfunction
