@@ -119,7 +119,9 @@ module pb_mshr_entry
   waiter_count_t waiter_count_nxt;
   logic demand_found;
   waiter_idx_t demand_idx;
-  waiter_idx_t replay_idx;
+  waiter_idx_t replay_idx_nxt;
+  waiter_idx_t replay_idx_r;
+  logic waiting_r;
 
   // Request to the arbiter
   logic in_flight_r;
@@ -139,22 +141,24 @@ module pb_mshr_entry
   pb_beat_data_t fill_data_r[BEATS_PER_LINE];
   pb_beat_poison_t fill_poison_r[BEATS_PER_LINE];
 
-  // Pick the waiter to replay next: the oldest demand, else the oldest
+  // Pick the waiter to replay next, the oldest demand, else the oldest. The
+  // pick is made from the next list and registered, because the offer to the
+  // arbiter is on the bank's critical path.
   always_comb begin
     demand_found = 1'b0;
     demand_idx   = '0;
     for (int slot = MSHR_WAITERS - 1; slot >= 0; slot--) begin
-      if ((slot < int'(waiter_count_r)) && demand_op(waiter_r[slot].op)) begin
+      if ((slot < int'(waiter_count_nxt)) && demand_op(waiter_nxt[slot].op)) begin
         demand_found = 1'b1;
         demand_idx   = waiter_idx_t'(slot);
       end
     end
-    replay_idx = demand_found ? demand_idx : '0;
+    replay_idx_nxt = demand_found ? demand_idx : '0;
   end
 
   // Offer the next request
   assign fill_ready = fill_r && !fill_done_r && (beats_r == 2'b11) && !wb_wait_r;
-  assign replay_ready = fill_done_r && (first_replay_r || (waiter_count_r != '0));
+  assign replay_ready = fill_done_r && (first_replay_r || waiting_r);
   assign cmo_ready = (kind_r == MK_CMO) && cmo_comp_r;
   assign o_req_valid = valid_r && read_live_r && !in_flight_r &&
       (fill_ready || replay_ready || cmo_ready);
@@ -174,7 +178,7 @@ module pb_mshr_entry
     end else begin
       o_req.kind = MREQ_REPLAY;
       if (!first_replay_r) begin
-        o_req.waiter = waiter_r[replay_idx];
+        o_req.waiter = waiter_r[replay_idx_r];
       end
     end
   end
@@ -199,7 +203,7 @@ module pb_mshr_entry
     end else if (i_req_take) begin
       flight_kind_r  <= o_req.kind;
       flight_first_r <= first_replay_r;
-      flight_idx_r   <= replay_idx;
+      flight_idx_r   <= replay_idx_r;
     end
   end
 
@@ -362,6 +366,8 @@ module pb_mshr_entry
       local_done_r <= 1'b0;
       first_replay_r <= 1'b0;
       waiter_count_r <= '0;
+      waiting_r <= 1'b0;
+      replay_idx_r <= '0;
       in_flight_r <= 1'b0;
       release_r <= 1'b0;
     end else begin
@@ -381,6 +387,8 @@ module pb_mshr_entry
       local_done_r <= local_done_nxt;
       first_replay_r <= first_replay_nxt;
       waiter_count_r <= waiter_count_nxt;
+      waiting_r <= (waiter_count_nxt != '0);
+      replay_idx_r <= replay_idx_nxt;
       in_flight_r <= in_flight_nxt;
       release_r <= release_nxt;
     end
