@@ -61,8 +61,8 @@ Timing
      - Reason
    * - The full-size top misses 450 MHz at the slow corner with a worst slack
        of -230.5 ps and a total negative slack of -44,672 ps, measured by
-       ``make synth``. The layout estimate meets the clock with +57 ps. One
-       bank alone meets it with +11.1 ps (``make synth-bank``)
+       ``make synth`` before the last two bank changes. The layout estimate
+       meets the clock with +57 ps
      - The worst paths run inside the banks, about 45 logic levels from an
        MSHR entry through the arbiter's issue decision into the tag RAM issue
        address, with nets of 20 to 40 loads on small cells. The second attempt
@@ -70,6 +70,16 @@ Timing
        already had (from -503.3 ps) and tried the bank as a block synthesized
        on its own (-267.4 ps, not kept). No RTL pipelining change was made
        in this attempt
+   * - One full-size bank misses 450 MHz at the slow corner with a worst
+       slack of -10.5 ps and a total negative slack of -25.5 ps on three
+       endpoints (``make synth-bank``). The layout estimate meets the clock
+       with +57 ps
+     - The bank met the clock with +11.1 ps before two small changes off the
+       worst path moved it to -327.1 ps. The MSHR entries now register their
+       replay pick and waiting flag, which gave -10.5 ps. The remaining path
+       runs from an entry's fill beats through its offer to the arbiter into
+       the tag RAM issue address. Taking the MSHR offer one cycle ahead is the
+       next step
 
 Missed targets
 --------------

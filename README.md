@@ -48,13 +48,14 @@ SystemVerilog for ASAP7 at 450 MHz with one clock and one synchronous active-low
 | Unit | RTL | Tests in CI |
 |---|---|---|
 | Common cells (FIFO, round-robin arbiter, LRU, SECDED with poison, RAM wrappers and macro models) | Built | Unit tests pass |
-| Registers and register header, with core, bank and fabric interface counters | Built | Unit test passes |
-| Maintenance engine (initialization walk, set/way flush, log resizing) | Built | Unit test passes |
+| Registers and register header, with core, bank and fabric interface counters | Built | Unit test passes; error log, interrupt and counters tested at the top |
+| Maintenance engine (initialization walk, set/way flush, log resizing) | Built | Unit test passes; Cbo races, flushes and log resizing under streaming tested at the top |
 | Fabric interface and 32-line writeback buffer | Built | Unit test passes |
 | Core ports and crossbar | Built | Unit tests pass |
-| Bank: arbiter, tag pipeline, data pipeline, MSHRs, coherence engine, response lanes | Built, meets 450 MHz alone | Unit tests and the bank testbench pass |
+| Bank: arbiter, tag pipeline, data pipeline, MSHRs, coherence engine, response lanes | Built, misses 450 MHz alone by 10.5 ps | Unit tests and the bank testbench pass |
 | Streaming: SVB, stream engine and log writer of each core | Built and wired at the top | The unit testbench of the SVB and stream engine passes; top-level streaming tests listed below |
 | Top level `pb_l2_top` | Built | Top-level testbench in `make test`, in both simulators |
+| Proofs at small sizes: lane and FIFO order, SVB block endings, arbiter aging | Written | `make formal` passes |
 
 Temporal streaming runs end to end: a core's retired misses are logged into its share of the log
 ways, index updates set each line's pointer, a later demand miss starts a stream from the pointer,
@@ -79,8 +80,10 @@ simulator, which print them as `FIGURE` lines.
 | Opportunity misses served by the SVBs, RISC-V traces | 64.5 % (missed) | at least 80 % | `make test` (`tc_stream_coverage_riscv`) |
 | Discards, RISC-V traces | 56.3 % of fetch misses (missed) | under 30 % | `make test` (`tc_stream_coverage_riscv`) |
 | Log reads and writes against fetch traffic | 3.5 % (call graph), 12.1 % (RISC-V) | under 25 % | `make test` (`tc_stream_coverage_callgraph`, `tc_stream_coverage_riscv`) |
-| One full-size bank, worst setup slack at the slow corner, 450 MHz | +17.3 ps | 0 ps or more | `make synth-bank` |
-| Full-size top, worst setup slack at the slow corner, 450 MHz | -503.3 ps (missed) | 0 ps or more | `make synth` |
+| One full-size bank, worst setup slack at the slow corner, 450 MHz | -10.5 ps (missed; the layout estimate gives +57 ps) | 0 ps or more | `make synth-bank` |
+| Full-size top, worst setup slack at the slow corner, 450 MHz | -230.5 ps (missed; the layout estimate gives +57 ps) | 0 ps or more | `make synth` |
+| Line and branch coverage of the RTL, every model but the full-size top | 98.0 % of lines, 96.5 % of branches | 90 % | `make coverage` |
+| Cover points of the test plan | 110 of 120 written points hit, 10 listed as known gaps, 7 not written | every point | `make coverage` |
 
 The traces come from two sources kept in `dv/cases`: a call-graph generator with hammocks, traps
 and detours, and three C programs (a query loop, a request dispatcher and an interpreter) built
@@ -99,10 +102,10 @@ bash .ci/run
 ```
 
 It installs the Debian packages it needs, checks every tool with `make check-tools`, runs
-`make lint`, `make test`, `make elab` and `make mutants`, and ends with one line that counts the
-tests plus lint, elab and mutants as one check each. It sizes the parallel runs to the machine,
-with `JOBS` and `VERILATOR_JOBS` set to the number of cores. `make ci` runs lint, test and elab
-without the install step. You can also run each target alone. `make test` runs every test listed
+`make lint`, `make test`, `make coverage`, `make elab`, `make formal` and `make mutants`, and ends
+with one line that counts the tests plus lint, coverage, elab, formal and mutants as one check
+each. It sizes the parallel runs to the machine, with `JOBS` and `VERILATOR_JOBS` set to the number
+of cores. `make ci` runs lint, test, coverage, elab and formal without the install step. You can also run each target alone. `make test` runs every test listed
 in `dv/**/tests.txt`, the top-level tests included, in both simulators. Set `TESTS` to run only
 some of them and `JOBS` to change how many run at once (the default is 4):
 
@@ -128,8 +131,14 @@ testbench top can serve several tests. Both start the design from a random state
 seed. In Verilator every variable starts from a random value, and the second simulator starts
 each design module that the testbench top instantiates from random two-state values.
 
-`make mutants` runs each mutant's test in the second simulator, which builds a testbench in
-seconds. `make model` runs the protocol models and `make synth` synthesizes and times the full
+`make coverage` merges the line, branch and cover point coverage of every test of an
+instrumented model (every Verilator model but the full-size top) and fails below 90 % or on a
+cover point that no run hits and that `dv/coverage/exclusions.txt` does not list. Set
+`COVERAGE_REUSE=build/test` after `make test` to take the coverage files of its passing runs
+instead of running them again, as CI does. `make formal` runs the proofs in `dv/formal`, each
+also checked as a concurrent assertion in its unit's testbench (see *Test plan*, section Formal
+proofs). `make mutants` runs each mutant's test in the second simulator, which builds a testbench
+in seconds. `make model` runs the protocol models and `make synth` synthesizes and times the full
 build at the slow corner, both outside CI. `make pnr` is not wired yet (see
 [syn/README.rst](syn/README.rst)).
 
