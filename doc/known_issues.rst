@@ -45,7 +45,7 @@ Not built or not run
        against the number of cycles counted
      - No test counts the cycles with every MSHR of a bank live on its own
    * - ``tc_stream_coverage`` runs four cores on one trace in near lockstep and
-       reaches 21.1 % coverage of opportunity misses
+       reaches 23.4 % coverage of opportunity misses
      - The newest index pointer often points at the end of another core's log
        that is not yet written. Whether this workload belongs to the coverage
        target is open, so the test keeps the target and stays a known issue
@@ -136,26 +136,6 @@ target. A test stays marked until it has passed in both simulators.
        ``tc_stream_coverage_riscv``, ``tc_stream_coverage``
      - The design misses the target, as given above. ``tc_log_traffic``
        meets its own target (6.2 % log traffic)
-   * - ``tc_log_traffic``
-     - It passes in the second simulator (6.2 % log traffic). In Verilator the
-       stream model finds a streamed fetch of line 1400b0 of core 1 at cycle
-       259059 that no stream of the core could have prefetched
-   * - ``rt_top_cbo_1`` and ``rt_top_cbo_2``
-     - A line hangs after a CboClean meets a ReadShared, a ReadUnique, a
-       fetch and a fabric snoop of the same line within a few cycles. Both
-       fabric reads are filled and acknowledged, and no core request of the
-       line is answered after them (line 102e04 at seed 1 in the second
-       simulator, line 102e06 at seed 2 in Verilator)
-   * - ``tc_log_share_to_one_line``, ``rt_top_log_resize_1`` and
-       ``rt_top_log_resize_2``
-     - When a core's share is moved while it logs and streams, a stream that
-       still follows the old share reads a line that no writer has written,
-       and the block reports ``ERR_LOG_DOUBLE``. The stream judges the line
-       against the window of the new share
-   * - ``tc_log_shrink_live``
-     - It passes in the second simulator. Its count of ended streams was
-       loosened for counters read one at a time under traffic, and the
-       changed test has not yet run in Verilator
 
 CI
 --

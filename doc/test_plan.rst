@@ -80,7 +80,7 @@ list passed at its listed seed in both simulators.
      - Passes
    * - ``dv/top/tests.txt``
      - Tests of the top-level testbench, listed below
-     - Passes, except the eleven tests marked ``known-issue``, which *Known
+     - Passes, except the four tests marked ``known-issue``, which *Known
        issues* lists with their reasons
 
 Tests named in this plan but in no list are planned and not written yet.
@@ -568,7 +568,7 @@ whose name ends in ``_bank``. DR-13 and DR-14 are covered by
        its streams on pointers into the removed way end without a prefetch.
        The removed way then takes data, and cores 2 and 3 log and stream in
        new shares
-     - Known issue
+     - Passes
    * - ``tc_log_disable_live``
      - top
      - Logging and streaming turned off and both log ways removed under
@@ -589,7 +589,7 @@ whose name ends in ``_bank``. DR-13 and DR-14 are covered by
      - The share of a streaming core moved to one line elsewhere while its
        streams follow the old share, whose lines past the writer were never
        written and must not be streamed. No error may be reported
-     - Known issue
+     - Passes
    * - ``tc_walk_flush_bank``
      - bank
      - Set flushes under traffic, every line of the set leaves the cluster
@@ -838,14 +838,14 @@ seed has a line of its own, named with a number at the end.
      - The traffic of ``tc_cbo_race`` with random fabric readiness, more
        external snoops and 400 rounds of random lines, cores, Cbo operations
        and offsets, on seeds 1 and 2
-     - Known issue (both)
+     - Passes
    * - ``rt_top_log_resize_1``, ``rt_top_log_resize_2``
      - top
      - Fourteen random steps of log grows, shrinks, shares (some of one or
        two lines) and log and stream enables, each done as software must,
        while every core loops over lines of its own beside data traffic, on
        seeds 1 and 2
-     - Known issue (both)
+     - Passes
    * - ``rt_stream_1`` to ``_5``
      - stream
      - Random pointers, lookups, kills and bank answers with drops, poison
@@ -867,8 +867,9 @@ Measured targets
 
 The unloaded latency target is met, and ``tc_unloaded_latency`` and
 ``tc_unloaded_latency_svb`` pass. The loaded latency and coverage targets are
-missed, and *Known issues* gives the figures measured. Their tests and
-``tc_log_traffic`` stay marked ``known-issue`` in ``dv/top/tests.txt``.
+missed, and *Known issues* gives the figures measured. Their tests stay
+marked ``known-issue`` in ``dv/top/tests.txt``. ``tc_log_traffic`` meets the
+log traffic target and passes.
 
 .. list-table::
    :header-rows: 1
