@@ -31,10 +31,13 @@ Not built or not run
        full top costs more than the reduced one. Only
        ``rt_top_coherence_small`` runs on the reduced top, so most top-level
        tests add no coverage
-   * - Seven cover points of the test plan are not written, and ten written
+   * - Seven cover points of the test plan are not written, and nine written
        ones are known gaps that no run hits (``dv/coverage/exclusions.txt``)
      - The gaps are listed with their reasons in the exclusions file. Several
-       are hit only by tests that run on the uninstrumented full top
+       are hit only by tests that run on the uninstrumented full top. A tenth
+       point, a log line of an older generation reaching a reading stream,
+       can no longer happen since a stream number keeps one log read in
+       flight
    * - No proof is written for a single L1-D owner or for nothing lost or
        duplicated in the MSHRs and coherence trackers. The SVB and arbiter
        aging proofs are bounded, at 14 and 80 cycles
@@ -104,9 +107,9 @@ attempts to meet the target.
        head per fetch queue are the next steps, and each needs timing margin
        on the arbitration path first
    * - Coverage and discards on the recurring-stream traces: on the call-graph
-       traces the SVBs serve 82.4 % of opportunity misses (target at least
-       80 %) with discards at 30.7 % of fetch misses (target under 30 %); on
-       the RISC-V traces 64.5 % with 56.3 % discards
+       traces the SVBs serve 81.4 % of opportunity misses (target at least
+       80 %) with discards at 31.0 % of fetch misses (target under 30 %); on
+       the RISC-V traces 64.7 % with 56.1 % discards
        (``tc_stream_coverage_callgraph`` and ``tc_stream_coverage_riscv``,
        seed 1, second simulator)
      - Most replaced streams were paused on a clear hit bit, and the first
@@ -135,7 +138,7 @@ target. A test stays marked until it has passed in both simulators.
    * - ``tc_loaded_latency``, ``tc_stream_coverage_callgraph``,
        ``tc_stream_coverage_riscv``, ``tc_stream_coverage``
      - The design misses the target, as given above. ``tc_log_traffic``
-       meets its own target (6.2 % log traffic)
+       meets its own target (6.1 % log traffic)
 
 CI
 --
@@ -149,10 +152,11 @@ CI
    * - ``.ci/run`` took about 30 minutes on an eight-core machine, before
        coverage and the proofs joined it, against an aim of half an hour with
        them
-     - Verilator built the full top testbench in about 9 minutes with four
-       compile jobs on a loaded machine after its C++ files were made fewer
-       and larger and compiled at ``-O1``, and every test runs in both
-       simulators
+     - Verilator builds the full top testbench in about 6 to 9 minutes alone
+       since its C++ files were made fewer and larger and compiled at
+       ``-O1``. In a CI run beside the other builds and the second
+       simulator's runs it took 1,040 s, close to the runner's build limit of
+       1,200 s, and the instrumented reduced top took 930 s
 
 Mutants
 -------

@@ -75,15 +75,15 @@ simulator, which print them as `FIGURE` lines.
 | L2-hit fetch, request to first beat at the core pins, unloaded | 10 cycles | 14 cycles | `make test` (`tc_unloaded_latency`) |
 | L2-hit fetch, bank fetch queue to first beat on the bank's lane | 7 cycles | part of the 14-cycle budget above | `make test` (`tc_bank_hit_latency`) |
 | 99th-percentile demand fetch hit latency, four cores streaming with data traffic | 23 cycles (missed) | at most 20 cycles | `make test` (`tc_loaded_latency`) |
-| Opportunity misses served by the SVBs, call-graph traces | 82.4 % | at least 80 % | `make test` (`tc_stream_coverage_callgraph`) |
-| Discards, call-graph traces | 30.7 % of fetch misses (missed) | under 30 % | `make test` (`tc_stream_coverage_callgraph`) |
-| Opportunity misses served by the SVBs, RISC-V traces | 64.5 % (missed) | at least 80 % | `make test` (`tc_stream_coverage_riscv`) |
-| Discards, RISC-V traces | 56.3 % of fetch misses (missed) | under 30 % | `make test` (`tc_stream_coverage_riscv`) |
-| Log reads and writes against fetch traffic | 3.5 % (call graph), 12.1 % (RISC-V) | under 25 % | `make test` (`tc_stream_coverage_callgraph`, `tc_stream_coverage_riscv`) |
+| Opportunity misses served by the SVBs, call-graph traces | 81.4 % | at least 80 % | `make test` (`tc_stream_coverage_callgraph`) |
+| Discards, call-graph traces | 31.0 % of fetch misses (missed) | under 30 % | `make test` (`tc_stream_coverage_callgraph`) |
+| Opportunity misses served by the SVBs, RISC-V traces | 64.7 % (missed) | at least 80 % | `make test` (`tc_stream_coverage_riscv`) |
+| Discards, RISC-V traces | 56.1 % of fetch misses (missed) | under 30 % | `make test` (`tc_stream_coverage_riscv`) |
+| Log reads and writes against fetch traffic | 3.6 % (call graph), 12.1 % (RISC-V) | under 25 % | `make test` (`tc_stream_coverage_callgraph`, `tc_stream_coverage_riscv`) |
 | One full-size bank, worst setup slack at the slow corner, 450 MHz | -10.5 ps (missed; the layout estimate gives +57 ps) | 0 ps or more | `make synth-bank` |
 | Full-size top, worst setup slack at the slow corner, 450 MHz | -230.5 ps (missed; the layout estimate gives +57 ps) | 0 ps or more | `make synth` |
-| Line and branch coverage of the RTL, every model but the full-size top | 98.0 % of lines, 96.5 % of branches | 90 % | `make coverage` |
-| Cover points of the test plan | 110 of 120 written points hit, 10 listed as known gaps, 7 not written | every point | `make coverage` |
+| Line and branch coverage of the RTL, every model but the full-size top | 98.1 % of lines, 96.8 % of branches | 90 % | `make coverage` |
+| Cover points of the test plan | 110 of 120 written points hit, the other 10 listed with their reasons, 7 not written | every point | `make coverage` |
 
 The traces come from two sources kept in `dv/cases`: a call-graph generator with hammocks, traps
 and detours, and three C programs (a query loop, a request dispatcher and an interpreter) built
