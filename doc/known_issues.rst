@@ -149,9 +149,8 @@ CI
 
    * - Issue
      - Reason
-   * - ``.ci/run`` took about 30 minutes on an eight-core machine, before
-       coverage and the proofs joined it, against an aim of half an hour with
-       them
+   * - ``.ci/run`` took 39 minutes on an eight-core machine with coverage,
+       the proofs and the mutants, against an aim of half an hour
      - Verilator builds the full top testbench in about 6 to 9 minutes alone
        since its C++ files were made fewer and larger and compiled at
        ``-O1``. In a CI run beside the other builds and the second
