@@ -43,25 +43,18 @@ module pb_ram_1p
     logic [ADDR_W-1:0] addr;
 
     // Pick the address
-    if (HELD_ADDRS > 0) begin : g_held
-      logic [ADDR_W-1:0] held_addr_r[HELD_ADDRS];
-      logic [PICK_W-1:0] pick;
-
-      always_ff @(posedge i_clk) begin
-        for (int held = 0; held < HELD_ADDRS; held++) begin
-          if (i_hold[held]) begin
-            held_addr_r[held] <= i_hold_addr[held];
-          end
-        end
-      end
-
-      assign pick = (HELD_ADDRS > 1) ? i_held_pick : '0;
-      assign addr = i_use_held ? held_addr_r[pick] : i_addr;
-    end else begin : g_direct
-      logic unused_held;
-      assign unused_held = ^{i_hold, i_hold_addr, i_use_held, i_held_pick};
-      assign addr = i_addr;
-    end
+    pb_ram_held #(
+        .ADDR_W    (ADDR_W),
+        .HELD_ADDRS(HELD_ADDRS)
+    ) u_held (
+        .i_clk      (i_clk),
+        .i_addr     (i_addr),
+        .i_hold     (i_hold),
+        .i_hold_addr(i_hold_addr),
+        .i_use_held (i_use_held),
+        .i_held_pick(i_held_pick),
+        .o_addr     (addr)
+    );
 
     // Write
     always_ff @(posedge i_clk) begin

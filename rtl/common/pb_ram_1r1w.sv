@@ -53,47 +53,32 @@ module pb_ram_1r1w
     logic [ADDR_W-1:0] rd_addr;
     logic [ADDR_W-1:0] wr_addr;
 
-    // Pick the read address
-    if (RD_HELD_ADDRS > 0) begin : g_rd_held
-      logic [ADDR_W-1:0] held_addr_r[RD_HELD_ADDRS];
-      logic [RD_PICK_W-1:0] pick;
+    // Pick the read and write addresses
+    pb_ram_held #(
+        .ADDR_W    (ADDR_W),
+        .HELD_ADDRS(RD_HELD_ADDRS)
+    ) u_rd_held (
+        .i_clk      (i_clk),
+        .i_addr     (i_rd_addr),
+        .i_hold     (i_rd_hold),
+        .i_hold_addr(i_rd_hold_addr),
+        .i_use_held (i_rd_use_held),
+        .i_held_pick(i_rd_held_pick),
+        .o_addr     (rd_addr)
+    );
 
-      always_ff @(posedge i_clk) begin
-        for (int held = 0; held < RD_HELD_ADDRS; held++) begin
-          if (i_rd_hold[held]) begin
-            held_addr_r[held] <= i_rd_hold_addr[held];
-          end
-        end
-      end
-
-      assign pick    = (RD_HELD_ADDRS > 1) ? i_rd_held_pick : '0;
-      assign rd_addr = i_rd_use_held ? held_addr_r[pick] : i_rd_addr;
-    end else begin : g_rd_direct
-      logic unused_held;
-      assign unused_held = ^{i_rd_hold, i_rd_hold_addr, i_rd_use_held, i_rd_held_pick};
-      assign rd_addr = i_rd_addr;
-    end
-
-    // Pick the write address
-    if (WR_HELD_ADDRS > 0) begin : g_wr_held
-      logic [ADDR_W-1:0] held_addr_r[WR_HELD_ADDRS];
-      logic [WR_PICK_W-1:0] pick;
-
-      always_ff @(posedge i_clk) begin
-        for (int held = 0; held < WR_HELD_ADDRS; held++) begin
-          if (i_wr_hold[held]) begin
-            held_addr_r[held] <= i_wr_hold_addr[held];
-          end
-        end
-      end
-
-      assign pick    = (WR_HELD_ADDRS > 1) ? i_wr_held_pick : '0;
-      assign wr_addr = i_wr_use_held ? held_addr_r[pick] : i_wr_addr;
-    end else begin : g_wr_direct
-      logic unused_held;
-      assign unused_held = ^{i_wr_hold, i_wr_hold_addr, i_wr_use_held, i_wr_held_pick};
-      assign wr_addr = i_wr_addr;
-    end
+    pb_ram_held #(
+        .ADDR_W    (ADDR_W),
+        .HELD_ADDRS(WR_HELD_ADDRS)
+    ) u_wr_held (
+        .i_clk      (i_clk),
+        .i_addr     (i_wr_addr),
+        .i_hold     (i_wr_hold),
+        .i_hold_addr(i_wr_hold_addr),
+        .i_use_held (i_wr_use_held),
+        .i_held_pick(i_wr_held_pick),
+        .o_addr     (wr_addr)
+    );
 
     // Write
     always_ff @(posedge i_clk) begin

@@ -6,6 +6,7 @@ rtl/common/pb_secded_enc.sv
 rtl/common/pb_secded_dec.sv
 rtl/common/pb_ram_pkg.sv
 rtl/common/pb_ram_rows.sv
+rtl/common/pb_ram_held.sv
 rtl/common/pb_ram_1r1w.sv
 rtl/bank/pb_bank_pkg.sv
 rtl/bank/pb_tag_ram.sv
