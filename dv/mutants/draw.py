@@ -35,7 +35,8 @@ UNITS = [
     ("pb_rr_arb", ["rtl/common/pb_rr_arb.sv"], "tb_pb_rr_arb"),
     ("pb_lru", ["rtl/common/pb_lru.sv"], "tb_pb_lru"),
     ("pb_secded", ["rtl/common/pb_secded_enc.sv", "rtl/common/pb_secded_dec.sv"], "tb_pb_secded"),
-    ("pb_ram", ["rtl/common/pb_ram_rows.sv", "rtl/common/pb_ram_1p.sv", "rtl/common/pb_ram_1r1w.sv"],
+    ("pb_ram", ["rtl/common/pb_ram_rows.sv", "rtl/common/pb_ram_1p.sv", "rtl/common/pb_ram_1r1w.sv",
+                "rtl/common/pb_ram_held.sv"],
      "tb_pb_ram"),
     ("pb_regs", ["rtl/top/pb_regs.sv", "rtl/top/pb_regs_counters.sv", "rtl/top/pb_regs_errlog.sv"],
      "regs_full"),
@@ -68,6 +69,21 @@ UNITS = [
     ("pb_log_writer", ["rtl/stream/pb_log_writer.sv", "rtl/stream/pb_low_arb.sv"],
      "tc_unloaded_latency_svb"),
 ]
+
+# Tests of the module files that have their own bench, where it is not the test of their unit
+FILE_TESTS = {
+    "rtl/bank/pb_bank_park.sv": "tb_pb_bank_arb",
+    "rtl/bank/pb_bank_queue.sv": "tb_pb_bank_arb",
+    "rtl/bank/pb_tag_pipe.sv": "tb_pb_tag_pipe",
+    "rtl/bank/pb_tag_ram.sv": "tb_pb_tag_pipe",
+    "rtl/bank/pb_tag_victim.sv": "tb_pb_tag_pipe",
+    "rtl/bank/pb_tag_core_op.sv": "tb_pb_tag_pipe",
+    "rtl/bank/pb_tag_complete.sv": "tb_pb_tag_pipe",
+    "rtl/bank/pb_tag_decide.sv": "tb_pb_tag_pipe",
+    "rtl/bank/pb_data_ram.sv": "tb_pb_data_pipe",
+    "rtl/bank/pb_mshr_entry.sv": "tb_pb_mshr",
+    "rtl/stream/pb_svb_data.sv": "rt_stream_1",
+}
 
 # Faults in the order they are listed
 OPERATORS = [
@@ -535,9 +551,7 @@ def check_units():
 
 def candidates_of(units):
     found = []
-    for unit, paths, _ in UNITS:
-        if unit not in units:
-            continue
+    for unit, paths, _ in units:
         present = [path for path in paths if os.path.isfile(path)]
         if not present:
             say(f"{unit}: no source yet, skipped")
@@ -548,6 +562,22 @@ def candidates_of(units):
         control = sum(1 for candidate in found[count:] if candidate.kind == "control")
         say(f"{unit}: {len(found) - count} candidate lines ({control} control)")
     return found
+
+
+def module_units(rows):
+    # Make a unit of every module file that has no row yet, named after the file
+    taken = {row["file"] for row in rows}
+    units = []
+    for group, paths, test in UNITS:
+        for path in paths:
+            if path in taken or not os.path.isfile(path):
+                continue
+            with open(path, encoding="utf-8") as handle:
+                if not re.search(r"^\s*module\b", handle.read(), re.M):
+                    continue
+            name = os.path.splitext(os.path.basename(path))[0]
+            units.append((name, [path], FILE_TESTS.get(path, test)))
+    return units
 
 
 def select(candidates, control_rows, data_rows, cap):
@@ -576,11 +606,37 @@ def select(candidates, control_rows, data_rows, cap):
     return chosen
 
 
-def rows_for(chosen, first_id):
-    tests = {unit: test for unit, _, test in UNITS}
+def select_pairs(candidates, per_unit_rows):
+    # Walk the shuffled lines, one control and one data line per unit first, then any kind
+    by_key = {f"{candidate.path}:{candidate.line}": candidate for candidate in candidates}
+    control = shuffled([key for key, item in by_key.items() if item.kind == "control"], "control")
+    data = shuffled([key for key, item in by_key.items() if item.kind == "data"], "data")
+    order = []
+    for index in range(max(len(control), len(data))):
+        order.extend(key for key in (control[index:index + 1] + data[index:index + 1]))
+    chosen = []
+    kinds = {}
+    for by_kind in (True, False):
+        for key in order:
+            candidate = by_key[key]
+            drawn = kinds.setdefault(candidate.unit, [])
+            if candidate in chosen or len(drawn) >= per_unit_rows:
+                continue
+            if by_kind and candidate.kind in drawn:
+                continue
+            chosen.append(candidate)
+            drawn.append(candidate.kind)
+    short = sorted(unit for unit, drawn in kinds.items() if len(drawn) < per_unit_rows)
+    if short:
+        say(f"fewer than {per_unit_rows} candidate lines in {' '.join(short)}")
+    return chosen
+
+
+def rows_for(chosen, first_id, units):
+    tests = {unit: test for unit, _, test in units}
     numbers = draw_numbers(len(chosen))
     rows = []
-    order = [unit for unit, _, _ in UNITS]
+    order = [unit for unit, _, _ in units]
     chosen = sorted(chosen, key=lambda item: (order.index(item.unit), item.path, item.line))
     for offset, (candidate, number) in enumerate(zip(chosen, numbers)):
         operator, new = pick_fault(candidate, number)
@@ -600,6 +656,9 @@ def parse_arguments():
                         help="print the candidate lines with their faults and draw nothing")
     parser.add_argument("--activate", nargs="+", metavar="UNIT",
                         help="mark the pending rows of these units active and draw nothing")
+    parser.add_argument("--units", nargs="+", metavar="UNIT",
+                        help="add rows only for these of the module files without rows, "
+                             "named without .sv")
     return parser.parse_args()
 
 
@@ -612,7 +671,7 @@ def main():
     # Only the status of pending rows changes on activation
     if arguments.activate:
         rows = read_table(arguments.table)
-        known = {unit for unit, _, _ in UNITS}
+        known = {unit for unit, _, _ in UNITS} | {row["unit"] for row in rows}
         unknown = sorted(set(arguments.activate) - known)
         if unknown:
             say(f"no unit named {' '.join(unknown)}")
@@ -629,38 +688,42 @@ def main():
 
     # Show the candidates without drawing
     if arguments.list:
-        for candidate in candidates_of([unit for unit, _, _ in UNITS]):
+        for candidate in candidates_of(UNITS):
             operators = sorted({fault[0] for fault in candidate.faults})
             print(f"{candidate.path}:{candidate.line}\t{candidate.kind}\t{' '.join(operators)}"
                   f"\t{candidate.old}")
         return 0
 
-    # Draw the first table, or add rows only for units without any
+    # Draw the first table, or add rows only for module files without any
     if os.path.exists(arguments.table):
         rows = read_table(arguments.table)
-        drawn = {row["unit"] for row in rows}
-        new_units = [unit for unit, paths, _ in UNITS if unit not in drawn
-                     and any(os.path.isfile(path) for path in paths)]
-        if not new_units:
-            say(f"{arguments.table} has rows for every unit with sources, nothing to add")
+        units = module_units(rows)
+        if arguments.units:
+            unknown = sorted(set(arguments.units) - {unit for unit, _, _ in units})
+            if unknown:
+                say(f"{' '.join(unknown)} is not a module file without rows")
+                return 1
+            units = [unit for unit in units if unit[0] in arguments.units]
+        if not units:
+            say(f"{arguments.table} has rows for every module file, nothing to add")
             return 0
         say(f"{arguments.table} exists, its {len(rows)} rows stay, adding rows for "
-            f"{' '.join(new_units)}")
-        candidates = candidates_of(new_units)
-        chosen = select(candidates, len(new_units) * NEW_UNIT_ROWS // 2,
-                        len(new_units) * NEW_UNIT_ROWS // 2, NEW_UNIT_ROWS)
+            f"{' '.join(unit for unit, _, _ in units)}")
+        candidates = candidates_of(units)
+        chosen = select_pairs(candidates, NEW_UNIT_ROWS)
         if not chosen:
-            say(f"no candidate lines in {' '.join(new_units)}, {arguments.table} is unchanged")
+            say(f"no candidate lines in those files, {arguments.table} is unchanged")
             return 0
         last = max(int(row["id"][1:]) for row in rows)
-        added = rows_for(chosen, last + 1)
+        added = rows_for(chosen, last + 1, units)
         write_table(arguments.table, rows + added)
-        say(f"added {len(added)} rows to {arguments.table}")
+        control = sum(1 for row in added if row["class"] == "control")
+        say(f"added {len(added)} rows ({control} control) to {arguments.table}")
         return 0
 
-    candidates = candidates_of([unit for unit, _, _ in UNITS])
+    candidates = candidates_of(UNITS)
     chosen = select(candidates, CONTROL_ROWS, DATA_ROWS, UNIT_CAP)
-    rows = rows_for(chosen, 1)
+    rows = rows_for(chosen, 1, UNITS)
     os.makedirs(os.path.dirname(arguments.table), exist_ok=True)
     write_table(arguments.table, rows)
     say(f"wrote {len(rows)} rows to {arguments.table}")
