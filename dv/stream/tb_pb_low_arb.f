@@ -1,0 +1,4 @@
+// Low channel arbiter testbench
+rtl/pb_pkg.sv
+rtl/stream/pb_low_arb.sv
+dv/stream/tb_pb_low_arb.sv
