@@ -31,7 +31,7 @@ module tb_pb_low_arb;
   logic         low_ready;
 
   int           errors;
-  int           transfers         [3];
+  int           transfers       [3];
   int           contests;
   int           last_served;
   bit           offered_waiting;
@@ -91,12 +91,15 @@ module tb_pb_low_arb;
     if (rst_n) begin
       served = NOBODY;
       if (low_valid !== (writer_valid || engine_valid)) begin
-        fail($sformatf("low valid %b with writer %b and engine %b", low_valid, writer_valid,
-                       engine_valid));
+        fail($sformatf(
+             "low valid %b with writer %b and engine %b", low_valid, writer_valid, engine_valid));
       end
       if ((writer_ready && !low_ready) || (engine_ready && !low_ready)) begin
-        fail($sformatf("ready to writer %b and engine %b while the channel is not ready",
-                       writer_ready, engine_ready));
+        fail($sformatf(
+             "ready to writer %b and engine %b while the channel is not ready",
+             writer_ready,
+             engine_ready
+             ));
       end
       if (writer_ready && engine_ready) begin
         fail("ready to both requesters");
@@ -126,8 +129,10 @@ module tb_pb_low_arb;
       end else if (!offered_waiting && writer_valid && engine_valid) begin
         contests++;
         if (last_served != NOBODY && served == last_served) begin
-          fail($sformatf("both waited and %s was served twice in a row",
-                         (served == WRITER) ? "the log writer" : "the stream engine"));
+          fail($sformatf(
+               "both waited and %s was served twice in a row",
+               (served == WRITER) ? "the log writer" : "the stream engine"
+               ));
         end
       end
     end
@@ -163,12 +168,12 @@ module tb_pb_low_arb;
       end
       if (!writer_valid && $urandom_range(99) < writer_percent) begin
         writer_valid = 1'b1;
-        writer_req = random_req(1'b1);
-        writer_line = pb_line_t'({16{$urandom}});
+        writer_req   = random_req(1'b1);
+        writer_line  = pb_line_t'({16{$urandom}});
       end
       if (!engine_valid && $urandom_range(99) < engine_percent) begin
         engine_valid = 1'b1;
-        engine_req = random_req(1'b0);
+        engine_req   = random_req(1'b0);
       end
     end
     low_ready = ($urandom_range(99) < ready_percent);
@@ -216,8 +221,8 @@ module tb_pb_low_arb;
     engine_percent = 0;
     ready_percent  = 100;
     repeat (10) @(posedge clk);
-    $display("tb_pb_low_arb: %0d log writes, %0d stream requests, %0d contests",
-             transfers[WRITER], transfers[ENGINE], contests);
+    $display("tb_pb_low_arb: %0d log writes, %0d stream requests, %0d contests", transfers[WRITER],
+             transfers[ENGINE], contests);
     if (contests < MIN_CONTESTS) begin
       fail($sformatf("only %0d contests, expected at least %0d", contests, MIN_CONTESTS));
     end

@@ -506,12 +506,20 @@ module tb_pb_bank_arb;
 
       // The walker and snoop queues take a request whenever they have room
       if (walk_ready != (model_walk.size() < WALK_QUEUE_DEPTH)) begin
-        fail($sformatf("walker queue ready %0b with %0d of %0d entries", walk_ready,
-                       model_walk.size(), WALK_QUEUE_DEPTH));
+        fail($sformatf(
+             "walker queue ready %0b with %0d of %0d entries",
+             walk_ready,
+             model_walk.size(),
+             WALK_QUEUE_DEPTH
+             ));
       end
       if (snoop_ready != (model_snoop.size() < EXT_SNOOP_QUEUE_DEPTH)) begin
-        fail($sformatf("snoop queue ready %0b with %0d of %0d entries", snoop_ready,
-                       model_snoop.size(), EXT_SNOOP_QUEUE_DEPTH));
+        fail($sformatf(
+             "snoop queue ready %0b with %0d of %0d entries",
+             snoop_ready,
+             model_snoop.size(),
+             EXT_SNOOP_QUEUE_DEPTH
+             ));
       end
       if (events.index_drop) seen_drops++;
 
