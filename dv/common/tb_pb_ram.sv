@@ -42,6 +42,17 @@ module tb_pb_ram;
   };
   localparam int COUNTS_1R1W[NUM_1R1W] = '{72, 38, 8, 2, 4, 3, 0, 0};
 
+  // Arrays with held addresses, a flop build and a macro build of several rows each
+  localparam int NUM_HELD_1P = 4;
+  localparam int DEPTHS_HELD_1P[NUM_HELD_1P] = '{64, 64, 512, 512};
+  localparam int WIDTHS_HELD_1P[NUM_HELD_1P] = '{64, 64, 256, 256};
+  localparam int HOLDS_HELD_1P[NUM_HELD_1P] = '{1, 2, 1, 2};
+  localparam int NUM_HELD_1R1W = 4;
+  localparam int DEPTHS_HELD_1R1W[NUM_HELD_1R1W] = '{40, 40, 300, 300};
+  localparam int WIDTHS_HELD_1R1W[NUM_HELD_1R1W] = '{50, 50, 64, 64};
+  localparam int RD_HOLDS_HELD_1R1W[NUM_HELD_1R1W] = '{2, 1, 2, 1};
+  localparam int WR_HOLDS_HELD_1R1W[NUM_HELD_1R1W] = '{1, 2, 1, 2};
+
   localparam int NUM_HOT = 48;
   localparam int MAX_REPORTS = 20;
 
@@ -51,6 +62,7 @@ module tb_pb_ram;
   bit   seeded;
   int   errors;
   int   reads_checked;
+  int   held_reads;
   bit   backdoor_start;
   bit   directed;
   int   backdoor_done;
@@ -477,6 +489,257 @@ module tb_pb_ram;
     end
   end
 
+  // Held addresses on the flop build and on a macro build of several rows
+  for (genvar config_idx = 0; config_idx < NUM_HELD_1P; config_idx++) begin : g_held_one_port
+    localparam int DEPTH = DEPTHS_HELD_1P[config_idx];
+    localparam int WIDTH = WIDTHS_HELD_1P[config_idx];
+    localparam int HOLDS = HOLDS_HELD_1P[config_idx];
+    localparam int ADDR_W = $clog2(DEPTH);
+    localparam int PICK_W = (HOLDS > 1) ? $clog2(HOLDS) : 1;
+
+    logic                          en;
+    logic                          we;
+    logic [ADDR_W-1:0]             addr;
+    logic [ WIDTH-1:0]             wdata;
+    logic [ WIDTH-1:0]             rdata;
+    logic [ HOLDS-1:0]             hold;
+    logic [ HOLDS-1:0][ADDR_W-1:0] hold_addr;
+    logic                          use_held;
+    logic [PICK_W-1:0]             held_pick;
+
+    logic [ WIDTH-1:0]             model         [int];
+    int                            hot           [    $];
+    int                            held_word     [HOLDS];
+    bit                            held_known    [HOLDS];
+    bit                            read_pending;
+    bit                            read_known;
+    int                            read_addr;
+    logic [ WIDTH-1:0]             read_expected;
+
+    pb_ram_1p #(
+        .DEPTH     (DEPTH),
+        .WIDTH     (WIDTH),
+        .HELD_ADDRS(HOLDS)
+    ) u_dut (
+        .i_clk      (clk),
+        .i_rst_n    (rst_n),
+        .i_en       (en),
+        .i_we       (we),
+        .i_addr     (addr),
+        .i_wdata    (wdata),
+        .o_rdata    (rdata),
+        .i_hold     (hold),
+        .i_hold_addr(hold_addr),
+        .i_use_held (use_held),
+        .i_held_pick(held_pick)
+    );
+
+    // Access the held word or the port address, then take the new holds
+    always @(posedge clk) begin
+      int word;
+      word = use_held ? held_word[held_pick] : int'(addr);
+      read_pending = en && !we;
+      if (en && !we) begin
+        read_addr = word;
+        read_known = model.exists(word);
+        read_expected = read_known ? model[word] : 'x;
+      end
+      if (en && we) begin
+        model[word] = wdata;
+      end
+      for (int held = 0; held < HOLDS; held++) begin
+        if (!rst_n) begin
+          held_known[held] = 1'b0;
+        end else if (hold[held]) begin
+          held_word[held]  = int'(hold_addr[held]);
+          held_known[held] = 1'b1;
+        end
+      end
+    end
+
+    // Check the last read, then drive the next access
+    always @(negedge clk) begin
+      if (read_pending && read_known) begin
+        reads_checked++;
+        held_reads++;
+        if (rdata !== read_expected) begin
+          fail($sformatf(
+               "1p %0dx%0d with %0d held: read %0d gave %h, expected %h",
+               DEPTH,
+               WIDTH,
+               HOLDS,
+               read_addr,
+               rdata,
+               read_expected
+               ));
+        end
+      end
+
+      en   = traffic && ($urandom_range(9) >= 2);
+      we   = en && ($urandom_range(1) == 1);
+      addr = ADDR_W'(hot[$urandom_range(NUM_HOT-1)]);
+      for (int chunk = 0; chunk < WIDTH; chunk += 32) begin
+        wdata[chunk+:32] = $urandom;
+      end
+      held_pick = PICK_W'($urandom_range(HOLDS - 1));
+      use_held  = traffic && held_known[held_pick] && ($urandom_range(1) == 1);
+      for (int held = 0; held < HOLDS; held++) begin
+        hold[held] = traffic && ($urandom_range(99) < 20);
+        hold_addr[held] = ADDR_W'(hot[$urandom_range(NUM_HOT-1)]);
+      end
+    end
+
+    initial begin
+      pick_addresses(DEPTH, hot);
+      en = 1'b0;
+      we = 1'b0;
+      hold = '0;
+      use_held = 1'b0;
+    end
+  end
+
+  for (genvar config_idx = 0; config_idx < NUM_HELD_1R1W; config_idx++) begin : g_held_two_port
+    localparam int DEPTH = DEPTHS_HELD_1R1W[config_idx];
+    localparam int WIDTH = WIDTHS_HELD_1R1W[config_idx];
+    localparam int RD_HOLDS = RD_HOLDS_HELD_1R1W[config_idx];
+    localparam int WR_HOLDS = WR_HOLDS_HELD_1R1W[config_idx];
+    localparam int ADDR_W = $clog2(DEPTH);
+    localparam int RD_PICK_W = (RD_HOLDS > 1) ? $clog2(RD_HOLDS) : 1;
+    localparam int WR_PICK_W = (WR_HOLDS > 1) ? $clog2(WR_HOLDS) : 1;
+
+    logic                             rd_en;
+    logic [   ADDR_W-1:0]             rd_addr;
+    logic [    WIDTH-1:0]             rd_data;
+    logic [ RD_HOLDS-1:0]             rd_hold;
+    logic [ RD_HOLDS-1:0][ADDR_W-1:0] rd_hold_addr;
+    logic                             rd_use_held;
+    logic [RD_PICK_W-1:0]             rd_held_pick;
+    logic                             wr_en;
+    logic [   ADDR_W-1:0]             wr_addr;
+    logic [    WIDTH-1:0]             wr_data;
+    logic [ WR_HOLDS-1:0]             wr_hold;
+    logic [ WR_HOLDS-1:0][ADDR_W-1:0] wr_hold_addr;
+    logic                             wr_use_held;
+    logic [WR_PICK_W-1:0]             wr_held_pick;
+
+    logic [    WIDTH-1:0]             model         [int];
+    int                               hot           [       $];
+    int                               rd_held_word  [RD_HOLDS];
+    bit                               rd_held_known [RD_HOLDS];
+    int                               wr_held_word  [WR_HOLDS];
+    bit                               wr_held_known [WR_HOLDS];
+    bit                               read_pending;
+    bit                               read_known;
+    int                               read_addr;
+    logic [    WIDTH-1:0]             read_expected;
+
+    pb_ram_1r1w #(
+        .DEPTH        (DEPTH),
+        .WIDTH        (WIDTH),
+        .RD_HELD_ADDRS(RD_HOLDS),
+        .WR_HELD_ADDRS(WR_HOLDS)
+    ) u_dut (
+        .i_clk         (clk),
+        .i_rst_n       (rst_n),
+        .i_rd_en       (rd_en),
+        .i_rd_addr     (rd_addr),
+        .o_rd_data     (rd_data),
+        .i_wr_en       (wr_en),
+        .i_wr_addr     (wr_addr),
+        .i_wr_data     (wr_data),
+        .i_rd_hold     (rd_hold),
+        .i_rd_hold_addr(rd_hold_addr),
+        .i_rd_use_held (rd_use_held),
+        .i_rd_held_pick(rd_held_pick),
+        .i_wr_hold     (wr_hold),
+        .i_wr_hold_addr(wr_hold_addr),
+        .i_wr_use_held (wr_use_held),
+        .i_wr_held_pick(wr_held_pick)
+    );
+
+    // A read takes the word as it was before a write at the same edge
+    always @(posedge clk) begin
+      int rd_word;
+      int wr_word;
+      rd_word = rd_use_held ? rd_held_word[rd_held_pick] : int'(rd_addr);
+      wr_word = wr_use_held ? wr_held_word[wr_held_pick] : int'(wr_addr);
+      read_pending = rd_en;
+      if (rd_en) begin
+        read_addr = rd_word;
+        read_known = model.exists(rd_word);
+        read_expected = read_known ? model[rd_word] : 'x;
+      end
+      if (wr_en) begin
+        model[wr_word] = wr_data;
+      end
+      for (int held = 0; held < RD_HOLDS; held++) begin
+        if (!rst_n) begin
+          rd_held_known[held] = 1'b0;
+        end else if (rd_hold[held]) begin
+          rd_held_word[held]  = int'(rd_hold_addr[held]);
+          rd_held_known[held] = 1'b1;
+        end
+      end
+      for (int held = 0; held < WR_HOLDS; held++) begin
+        if (!rst_n) begin
+          wr_held_known[held] = 1'b0;
+        end else if (wr_hold[held]) begin
+          wr_held_word[held]  = int'(wr_hold_addr[held]);
+          wr_held_known[held] = 1'b1;
+        end
+      end
+    end
+
+    always @(negedge clk) begin
+      if (read_pending && read_known) begin
+        reads_checked++;
+        held_reads++;
+        if (rd_data !== read_expected) begin
+          fail($sformatf(
+               "1r1w %0dx%0d with %0d and %0d held: read %0d gave %h, expected %h",
+               DEPTH,
+               WIDTH,
+               RD_HOLDS,
+               WR_HOLDS,
+               read_addr,
+               rd_data,
+               read_expected
+               ));
+        end
+      end
+
+      rd_en   = traffic && ($urandom_range(99) < 60);
+      wr_en   = traffic && ($urandom_range(99) < 60);
+      rd_addr = ADDR_W'(hot[$urandom_range(NUM_HOT-1)]);
+      wr_addr = ADDR_W'(hot[$urandom_range(NUM_HOT-1)]);
+      for (int chunk = 0; chunk < WIDTH; chunk += 32) begin
+        wr_data[chunk+:32] = $urandom;
+      end
+      rd_held_pick = RD_PICK_W'($urandom_range(RD_HOLDS - 1));
+      wr_held_pick = WR_PICK_W'($urandom_range(WR_HOLDS - 1));
+      rd_use_held  = traffic && rd_held_known[rd_held_pick] && ($urandom_range(1) == 1);
+      wr_use_held  = traffic && wr_held_known[wr_held_pick] && ($urandom_range(1) == 1);
+      for (int held = 0; held < RD_HOLDS; held++) begin
+        rd_hold[held] = traffic && ($urandom_range(99) < 20);
+        rd_hold_addr[held] = ADDR_W'(hot[$urandom_range(NUM_HOT-1)]);
+      end
+      for (int held = 0; held < WR_HOLDS; held++) begin
+        wr_hold[held] = traffic && ($urandom_range(99) < 20);
+        wr_hold_addr[held] = ADDR_W'(hot[$urandom_range(NUM_HOT-1)]);
+      end
+    end
+
+    initial begin
+      pick_addresses(DEPTH, hot);
+      rd_en = 1'b0;
+      wr_en = 1'b0;
+      rd_hold = '0;
+      wr_hold = '0;
+      rd_use_held = 1'b0;
+      wr_use_held = 1'b0;
+    end
+  end
+
   task automatic run_traffic(string name, int cycles);
     $display("tb_pb_ram: %s, %0d cycles", name, cycles);
     traffic = 1'b1;
@@ -503,6 +766,7 @@ module tb_pb_ram;
     traffic = 1'b0;
     errors = 0;
     reads_checked = 0;
+    held_reads = 0;
     backdoor_start = 1'b0;
     backdoor_done = 0;
     directed = 1'b0;
@@ -529,7 +793,8 @@ module tb_pb_ram;
 
     $display("tb_pb_ram: %0d reads checked, same-word read and write %0d times on 512x1136",
              reads_checked, g_two_port[0].collisions);
-    if (reads_checked < 20000 || g_two_port[0].collisions < 50) begin
+    $display("tb_pb_ram: %0d reads through held addresses checked", held_reads);
+    if (reads_checked < 20000 || g_two_port[0].collisions < 50 || held_reads < 5000) begin
       fail("too little traffic");
     end
     if (errors == 0) begin
