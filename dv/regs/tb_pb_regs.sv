@@ -17,6 +17,8 @@ module tb_pb_regs;
   localparam int WATCHDOG_CYCLES = 1_000_000;
   localparam int ACCESS_CYCLES = 3;
   localparam int WAY_LINES = NUM_BANKS * SETS_PER_BANK;
+  localparam logic [31:0] COUNT_NEAR_FULL = 32'hFFFF_FFF0;
+  localparam int SATURATION_ROUNDS = 32;
 
   // Offsets and values from the register guide
   localparam logic [11:0] R_ID = 12'h000;
@@ -1091,6 +1093,35 @@ module tb_pb_regs;
     sweep_errors();
   endtask
 
+  // Error count saturation from a preloaded count
+  task automatic test_count_saturation();
+    $display("[tb_pb_regs] error count saturation");
+    clean_errors();
+
+    // Preload the count through its register, because billions of reports take too long
+    @(negedge clk);
+    force u_dut.u_errlog.count_r = COUNT_NEAR_FULL;
+    @(negedge clk);
+    release u_dut.u_errlog.count_r;
+    model.err_count = COUNT_NEAR_FULL;
+    check_reg(R_ERR_COUNT);
+
+    // Count up to the top, stay there for two more rounds, then clear
+    inject(NUM_BANKS'(1), '0);
+    check_reg(R_ERR_COUNT);
+    for (int round = 0; round < SATURATION_ROUNDS && model.err_count != '1; round++) begin
+      inject('1, '1);
+      check_reg(R_ERR_COUNT);
+    end
+    if (model.err_count != '1) model.mismatch("error count never reached saturation");
+    repeat (2) begin
+      inject('1, '1);
+      check_reg(R_ERR_COUNT);
+    end
+    clean_errors();
+    check_reg(R_ERR_COUNT);
+  endtask
+
   // Log share and way mask checks
   task automatic test_config_errors();
     logic [31:0] ctrl;
@@ -1230,6 +1261,7 @@ module tb_pb_regs;
     test_maintenance();
     test_counters();
     test_errors();
+    test_count_saturation();
     test_config_errors();
     test_mid_reset();
     wait_init();
@@ -1246,3 +1278,8 @@ module tb_pb_regs;
   end
 
 endmodule
+
+// Lint waiver of the forced error count, read by Verilator alone
+`ifdef VERILATOR
+`include "dv/regs/tb_pb_regs.vlt"
+`endif
