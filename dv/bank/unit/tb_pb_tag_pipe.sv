@@ -10,6 +10,7 @@ module tb_pb_tag_pipe;
   localparam int BANK_ID = 1;
   localparam int MAX_REPORTS = 30;
   localparam int TIMEOUT = 200;
+  localparam int WATCHDOG_CYCLES = 100_000;
   localparam string RAM_PATH = "tb_pb_tag_pipe.dut.u_tag_ram.u_ram";
 
   logic clk;
@@ -421,6 +422,9 @@ module tb_pb_tag_pipe;
   localparam int SET_A = 5;
   localparam int SET_B = 9;
   localparam int SET_C = 12;
+  localparam int SET_REPLACE = 40;
+  localparam int SET_FLUSH = 41;
+  localparam int REFILLS = 4;
 
   initial begin
     pb_line_addr_t line_a;
@@ -432,6 +436,9 @@ module tb_pb_tag_pipe;
     int mshr_a;
     int tracker;
     int way_b;
+    int open_ways;
+    pb_line_addr_t line_w;
+    int way_w;
 
     errors = 0;
     checks = 0;
@@ -689,6 +696,52 @@ module tb_pb_tag_pipe;
                 "double tag error logged");
     expect_true(seen_alloc, "line behind a double error must miss");
 
+    // Victims in a set of their own: invalid ways first, then the lowest way at the highest RRIP
+    $display("tb_pb_tag_pipe: victim choice and RRIP aging");
+    open_ways = NUM_WAYS - int'(cfg.log_ways);
+    for (int miss = 0; miss < open_ways + REFILLS; miss++) begin
+      pb_line_addr_t line_v;
+      int expected_way;
+      line_v = line_of(600 + miss, SET_REPLACE);
+      expected_way = (miss < open_ways) ? miss : (miss - open_ways) % open_ways;
+      run(make_op(BOP_READ_SHARED, 0, line_v));
+      expect_true(seen_alloc && int'(got_alloc.way) == expected_way, $sformatf(
+                  "miss %0d in set %0d took way %0d, expected way %0d",
+                  miss,
+                  SET_REPLACE,
+                  got_alloc.way,
+                  expected_way
+                  ));
+      if (!seen_alloc) break;
+      mshr_a = int'(got_alloc.idx);
+      foreach (trk_table[index]) trk_table[index].live = 1'b0;
+      run(make_fill(mshr_a, BOP_READ_SHARED, 0, line_v, int'(got_alloc.way), FST_SHARED));
+      mshr_table[mshr_a].live = 1'b0;
+    end
+
+    // A walker flush of a modified line with no copies reads the line for its writeback
+    $display("tb_pb_tag_pipe: flush of a modified line");
+    line_w = line_of(700, SET_FLUSH);
+    run(make_op(BOP_READ_UNIQUE, 2, line_w));
+    mshr_a = int'(got_alloc.idx);
+    way_w  = int'(got_alloc.way);
+    run(make_fill(mshr_a, BOP_READ_UNIQUE, 2, line_w, way_w, FST_UNIQUE));
+    mshr_table[mshr_a].live = 1'b0;
+    foreach (trk_table[index]) trk_table[index].live = 1'b0;
+    run(make_op(BOP_WRITEBACK, 2, line_w), '1);
+    expect_true(seen_dcmd && got_dcmd.array_write, "WriteBack from the owner must write the line");
+    op = '0;
+    op.op = BOP_WALK_FLUSH;
+    op.src.kind = SRC_WALK;
+    op.set = pb_set_t'(SET_FLUSH);
+    op.way = pb_way_t'(way_w);
+    op.data_slot = 1'b1;
+    run(op);
+    expect_true(
+        seen_dcmd && got_dcmd.to_wb && got_dcmd.array_read && got_dcmd.wb.op == FREQ_WRITEBACK,
+        "flush of a modified line must read it for its writeback");
+    foreach (mshr_table[index]) mshr_table[index].live = 1'b0;
+
     $display("tb_pb_tag_pipe: %0d checks", checks);
     if (errors == 0) begin
       $display("PASS tb_pb_tag_pipe");
@@ -697,6 +750,13 @@ module tb_pb_tag_pipe;
       $display("FAIL tb_pb_tag_pipe: %0d errors", errors);
       $fatal(1);
     end
+  end
+
+  // Stop a run that hangs
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    $display("FAIL tb_pb_tag_pipe: no end after %0d cycles", WATCHDOG_CYCLES);
+    $fatal(1);
   end
 
 endmodule
