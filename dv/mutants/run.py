@@ -34,6 +34,7 @@ PASSING = (KILLED, WAIVED, EQUIVALENT)
 # Reasons from the test runner that end a run without a verdict
 NO_VERDICT_REASONS = [r"^build ", r"^simulation timed out", r"^file list ", r"^runner error",
                       r"^command not found", r"^cannot execute"]
+BARE_EXIT = r"^simulation exit code \d+, last line "
 KILL_REASONS = [r"^simulation exit code", r"^log line", r"^no line 'PASS"]
 RESULT_LINE = re.compile(r"^\[\d+/\d+\] (PASS|FAIL) (\S+) in (\S+) \([\d.]+ s\)(?:: (.*))?$")
 
@@ -161,6 +162,11 @@ def judge(output, test):
         reason = match.group(4) or ""
         if any(re.search(pattern, reason) for pattern in NO_VERDICT_REASONS):
             return NO_VERDICT, reason
+
+        # The second simulator builds and runs in one command, so an exit without a failure
+        # line may be a build error of the mutant and is not a kill
+        if re.search(BARE_EXIT, reason):
+            return NO_VERDICT, f"error exit without a failure line: {reason}"
         if any(re.search(pattern, reason) for pattern in KILL_REASONS):
             return KILLED, reason
         return NO_VERDICT, f"unrecognized failure: {reason}"
