@@ -76,7 +76,8 @@ list passed at its listed seed in both simulators.
      - Directed and random tests of the bank testbench, listed below
      - Passes
    * - ``dv/stream/tests.txt``
-     - Directed and random tests of the stream testbench, listed below
+     - Directed and random tests of the stream testbench, listed below, and
+       ``tb_pb_low_arb`` on two seeds
      - Passes
    * - ``dv/top/tests.txt``
      - Tests of the top-level testbench, listed below
@@ -966,14 +967,44 @@ Later checks
 ------------
 
 ``make mutants`` is part of CI. It applies each active row of the mutant
-table (``dv/mutants/mutants.tsv``, 36 one-line RTL faults, each with the test
-that must catch it) to its own copy of the sources. All rows are active and
-cover every unit: the common cells, the registers, the maintenance engine, the
-fabric interface, the writeback buffer, the core port, the crossbar, the bank
-units, the top level and the streaming units. Rows were added for the
-coherence engine and the streaming units, which were written after the first
-draw, and rows M07 and M23 left the table when their lines were rewritten.
-Row M11 is an equivalent fault, proved with the proof that the table names.
+table (``dv/mutants/mutants.tsv``, 85 one-line RTL faults, each with the test
+that must catch it) to its own copy of the sources, and runs the test in the
+second simulator. All rows are active and every module file with logic has
+rows. The first draw gave two rows to each block, rows were added for the
+coherence engine and the streaming units when they were written, and rows
+M07 and M23 left the table when their lines were rewritten. Rows M40 to M87
+were drawn per module file, two for each file that had none, which covers the
+RAM rows and held addresses, the register counters and error log, the core
+port and its parts, the crossbar, the bank queues, the tag pipeline and its
+decision units, the data RAM, the MSHR entry, the SVB data store, the stream,
+its log check and share lookup, and the low channel arbiter. ``pb_tag_ram``
+and ``pb_ram_1r1w`` hold no candidate line and have no rows.
+Of these 48 rows, 34 are control lines, because many of the small files
+hold control lines only. Row M11 is an equivalent fault, proved with the
+proof that the table names, and no row is waived.
+
+Twelve of the 48 rows drawn per file survived their tests at first, and M66
+ran into the wall-clock limit, because its test hung without a watchdog.
+New checks kill all thirteen:
+
+* ``tb_pb_ram`` runs random traffic through held addresses on flop and macro
+  builds of both RAM wrappers (M40, M44, M45).
+* ``regs_full`` preloads the error count near its top and checks that it
+  saturates (M48). The count is forced, because billions of reports take too
+  long to simulate.
+* ``tb_pb_bank_arb`` checks that the walker and snoop queues are ready
+  whenever they have room (M64).
+* ``tb_pb_tag_pipe`` fills a set of its own and checks each victim against
+  the replacement rules, flushes a modified line and checks that it is read
+  for its writeback (M67 to M71), and ends a hung run with a cycle watchdog
+  (M66).
+* ``tb_pb_low_arb`` is a bench of the low channel arbiter alone. It checks
+  the handshakes, that an offer stays until it is taken, and that of two
+  waiting requesters the one not served last goes first (M86, M87).
+
+Each of these tests passes on the unchanged RTL in both simulators. The
+whole table was last run by the mutant runner with the options of ``make
+mutants``, and every row passed, 84 killed and M11 proved equivalent.
 
 CI also runs line and branch coverage of ``rtl/`` with a 90 % goal and the
 cover points above (``make coverage``), and the formal proofs at small sizes

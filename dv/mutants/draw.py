@@ -568,7 +568,7 @@ def module_units(rows):
     # Make a unit of every module file that has no row yet, named after the file
     taken = {row["file"] for row in rows}
     units = []
-    for group, paths, test in UNITS:
+    for _, paths, test in UNITS:
         for path in paths:
             if path in taken or not os.path.isfile(path):
                 continue
