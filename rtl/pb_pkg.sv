@@ -23,7 +23,8 @@ package pb_pkg;
   localparam int GRANULE_W = 64;
   localparam int GRANULES_PER_BEAT = BEAT_W / GRANULE_W;
   localparam int GRANULES_PER_LINE = LINE_W / GRANULE_W;
-  localparam int GRANULE_ECC_W = 8;
+  // One check bit above the SECDED minimum, so that poison survives one more flipped bit
+  localparam int GRANULE_ECC_W = 9;
 
   localparam int CORE_W = $clog2(NUM_CORES);
   localparam int BANK_W = (NUM_BANKS > 1) ? $clog2(NUM_BANKS) : 1;

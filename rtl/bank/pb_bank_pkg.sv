@@ -42,7 +42,7 @@ package pb_bank_pkg;
   typedef pb_tag_entry_t [NUM_WAYS-1:0] pb_tag_row_t;
   typedef pb_tag_code_t [NUM_WAYS-1:0] pb_tag_code_row_t;
 
-  // Data array: one half per beat, 8 check bits per 64-bit granule
+  // Data array: one half per beat, 9 check bits per 64-bit granule
   localparam int DATA_HALF_W = BEAT_W + GRANULES_PER_BEAT * GRANULE_ECC_W;
 
   typedef logic [DATA_ROW_W-1:0] pb_data_row_t;

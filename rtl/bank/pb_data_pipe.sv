@@ -30,7 +30,7 @@ module pb_data_pipe
     output pb_err_rec_t       o_err
 );
 
-  localparam int CHECK_W = pb_secded_pkg::pb_secded_check_w(GRANULE_W);
+  localparam int CHECK_W = GRANULE_ECC_W;
   localparam int WB_PUSH_W = $bits(pb_wb_push_t);
   localparam int SNP_RSP_W = $bits(pb_ext_snoop_rsp_t);
   localparam int WB_COUNT_W = $clog2(WB_OUT_DEPTH + 1);
@@ -226,7 +226,8 @@ module pb_data_pipe
     logic [CHECK_W-1:0] check;
 
     pb_secded_enc #(
-        .DATA_W(GRANULE_W)
+        .DATA_W (GRANULE_W),
+        .CHECK_W(CHECK_W)
     ) u_enc (
         .i_data  (line_r.data[granule*GRANULE_W+:GRANULE_W]),
         .i_poison(line_r.poison[granule]),
@@ -304,7 +305,8 @@ module pb_data_pipe
     logic unused_syndrome;
 
     pb_secded_dec #(
-        .DATA_W(GRANULE_W)
+        .DATA_W (GRANULE_W),
+        .CHECK_W(CHECK_W)
     ) u_dec0 (
         .i_data    (half0_rdata[slot*GRANULE_W+:GRANULE_W]),
         .i_check   (half0_rdata[BEAT_W+slot*GRANULE_ECC_W+:GRANULE_ECC_W]),
@@ -316,7 +318,8 @@ module pb_data_pipe
     );
 
     pb_secded_dec #(
-        .DATA_W(GRANULE_W)
+        .DATA_W (GRANULE_W),
+        .CHECK_W(CHECK_W)
     ) u_dec1 (
         .i_data    (half1_rdata[slot*GRANULE_W+:GRANULE_W]),
         .i_check   (half1_rdata[BEAT_W+slot*GRANULE_ECC_W+:GRANULE_ECC_W]),
@@ -682,9 +685,9 @@ module pb_data_pipe
   ))
   else $error("pb_data_pipe: snoop answer changed before it was taken");
 
-  // The code width matches the array layout
-  if (CHECK_W != GRANULE_ECC_W) begin : g_bad_check
-    $error("pb_data_pipe: granule code of %0d bits, array holds %0d", CHECK_W, GRANULE_ECC_W);
+  // The granule code keeps poison across one more flip
+  if (!pb_secded_pkg::pb_secded_keeps_poison(GRANULE_W, CHECK_W)) begin : g_bad_check
+    $error("pb_data_pipe: granule code of %0d bits loses poison to one flip", CHECK_W);
   end
 `endif
 

@@ -3,8 +3,8 @@
 module pb_secded_dec
   import pb_secded_pkg::*;
 #(
-    parameter  int DATA_W  = 64,
-    localparam int CHECK_W = pb_secded_check_w(DATA_W)
+    parameter int DATA_W  = 64,
+    parameter int CHECK_W = pb_secded_check_w(DATA_W)
 ) (
     input  logic [ DATA_W-1:0] i_data,
     input  logic [CHECK_W-1:0] i_check,
@@ -15,7 +15,8 @@ module pb_secded_dec
     output logic               o_poison
 );
 
-  localparam matrix_t MATRIX = pb_secded_matrix(DATA_W);
+  localparam int MIN_CHECK_W = pb_secded_check_w(DATA_W);
+  localparam matrix_t MATRIX = pb_secded_matrix(DATA_W, CHECK_W);
   localparam logic [CHECK_W-1:0] POISON = CHECK_W'(pb_secded_poison(CHECK_W));
 
   function automatic logic [CHECK_W-1:0][DATA_W-1:0] row_masks();
@@ -61,6 +62,9 @@ module pb_secded_dec
   // Parameter checks
   if (DATA_W < 1 || DATA_W > MAX_DATA_W) begin : g_bad_width
     $error("pb_secded_dec: DATA_W %0d is outside 1..%0d", DATA_W, MAX_DATA_W);
+  end
+  if (CHECK_W < MIN_CHECK_W || CHECK_W > MAX_CHECK_W) begin : g_bad_check
+    $error("pb_secded_dec: CHECK_W %0d is outside %0d..%0d", CHECK_W, MIN_CHECK_W, MAX_CHECK_W);
   end
 
 `ifndef SYNTHESIS

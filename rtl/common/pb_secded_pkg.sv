@@ -24,8 +24,10 @@ package pb_secded_pkg;
   // width, and for an odd width the top bit is dropped to keep the weight
   // even. An even weight never equals a column, so the word always decodes as
   // uncorrectable.
-  // Note that a poisoned word with one more flipped bit can decode as a
-  // correctable error, at 16 of the 72 bit positions for 64 data bits.
+  // Poison survives one more flip where every data column has weight 3 and
+  // the pattern has weight 8 or more, as for 64 data bits on nine check bits.
+  // One more flip then leaves a syndrome of weight 5 or more, and two flips of
+  // a good word leave one of weight 2 to 6.
   function automatic column_t pb_secded_poison(int check_w);
     column_t pattern;
     pattern = '0;
@@ -41,20 +43,19 @@ package pb_secded_pkg;
   // Data columns of the check matrix. Columns are taken from the lightest odd
   // weight that is not used up (3, then 5, ...). Within a weight, the unused
   // pattern whose rows carry the fewest ones so far wins, ties going to the
-  // lower value, which keeps the parity trees balanced.
-  function automatic matrix_t pb_secded_matrix(int data_w);
+  // lower value, which keeps the parity trees balanced. A check width above
+  // the least one leaves more columns of weight 3.
+  function automatic matrix_t pb_secded_matrix(int data_w, int check_w);
     matrix_t matrix;
     logic [MAX_PATTERNS-1:0] taken;
     int row_ones[MAX_CHECK_W];
-    int check_w;
     int weight;
     int best;
     int best_score;
     int score;
 
-    check_w = pb_secded_check_w(data_w);
-    matrix  = '0;
-    taken   = '0;
+    matrix = '0;
+    taken  = '0;
     for (int row = 0; row < MAX_CHECK_W; row++) begin
       row_ones[row] = 0;
     end
@@ -95,6 +96,18 @@ package pb_secded_pkg;
       end
     end
     return matrix;
+  endfunction
+
+  // Check a code for weight-3 data columns and a poison weight of 8 or more
+  function automatic bit pb_secded_keeps_poison(int data_w, int check_w);
+    matrix_t matrix;
+    matrix = pb_secded_matrix(data_w, check_w);
+    for (int column = 0; column < data_w; column++) begin
+      if ($countones(matrix[column]) != 3) begin
+        return 1'b0;
+      end
+    end
+    return $countones(pb_secded_poison(check_w)) >= 8;
   endfunction
 
 endpackage
