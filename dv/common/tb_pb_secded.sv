@@ -6,10 +6,16 @@
 
 module tb_pb_secded;
 
-  localparam int NUM_CONFIGS = 10;
-  localparam int WIDTHS[NUM_CONFIGS] = '{1, 8, 26, 32, 57, 63, 64, 66, 120, 121};
-  // Check bits worked out by hand, the least r with 2**(r-1) >= data + r
-  localparam int EXPECTED_CHECK_W[NUM_CONFIGS] = '{3, 5, 6, 7, 7, 8, 8, 8, 8, 9};
+  localparam int NUM_CONFIGS = 11;
+  localparam int WIDTHS[NUM_CONFIGS] = '{1, 8, 26, 32, 57, 63, 64, 66, 120, 121, 64};
+  // Check bits asked of the code, zero for the least, as the tag code takes them
+  localparam int CHECK_WIDTHS[NUM_CONFIGS] = '{0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 9};
+  // Check bits worked out by hand, the least r with 2**(r-1) >= data + r where none are asked
+  localparam int EXPECTED_CHECK_W[NUM_CONFIGS] = '{3, 5, 6, 7, 7, 8, 8, 8, 8, 9, 9};
+  // Codes whose poison survives one more flip: the data granule code
+  localparam bit KEEPS_POISON[NUM_CONFIGS] = '{0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 1};
+  // Random words behind every pair of flips of a code that keeps poison
+  localparam int PAIR_WORDS = 16;
   localparam int MAX_W = 128;
   localparam int MAX_C = 16;
   localparam int MAX_REPORTS = 20;
@@ -140,7 +146,8 @@ module tb_pb_secded;
 
   for (genvar config_idx = 0; config_idx < NUM_CONFIGS; config_idx++) begin : g_config
     localparam int W = WIDTHS[config_idx];
-    localparam int C = pb_secded_pkg::pb_secded_check_w(W);
+    localparam int LEAST_C = pb_secded_pkg::pb_secded_check_w(W);
+    localparam int C = (CHECK_WIDTHS[config_idx] > 0) ? CHECK_WIDTHS[config_idx] : LEAST_C;
 
     logic   [W-1:0] enc_data;
     logic           enc_poison;
@@ -158,7 +165,8 @@ module tb_pb_secded;
     int             vectors;
 
     pb_secded_enc #(
-        .DATA_W(W)
+        .DATA_W (W),
+        .CHECK_W(C)
     ) u_enc (
         .i_data  (enc_data),
         .i_poison(enc_poison),
@@ -166,7 +174,8 @@ module tb_pb_secded;
     );
 
     pb_secded_dec #(
-        .DATA_W(W)
+        .DATA_W (W),
+        .CHECK_W(C)
     ) u_dec (
         .i_data(dec_data_in),
         .i_check(dec_check_in),
@@ -252,6 +261,108 @@ module tb_pb_secded;
       end
     endtask
 
+    // Check the matrix of a code that keeps poison, then decode a poisoned word
+    // with every single flip and a good word with every pair of flips. Each
+    // must be uncorrectable, left as read, and not taken for poison.
+    task automatic check_keeps_poison();
+      logic    [W-1:0] data;
+      logic    [W-1:0] corrupted;
+      logic    [C-1:0] check;
+      logic    [C-1:0] corrupted_check;
+      decode_t         result;
+      int              row_weight      [C];
+      int              poison_decodes;
+      int              pair_decodes;
+      string           row_text;
+      int              lightest;
+      int              heaviest;
+
+      // Weight-3 columns, rows within one of each other, and a weight-8 pattern
+      foreach (row_weight[row]) row_weight[row] = 0;
+      foreach (columns[column]) begin
+        if ($countones(columns[column]) != 3) begin
+          fail($sformatf("width %0d: column %0d is %b, not of weight 3", W, column, columns[column]
+               ));
+        end
+        for (int row = 0; row < C; row++) begin
+          row_weight[row] += columns[column][row] ? 1 : 0;
+        end
+      end
+      row_text = "";
+      lightest = W;
+      heaviest = 0;
+      foreach (row_weight[row]) begin
+        row_text = {row_text, $sformatf(" %0d", row_weight[row])};
+        lightest = (row_weight[row] < lightest) ? row_weight[row] : lightest;
+        heaviest = (row_weight[row] > heaviest) ? row_weight[row] : heaviest;
+      end
+      if (heaviest - lightest > 1) begin
+        fail($sformatf("width %0d: row weights%s are unbalanced", W, row_text));
+      end
+      if ($countones(reference_poison(C)) != 8) begin
+        fail($sformatf("width %0d: poison pattern %b is not of weight 8", W, reference_poison(C)));
+      end
+
+      poison_decodes = 0;
+      pair_decodes   = 0;
+      for (int trial = 0; trial < PAIR_WORDS; trial++) begin
+        data = (trial == 0) ? '0 : (trial == 1) ? '1 : W'(random_word());
+
+        // Every single flip of the poisoned word
+        encode(data, 1'b1, check);
+        for (int position = 0; position < W + C; position++) begin
+          corrupted = data;
+          corrupted_check = check;
+          flip_bit(position, corrupted, corrupted_check);
+          decode(corrupted, corrupted_check, result);
+          poison_decodes++;
+          if (!result.double_error || result.single || result.poison ||
+              result.data[W-1:0] != corrupted) begin
+            fail($sformatf(
+                 "width %0d: poisoned word %h with flip at %0d gave s%b d%b p%b",
+                 W,
+                 data,
+                 position,
+                 result.single,
+                 result.double_error,
+                 result.poison
+                 ));
+          end
+        end
+
+        // Every pair of flips of the good word
+        encode(data, 1'b0, check);
+        for (int first = 0; first < W + C; first++) begin
+          for (int second = first + 1; second < W + C; second++) begin
+            corrupted = data;
+            corrupted_check = check;
+            flip_bit(first, corrupted, corrupted_check);
+            flip_bit(second, corrupted, corrupted_check);
+            decode(corrupted, corrupted_check, result);
+            pair_decodes++;
+            if (!result.double_error || result.single || result.poison ||
+                result.data[W-1:0] != corrupted) begin
+              fail($sformatf(
+                   "width %0d: word %h with flips at %0d,%0d gave s%b d%b p%b",
+                   W,
+                   data,
+                   first,
+                   second,
+                   result.single,
+                   result.double_error,
+                   result.poison
+                   ));
+            end
+          end
+        end
+      end
+      $display("tb_pb_secded: width %0d on %0d check bits, row weights%s, poison %b", W, C,
+               row_text, C'(reference_poison(C)));
+      $display(
+          "tb_pb_secded: width %0d, %0d poisoned words with one flip and %0d good words with two checked",
+          W, poison_decodes, pair_decodes);
+    endtask
+
     initial begin
       logic    [W-1:0] data;
       logic    [W-1:0] corrupted;
@@ -272,7 +383,10 @@ module tb_pb_secded;
       #10;
 
       // Check width against the hand table and the reference count
-      if (C != EXPECTED_CHECK_W[config_idx] || C != reference_check_w(W)) begin
+      if (C != EXPECTED_CHECK_W[config_idx] ||
+          (CHECK_WIDTHS[config_idx] == 0 && C != reference_check_w(
+              W
+          ))) begin
         fail($sformatf("width %0d: %0d check bits, expected %0d", W, C, EXPECTED_CHECK_W[config_idx]
              ));
       end
@@ -364,6 +478,21 @@ module tb_pb_secded;
           end
           miscorrected += result.single ? 1 : 0;
         end
+      end
+
+      // Poison across one more flip and good words across two, on every position
+      if (pb_secded_pkg::pb_secded_keeps_poison(W, C) != KEEPS_POISON[config_idx]) begin
+        fail($sformatf(
+             "width %0d on %0d check bits: package says poison kept %b",
+             W,
+             C,
+             pb_secded_pkg::pb_secded_keeps_poison(
+                 W, C
+             )
+             ));
+      end
+      if (KEEPS_POISON[config_idx]) begin
+        check_keeps_poison();
       end
 
       // Triple errors, compared with the reference only because some alias
