@@ -92,6 +92,7 @@ module tb_pb_data_pipe;
   int snp_seen;
   int errs_seen;
   int injections;
+  int poison_injections;
   int singles;
   int doubles;
   int log_doubles;
@@ -185,7 +186,10 @@ module tb_pb_data_pipe;
     single = 1'b0;
     double_error = 1'b0;
     for (int slot = 0; slot < GRANULES_PER_BEAT; slot++) begin
-      if (granule_flips(flip, slot) == 1) begin
+      if (granule_flips(flip, slot) == 1 && expected.poison[slot]) begin
+        double_error = 1'b1;
+        expected.ignore[slot] = 1'b1;
+      end else if (granule_flips(flip, slot) == 1) begin
         single = 1'b1;
       end else if (granule_flips(flip, slot) == 2) begin
         double_error = 1'b1;
@@ -317,7 +321,8 @@ module tb_pb_data_pipe;
     return 1'b1;
   endfunction
 
-  // Flip one or two bits of a clean, unpoisoned granule of a row about to be read
+  // Flip one or two bits of a clean granule of a row about to be read, one only
+  // where the granule is poisoned
   function automatic void inject_errors(int row);
     int half_idx;
     int slot;
@@ -330,23 +335,20 @@ module tb_pb_data_pipe;
     slot = $urandom_range(GRANULES_PER_BEAT - 1);
     line = model_line[row];
     current = (half_idx == 0) ? model_flip0[row] : model_flip1[row];
-    if (line.poison[half_idx*GRANULES_PER_BEAT+slot] || (granule_flips(current, slot) != 0)) begin
+    if (granule_flips(current, slot) != 0) begin
       return;
     end
-    flips = $urandom_range(1, 2);
-    mask  = '0;
+    if (line.poison[half_idx*GRANULES_PER_BEAT+slot]) begin
+      flips = 1;
+      poison_injections++;
+    end else begin
+      flips = $urandom_range(1, 2);
+    end
+    mask = '0;
     while ($countones(
         mask
     ) < flips) begin
       position = $urandom_range(GRANULE_W + CHECK_BITS - 1);
-
-      // Two data bits can add up to the reserved poison syndrome, and the word
-      // then reads back as poison by design, so a double keeps a check bit
-      if (flips == 2 && $countones(
-              mask
-          ) == 1 && position < GRANULE_W && mask[BEAT_W+slot*CHECK_BITS+:CHECK_BITS] == '0) begin
-        position = GRANULE_W + $urandom_range(CHECK_BITS - 1);
-      end
       if (position < GRANULE_W) begin
         mask[slot*GRANULE_W+position] = 1'b1;
       end else begin
@@ -667,6 +669,7 @@ module tb_pb_data_pipe;
     snp_seen = 0;
     errs_seen = 0;
     injections = 0;
+    poison_injections = 0;
     singles = 0;
     doubles = 0;
     log_doubles = 0;
@@ -738,10 +741,11 @@ module tb_pb_data_pipe;
 
     $display("%0d beats, %0d writebacks, %0d snoop answers, %0d error records, %0d injections",
              beats_seen, wb_seen, snp_seen, errs_seen, injections);
+    $display("%0d injections into poisoned granules", poison_injections);
     $display("error records expected: %0d corrected, %0d data double, %0d log double", singles,
              doubles, log_doubles);
     if (errors == 0 && beats_seen > 0 && wb_seen > 0 && snp_seen > 0 && singles > 0 && doubles > 0 &&
-        log_doubles > 0) begin
+        log_doubles > 0 && poison_injections > 0) begin
       $display("PASS tb_pb_data_pipe");
     end else if (errors == 0) begin
       $display("FAIL tb_pb_data_pipe: traffic too thin to check");
