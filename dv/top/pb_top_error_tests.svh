@@ -564,6 +564,19 @@
     error_fetch(2, poison_line);
     expect_log(0, 0, "stored poison read back");
 
+    // One more flip in the stored poison: still poison, now an uncorrectable error
+    error_flip_data(banks[4], 80, 13, 0, 3, 1, $urandom_range(GRANULE_W - 1));
+    error_fetch(3, poison_line);
+    errors_expected++;
+    expect_log(1, 0, "stored poison with one more flip");
+    expect_record(ERR_DATA_DOUBLE, banks[4], 0, 80, 13, poison_line, 1, 0, 1, "poison and a flip");
+    expect_bank_count(banks[4], pb_regs_map_pkg::BANK_COUNT_UNCORRECTABLE, 1, "UNCORRECTABLE");
+    if (env.cores[3].last_fetch[poison_line].poison != 8'b0000_1000) begin
+      fail($sformatf("fetch of line %0h with a flip in poisoned granule 3 has poison %08b",
+                     poison_line, env.cores[3].last_fetch[poison_line].poison));
+    end
+    error_release(0);
+
     // Completion for no live transaction
     stray_completion(1, 3);
     env.wait_quiet(20000);

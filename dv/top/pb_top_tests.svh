@@ -593,30 +593,38 @@ class pb_top_tests;
     end
   endfunction
 
-  // Flip one bit in every way of one set, in both halves, in every bank. Each half takes the
-  // lowest granule that no line of the set has held poisoned, because a flip in a poisoned
-  // granule can decode as a correctable error and lose the poison. Returns the halves skipped.
-  function int flip_set_clean(string wrappers[$], int set, bit [GRANULES_PER_LINE-1:0] poisoned);
-    int skipped;
-    skipped = 0;
+  // Flip one bit in every way of one set, in both halves, in every bank, at a random data or
+  // check bit of one granule. Each half takes a granule that a line of the set has held poisoned
+  // where there is one, so that poison meets one more flip, and a random granule otherwise.
+  // Returns the halves whose flip went into such a granule.
+  function int flip_set_random(string wrappers[$], int set, bit [GRANULES_PER_LINE-1:0] poisoned);
+    int on_poison;
+    on_poison = 0;
     foreach (wrappers[w]) begin
       int half;
       int granule;
+      int position;
+      int bit_index;
+      int candidates[$];
       half = has_text(wrappers[w], "u_half1") ? 1 : 0;
-      granule = -1;
-      for (int g = GRANULES_PER_BEAT - 1; g >= 0; g--) begin
-        if (!poisoned[half*GRANULES_PER_BEAT+g]) granule = g;
+      for (int g = 0; g < GRANULES_PER_BEAT; g++) begin
+        if (poisoned[half*GRANULES_PER_BEAT+g]) candidates.push_back(g);
       end
-      if (granule < 0) begin
-        skipped++;
-        continue;
+      if (candidates.size() > 0) begin
+        granule = candidates[$urandom_range(candidates.size()-1)];
+        on_poison++;
+      end else begin
+        granule = $urandom_range(GRANULES_PER_BEAT - 1);
       end
+      position = $urandom_range(GRANULE_W + GRANULE_ECC_W - 1);
+      bit_index = (position < GRANULE_W) ? granule * GRANULE_W + position :
+          BEAT_W + granule * GRANULE_ECC_W + position - GRANULE_W;
       for (int way = 0; way < NUM_WAYS; way++) begin
         pb_ram_backdoor_pkg::flip(wrappers[w], 1'b1, BANK_LINES, DATA_HALF_W, set * NUM_WAYS + way,
-                                  granule * GRANULE_W);
+                                  bit_index);
       end
     end
-    return skipped;
+    return on_poison;
   endfunction
 
   // Mixed traffic with poisoned memory and single-bit errors in the tag and data arrays
@@ -628,9 +636,9 @@ class pb_top_tests;
     string tag_wrappers[$];
     bit used[int];
     bit [GRANULES_PER_LINE-1:0] poisoned[int];
-    int skipped;
-    int moved;
+    int on_poison;
     longint corrected;
+    longint uncorrectable;
     longint tag_corrected;
     cfg.ext_rate = 30;
     cfg.ext_poison_pct = 10;
@@ -654,19 +662,33 @@ class pb_top_tests;
       env.cores[core].start_data(pool, 1200, 120);
     end
 
-    // One flipped bit per row at a time, each set once, so that every error is correctable
-    skipped = 0;
-    moved = 0;
+    // One flipped bit per row at a time, each set once. A good granule corrects it, and a
+    // poisoned one must stay poisoned.
+    on_poison = 0;
     for (int round = 0; round < 40; round++) begin
       int set;
+      int poisoned_sets[$];
       env.wait_cycles(500);
       note_poisoned_granules(poisoned);
-      set = int'(pb_addr_set(pool[$urandom_range(pool.size()-1)]));
+
+      // Prefer a set that has held poison
+      foreach (pool[i]) begin
+        set = int'(pb_addr_set(pool[i]));
+        if (!used.exists(set) && poisoned.exists(set) && poisoned[set] != 0)
+          poisoned_sets.push_back(set);
+      end
+      if (poisoned_sets.size() > 0) set = poisoned_sets[$urandom_range(poisoned_sets.size()-1)];
+      else set = int'(pb_addr_set(pool[$urandom_range(pool.size()-1)]));
       if (used.exists(set)) continue;
       used[set] = 1;
       if (!poisoned.exists(set)) poisoned[set] = '0;
-      if (poisoned[set][0] || poisoned[set][GRANULES_PER_BEAT]) moved++;
-      skipped += flip_set_clean(data_wrappers, set, poisoned[set]);
+      on_poison += flip_set_random(data_wrappers, set, poisoned[set]);
+
+      // Read the pool lines of the set back through the fetch path
+      foreach (pool[i]) begin
+        if (int'(pb_addr_set(pool[i])) == set)
+          env.cores[round%NUM_CORES].push_op(OP_FETCH, pool[i]);
+      end
       foreach (tag_wrappers[w]) begin
         pb_ram_backdoor_pkg::flip(tag_wrappers[w], 1'b0, SETS_PER_BANK, TAG_ROW_W, set,
                                   $urandom_range(TAG_ROW_W - 1));
@@ -676,11 +698,12 @@ class pb_top_tests;
     drain();
     flush_sweep(pool);
     apb.read_bank_total(pb_regs_map_pkg::BANK_COUNT_DATA_CORRECTED, corrected);
+    apb.read_bank_total(pb_regs_map_pkg::BANK_COUNT_UNCORRECTABLE, uncorrectable);
     apb.read_bank_total(pb_regs_map_pkg::BANK_COUNT_TAG_CORRECTED, tag_corrected);
     $display("[test] %0d corrected data errors and %0d corrected tag errors counted, %0d sets hit",
              corrected, tag_corrected, used.size());
-    $display("[test] %0d sets had flips moved off poisoned granules, %0d RAM halves left unflipped",
-             moved, skipped);
+    $display("[test] %0d flips into granules that have held poison, %0d uncorrectable errors counted",
+             on_poison, uncorrectable);
     if (corrected == 0 || tag_corrected == 0)
       fail("injected errors were not all counted as corrected");
   endtask
