@@ -1274,6 +1274,13 @@ responses to the cores (SVB hits included) and on data out to the fabric.
 Poison that arrives with read data, WriteBack data or snoop data is stored and
 returned in the same way. A poisoned granule is never reported as good.
 
+Stored poison survives one further flipped bit in its 64-bit granule. Such a
+granule still reads back poisoned, and the flip is reported as an uncorrectable
+data error (``DATA_DOUBLE``). A good granule with two flipped bits is never
+corrected and never taken for stored poison. It reads back poisoned and is
+reported as ``DATA_DOUBLE`` as well. Three or more flipped bits in one granule
+are beyond the code and can be miscorrected.
+
 An uncorrectable tag error makes the block treat that way as invalid. The
 presence records of the line are lost with it, so copies of that line in the
 L1s are no longer tracked. Software learns of it through the error log and

@@ -135,8 +135,8 @@ derive from ``NUM_BANKS`` and ``SETS_PER_BANK``.
      - 8 x 512 x 16
      - 2 x 256 x 16
    * - Data RAM per bank, one port
-     - 2 x (8,192 x 288 bits)
-     - 2 x (4,096 x 288 bits)
+     - 2 x (8,192 x 292 bits)
+     - 2 x (4,096 x 292 bits)
    * - Tag RAM per bank, one read and one write port
      - 512 x 1,136 bits
      - 256 x 1,184 bits
@@ -154,12 +154,60 @@ derive from ``NUM_BANKS`` and ``SETS_PER_BANK``.
      - 1,024 (12,288 entries)
 
 The data row of a line is ``{set, way}`` (``DATA_ROW_W`` bits). Each line is
-held as two 288-bit halves, one per beat, in two RAMs. A half is 256 data bits
-and four 8-bit SECDED codes, one per 64-bit granule. A granule that is written
-poisoned is stored with the reserved poison code of ``pb_secded_enc``, so the
-poison survives in the array and reads back as poison. The SVB keeps the eight
-poison bits of each entry in flops beside its tag, and the writeback buffer
-keeps them beside each line.
+held as two 292-bit halves, one per beat, in two RAMs. A half is 256 data bits
+and four 9-bit check codes, one per 64-bit granule (``GRANULE_ECC_W``). A half
+is tiled on 2,048 x 39 macros, eight wide (312 bits) and four deep in the full
+build or two deep in the reduced build, so a bank has 64 data macros in the
+full build and 32 in the reduced one. The ninth check bit of each granule
+takes 4 of the 24 bits that a 288-bit half left unused, so it costs no macro.
+The SVB keeps the eight poison bits of each entry in flops beside its tag, and
+the writeback buffer keeps them beside each line.
+
+Granule code
+~~~~~~~~~~~~
+
+The granule code is a Hsiao SECDED code with one check bit more than 64 data
+bits need. Every data column of its check matrix has weight 3, and each check
+bit covers 21 or 22 data bits. ``pb_secded_matrix`` picks the columns when the
+design is elaborated. The tag code comes from the same function with the least
+check width for its entry.
+
+A granule that is written poisoned is stored with its check bits XOR the poison
+pattern ``0_1111_1111``, which has weight 8. The syndrome of each case then
+falls into one class only:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 25 35
+
+   * - Granule as read
+     - Syndrome weight
+     - Decoded as
+   * - Good
+     - 0
+     - Good
+   * - Good, one flip
+     - 1 or 3, a column
+     - Corrected (``ERR_DATA_SINGLE``)
+   * - Good, two flips
+     - 2, 4 or 6
+     - Uncorrectable (``ERR_DATA_DOUBLE``), returned as poison
+   * - Poisoned
+     - 8, the pattern
+     - Stored poison, returned as poison and not reported
+   * - Poisoned, one flip
+     - 5, 7 or 9
+     - Uncorrectable (``ERR_DATA_DOUBLE``), returned as poison
+
+Note that a poisoned granule with one more flip is reported even though its
+poison was already known, because the flip is a new array error. Three or more
+flips are outside the code. ``pb_data_pipe`` checks at elaboration that its
+granule code keeps these classes apart (``pb_secded_keeps_poison``).
+
+The decoders work on the RAM output, beat 0 in the cycle after T3 and beat 1
+in the cycle after that, as in the fetch paths below. A syndrome bit is the XOR
+of at most 22 data bits and one check bit, fewer than the 26 data bits of the
+least (eight-bit) code, so the extra check bit adds no cycle to a fetch.
 
 Tag entry
 ~~~~~~~~~

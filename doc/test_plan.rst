@@ -650,9 +650,10 @@ whose name ends in ``_bank``. DR-13 and DR-14 are covered by
      - The first error is recorded whole and later ones are counted with
        ``OVERFLOW`` set. A report near a release is recorded or counted, never
        lost. Each kind is then recorded in turn: tag and data errors, a
-       poisoned fill, a stray completion, a snoop answer that no snoop asked
-       for, an empty way mask, log enables whose shares do not fit,
-       double-bit errors in log lines, and a stuck tag bit reported as hard
+       poisoned fill, stored poison with one more flipped bit, a stray
+       completion, a snoop answer that no snoop asked for, an empty way mask,
+       log enables whose shares do not fit, double-bit errors in log lines,
+       and a stuck tag bit reported as hard
      - Passes
    * - ``tc_error_interrupt``
      - top
@@ -820,7 +821,9 @@ seed has a line of its own, named with a number at the end.
    * - ``rt_top_errors_1``
      - top
      - Mixed traffic with poisoned memory and single-bit errors in the tag and
-       data arrays
+       data arrays. A data flip goes into a granule that a line of its set has
+       held poisoned where there is one, and such a granule must read back
+       poisoned
      - Passes
    * - ``rt_top_reset_1``, ``rt_top_reset_2``
      - top
