@@ -153,6 +153,7 @@ class pb_top_tests;
   `include "pb_top_log_tests.svh"
   `include "pb_top_error_tests.svh"
   `include "pb_top_snoop_tests.svh"
+  `include "pb_top_review_tests.svh"
 
   // Dispatch on the test name
   task run();
@@ -198,6 +199,7 @@ class pb_top_tests;
         else if (log_test(name)) run_log_test();
         else if (error_test(name)) run_error_test();
         else if (snoop_test(name)) run_snoop_test();
+        else if (review_test(name)) run_review_test();
         else fail($sformatf("no test named %s", name));
       end
     endcase
