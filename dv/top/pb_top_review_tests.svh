@@ -208,6 +208,10 @@
     env.wait_quiet(100000);
     review_read_core(0, end_counts);
     expect_streamed(0, burst, 1, what);
+    if (env.cores[0].latencies.size() <= mark) begin
+      fail($sformatf("%s: no fetch was answered", what));
+      return;
+    end
     first_sent = env.cores[0].latencies[mark].t0;
     for (int i = mark; i < env.cores[0].latencies.size(); i++) begin
       pb_top_core::latency_t record;
@@ -464,6 +468,11 @@
         fail($sformatf("round %0d counted %0d blocks consumed for %0d streamed answers", round,
                        review_delta(start_counts, end_counts, pb_regs_map_pkg::CORE_COUNT_BLOCK_CONSUMED),
                        streamed));
+      if (longint'(streamed) > review_delta(start_counts, end_counts, pb_regs_map_pkg::CORE_COUNT_SVB_HIT)
+          + review_delta(start_counts, end_counts, pb_regs_map_pkg::CORE_COUNT_SVB_CLAIM_HIT))
+        fail($sformatf("round %0d had %0d streamed answers for %0d SVB hits and %0d claims", round, streamed,
+                       review_delta(start_counts, end_counts, pb_regs_map_pkg::CORE_COUNT_SVB_HIT),
+                       review_delta(start_counts, end_counts, pb_regs_map_pkg::CORE_COUNT_SVB_CLAIM_HIT)));
     end
     ended_otherwise = claims - claims_consumed;
     $display("[test] %0d claims, %0d answered from the SVB, %0d ended by invalidation or drop", claims,
@@ -504,6 +513,10 @@
       mark = env.cores[0].latencies.size();
       env.cores[0].push_op(OP_FETCH, loops[k][0]);
       env.wait_quiet(100000);
+      if (env.cores[0].latencies.size() <= mark) begin
+        fail($sformatf("the head of loop %0d was not answered", k));
+        return;
+      end
       if (env.cores[0].latencies[mark].streamed) env.cores[0].push_op(OP_FETCH, loops[k][0]);
       review_settle();
     end
@@ -903,6 +916,10 @@
     // The eighth miss fills the bank
     env.cores[3].push_op(OP_LOAD, lines[MSHRS_PER_BANK-1]);
     mshr_wait_reads(MSHRS_PER_BANK);
+    if (!env.fabric.last_read.exists(lines[MSHRS_PER_BANK-1])) begin
+      fail("the eighth miss did not read the fabric");
+      return;
+    end
     last_request = env.fabric.last_read[lines[MSHRS_PER_BANK-1]];
     mshr_full_span(400, delta, between);
     $display("[test] cycle %0d: %0d reads held, MSHR_FULL moved by %0d in %0d cycles", env.cycle,
@@ -933,7 +950,8 @@
     env.wait_quiet(20000);
     ninth = -1;
     foreach (waiting[i]) begin
-      if (env.fabric.last_read[waiting[i]] > ninth) ninth = env.fabric.last_read[waiting[i]];
+      if (!env.fabric.last_read.exists(waiting[i])) fail($sformatf("line %0h was never read", waiting[i]));
+      else if (env.fabric.last_read[waiting[i]] > ninth) ninth = env.fabric.last_read[waiting[i]];
     end
     $display("[test] cycle %0d: ninth read at the pins in cycle %0d, first CompAck in cycle %0d", env.cycle,
              ninth, first_ack);
