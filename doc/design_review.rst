@@ -67,8 +67,9 @@ Review findings
      - The claimed state. A claimed entry waits for its data and is counted
        once, and a kill or drop sends the fetch to the bank.
      - ``tc_svb_claim``, ``tc_svb_claim_drop`` and ``rt_stream_1`` to ``_4``
-       (stream unit bench), with the block counters checked at the top
-     - Pass
+       (stream unit bench). ``tc_claimed_entry_accounting`` (top)
+     - Stream unit tests pass. Top test passes in the second simulator,
+       not yet run in Verilator
    * - DR-5
      - A stream reads a log line of another share before the write of that
        line and replays the previous lap.
@@ -76,8 +77,10 @@ Review findings
      - A line is readable only after the bank acknowledges its write, and
        each line carries its core number and a lap bit that the stream
        checks.
-     - ``tc_stream_check_fail`` and ``tc_stream_wrap`` (stream unit bench)
-     - Pass
+     - ``tc_stream_check_fail`` and ``tc_stream_wrap`` (stream unit bench).
+       ``tc_log_read_behind_writer`` (top)
+     - Stream unit tests pass. Top test passes in the second simulator,
+       not yet run in Verilator
    * - DR-6
      - A prefetched line with an uncorrectable granule is returned as good on
        an SVB hit.
@@ -101,7 +104,8 @@ Review findings
      - The way is marked pending-log first, which removes it from all
        allocation including the fallback.
      - ``tc_log_grow_bank`` (bank). ``tc_log_grow_masked_core`` (top)
-     - Bank test passes. Top test not written
+     - Bank test passes. Top test passes in the second simulator, not yet
+       run in Verilator
    * - DR-9
      - After a reset the fabric returns data for an ID whose MSHR is free or
        reused, so the line hangs at the home or is installed as the wrong
@@ -120,16 +124,19 @@ Review findings
      - The count of blocks ahead drops on each ending (consumed, discarded,
        invalidated, dropped).
      - ``tc_stream_generation`` and ``rt_stream_1`` to ``_4`` (stream unit
-       bench), and an assertion on the count
-     - Pass
+       bench), and an assertion on the count. ``tc_stream_allowance`` (top)
+     - Stream unit tests pass. Top test passes in the second simulator,
+       not yet run in Verilator
    * - DR-11
      - A one-port SVB RAM spends two write and two read cycles per served
        block, halving the streaming rate, and a fill beat during a hit read
        has no port.
      - High
      - The SVB data store has one read and one write port.
-     - ``tc_svb_fill_and_hit`` (stream unit bench)
-     - Pass
+     - ``tc_svb_fill_and_hit`` (stream unit bench). ``tc_svb_full_rate``
+       (top)
+     - Stream unit test passes. Top test passes in the second simulator,
+       not yet run in Verilator
    * - DR-12
      - Fetches that hit a block whose prefetch is still queued are sent to
        the bank as demand, doubling bank and lane traffic.
@@ -138,8 +145,10 @@ Review findings
        queued prefetch to demand priority.
      - ``tc_demand_meets_prefetch_mshr_bank`` (bank, the bank side of a
        promotion), ``tc_svb_claim`` (stream unit bench),
-       ``tc_prefetch_promote`` (top)
-     - Pass
+       ``tc_prefetch_promote`` and ``tc_late_prefetch_claim`` (top)
+     - Bank, stream unit and ``tc_prefetch_promote`` pass.
+       ``tc_late_prefetch_claim`` passes in the second simulator, not yet
+       run in Verilator
    * - DR-13
      - Fetch data, SVB fills, log data and drops on one lane per core exceed
        a beat per cycle, and demand data waits past 20 cycles.
@@ -155,9 +164,12 @@ Review findings
      - A tag RAM with one read and one write port, one tag operation per
        cycle with data operations every second cycle, and aged requests
        joining the demand round robin.
-     - ``tc_index_drop_bank`` and ``tc_aging`` (bank).
-       ``tc_loaded_latency`` (top), with the index update drop count
-     - Bank tests pass. Top test is a known issue (target missed)
+     - ``tc_index_drop_bank`` and ``tc_aging`` (bank). ``tc_index_drop``
+       and ``tc_loaded_latency`` (top), the latter with the index update
+       drop count
+     - Bank tests pass. ``tc_index_drop`` passes in the second simulator,
+       not yet run in Verilator. ``tc_loaded_latency`` is a known issue
+       (target missed)
    * - DR-15
      - Sixteen writeback lines held about 54 cycles each allow 8.5 GB/s, so a
        copy loop with modified victims runs at 60% of the fabric rate.
@@ -207,8 +219,9 @@ Review findings
        touch the stream, and an ending counts only for a block the stream
        itself issued into that SVB entry (ST-1).
      - ``tc_stream_generation`` and ``tc_stream_gen_alias`` (stream unit
-       bench)
-     - Pass
+       bench). ``tc_stream_replacement_generation`` (top)
+     - Stream unit tests pass. Top test passes in the second simulator,
+       not yet run in Verilator
 
 Protocol model finding
 ----------------------

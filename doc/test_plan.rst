@@ -80,7 +80,7 @@ list passed at its listed seed in both simulators.
      - Passes
    * - ``dv/top/tests.txt``
      - Tests of the top-level testbench, listed below
-     - Passes, except the four tests marked ``known-issue``, which *Known
+     - Passes, except the 13 tests marked ``known-issue``, which *Known
        issues* lists with their reasons
 
 Tests named in this plan but in no list are planned and not written yet.
@@ -274,8 +274,8 @@ Directed tests
 A test named by a design review row covers the failing case of that row in
 *Design review*. The counterexamples of the protocol models are directed tests
 of the bank testbench, and a case that needs both testbenches has a bank test
-whose name ends in ``_bank``. DR-13 and DR-14 are covered by
-``tc_loaded_latency`` under measured targets.
+whose name ends in ``_bank``. DR-13 is covered by ``tc_loaded_latency``
+under measured targets, and DR-14 by that test and ``tc_index_drop``.
 
 .. list-table::
    :header-rows: 1
@@ -331,14 +331,21 @@ whose name ends in ``_bank``. DR-13 and DR-14 are covered by
      - Passes
    * - ``tc_claimed_entry_accounting``
      - top
-     - DR-4. Fetches claiming pending entries, stores killing claimed ones,
-       block endings counted once
-     - Planned
+     - DR-4. One core streams close behind its stream while three others
+       keep its bank busy, so that its fetches claim pending blocks. A line
+       ahead is owned by another core, so that its prefetch is dropped after
+       a claim, or is written during the pass. In every round the blocks
+       counted as consumed equal the streamed answers, some claims end other
+       than by data, and at the end every issued block has ended once
+     - Passes in the second simulator, not yet run in Verilator
    * - ``tc_log_read_behind_writer``
      - top
-     - DR-5. A stream following a share one line behind its writer, and a
-       wrapped share
-     - Planned
+     - DR-5. Core 0 streams from the pointers of core 1, which logs into a
+       wrapped four-line share a few entries ahead of it. Streams end at
+       lines not yet written, and no line of the overwritten lap reaches the
+       SVB of core 0, which writes of those lines check through the
+       InvalidateI snoops that core 0 must not get
+     - Passes in the second simulator, not yet run in Verilator
    * - ``tc_svb_poison``
      - stream
      - DR-6. Streamed lines with poisoned granules, returned through hits and
@@ -356,8 +363,11 @@ whose name ends in ``_bank``. DR-13 and DR-14 are covered by
      - Passes
    * - ``tc_log_grow_masked_core``
      - top
-     - DR-8. Log way grown through the registers under traffic
-     - Planned
+     - DR-8. GROW_LOG under traffic while core 3, masked to the way being
+       added, stores into the sets where core 0's share then moves into the
+       new way. Every line reads its newest value afterwards, memory holds it
+       after a flush, and no error other than ``WAY_MASK`` is reported
+     - Passes in the second simulator, not yet run in Verilator
    * - ``tc_log_grow_live``
      - top
      - Logs grown from one way to two with GROW_LOG while every core logs and
@@ -378,18 +388,27 @@ whose name ends in ``_bank``. DR-13 and DR-14 are covered by
      - Passes
    * - ``tc_stream_allowance``
      - top
-     - DR-10. Drops and invalidations of streamed blocks, count of blocks ahead
-       returns to zero
-     - Planned
+     - DR-10. The four blocks ahead of a stream are written by another core,
+       and later six lines ahead are flushed out of the cluster so that their
+       prefetches are dropped. The stream issues one block for each
+       invalidated one, and the four blocks after the dropped ones are SVB
+       hits
+     - Passes in the second simulator, not yet run in Verilator
    * - ``tc_svb_full_rate``
      - top
-     - DR-11. SVB hits at the pin rate with fills arriving
-     - Planned
+     - DR-11. Sixteen blocks of four streams fetched back to back while the
+       streams fill the next ones, twice. Every fetch is an SVB hit, and the
+       k-th answer's first beat comes at most 4 + 2k cycles after the first
+       fetch, with 2 cycles of slack
+     - Passes in the second simulator, not yet run in Verilator
    * - ``tc_late_prefetch_claim``
      - top
-     - DR-12. Streaming at full rate, duplicate reads of one line counted
-       (expected zero)
-     - Planned
+     - DR-12. Lines ahead of a streaming core are only in memory and three
+       other cores keep its bank busy, so that its fetches claim prefetches
+       that are still queued. Claims are answered streamed, and each line is
+       read from the fabric once in a pass (duplicate reads counted,
+       expected zero)
+     - Passes in the second simulator, not yet run in Verilator
    * - ``tc_writeback_throughput``
      - top
      - DR-15. Copy loop with modified victims, fabric utilization reported
@@ -438,8 +457,11 @@ whose name ends in ``_bank``. DR-13 and DR-14 are covered by
      - Passes
    * - ``tc_stream_replacement_generation``
      - top
-     - SR-4. Stream replaced while its blocks and log read are in flight
-     - Planned
+     - SR-4. Four new streams replace a stream that left four blocks valid
+       in the SVB. Those blocks then end, two by another core's writes and
+       two by fetches, and no prefetch is issued for them. The new streams
+       still serve their own loops
+     - Passes in the second simulator, not yet run in Verilator
    * - ``tc_one_core``
      - top
      - One core, fetch and data traffic end to end
@@ -634,8 +656,22 @@ whose name ends in ``_bank``. DR-13 and DR-14 are covered by
      - Passes
    * - ``tc_index_drop``
      - top
-     - Retire reports beyond the log writer's buffers, drops counted
-     - Planned
+     - Retire reports driven at the pins for lines in the L2, for lines out
+       of it, and one a cycle to a bank that three cores keep busy. Each
+       logged entry sends or drops an update, an update of a line in the L2
+       is written or dropped by a full queue, none is written for a line out
+       of the L2, a written pointer starts one stream over the entries
+       reported after it, no stream starts where the update was dropped, and
+       streaming goes on after the drops
+     - Passes in the second simulator, not yet run in Verilator
+   * - ``tc_mshr_full_exact``
+     - top
+     - Eight demand misses to one bank while the fabric holds their reads
+       for 3,000 cycles. ``MSHR_FULL`` stays still with seven live, moves by
+       exactly the cycles between two reads with eight live, and totals the
+       cycles from the eighth read to the first CompAck at the pins plus at
+       most 24. A ninth miss reads the fabric only after a CompAck
+     - Passes in the second simulator, not yet run in Verilator
    * - ``tc_tag_errors``
      - bank
      - Single and double-bit tag errors, records and interrupt
