@@ -37,24 +37,29 @@ module pb_ram_1p
   // accesses, and an access with i_use_held set uses held address
   // i_held_pick in place of i_addr. The macro build keeps those addresses in
   // every macro row, so that no address net drives more than one row.
+  logic [ADDR_W-1:0] addr;
+
+  // Pick the address, and check the held ones in both builds
+  pb_ram_held #(
+      .DEPTH     (DEPTH),
+      .ADDR_W    (ADDR_W),
+      .HELD_ADDRS(HELD_ADDRS),
+      .KEEP_ADDRS(USE_FLOPS)
+  ) u_held (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_en       (i_en),
+      .i_addr     (i_addr),
+      .i_hold     (i_hold),
+      .i_hold_addr(i_hold_addr),
+      .i_use_held (i_use_held),
+      .i_held_pick(i_held_pick),
+      .o_addr     (addr)
+  );
+
   if (USE_FLOPS) begin : g_flops
     logic [WIDTH-1:0] mem_r[DEPTH];
     logic [WIDTH-1:0] rdata_r;
-    logic [ADDR_W-1:0] addr;
-
-    // Pick the address
-    pb_ram_held #(
-        .ADDR_W    (ADDR_W),
-        .HELD_ADDRS(HELD_ADDRS)
-    ) u_held (
-        .i_clk      (i_clk),
-        .i_addr     (i_addr),
-        .i_hold     (i_hold),
-        .i_hold_addr(i_hold_addr),
-        .i_use_held (i_use_held),
-        .i_held_pick(i_held_pick),
-        .o_addr     (addr)
-    );
 
     // Write
     always_ff @(posedge i_clk) begin
@@ -84,6 +89,10 @@ module pb_ram_1p
     logic [      WIDE_W-1:0] wdata_wide;
     logic [      WIDE_W-1:0] rdata_wide          [ROWS];
     logic [        ROWS-1:0] row_en;
+    logic                    unused_addr;
+
+    // The rows take the port's address and keep their own held copies
+    assign unused_addr = ^addr;
 
     // Split the address, keep the held addresses, and select the row read last
     pb_ram_rows #(
@@ -250,28 +259,6 @@ module pb_ram_1p
       i_addr
   )))
   else $error("pb_ram_1p: unknown write enable or address");
-
-  // Held addresses
-  if (HELD_ADDRS > 0) begin : g_held_checks
-    for (genvar held = 0; held < HELD_ADDRS; held++) begin : g_held
-      a_held_in_range :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
-          i_hold[held] |-> !$isunknown(
-          i_hold_addr[held]
-      ) && int'(i_hold_addr[held]) < DEPTH)
-      else
-        $error("pb_ram_1p: held address %0d unknown or past DEPTH %0d", i_hold_addr[held], DEPTH);
-    end
-
-    a_hold_known :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) !$isunknown(i_hold))
-    else $error("pb_ram_1p: unknown hold");
-
-    a_pick_in_range :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
-        i_en && i_use_held |-> int'(i_held_pick) < HELD_ADDRS)
-    else $error("pb_ram_1p: access picks held address %0d of %0d", i_held_pick, HELD_ADDRS);
-  end
 `endif
 
 endmodule

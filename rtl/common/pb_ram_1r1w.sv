@@ -47,38 +47,47 @@ module pb_ram_1r1w
   // i_rd_addr. The write port does the same with WR_HELD_ADDRS. The macro
   // build keeps those addresses in every macro row, so that no address net
   // drives more than one row.
+  logic [ADDR_W-1:0] rd_addr;
+  logic [ADDR_W-1:0] wr_addr;
+
+  // Pick the read and write addresses, and check the held ones in both builds
+  pb_ram_held #(
+      .DEPTH     (DEPTH),
+      .ADDR_W    (ADDR_W),
+      .HELD_ADDRS(RD_HELD_ADDRS),
+      .KEEP_ADDRS(USE_FLOPS)
+  ) u_rd_held (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_en       (i_rd_en),
+      .i_addr     (i_rd_addr),
+      .i_hold     (i_rd_hold),
+      .i_hold_addr(i_rd_hold_addr),
+      .i_use_held (i_rd_use_held),
+      .i_held_pick(i_rd_held_pick),
+      .o_addr     (rd_addr)
+  );
+
+  pb_ram_held #(
+      .DEPTH     (DEPTH),
+      .ADDR_W    (ADDR_W),
+      .HELD_ADDRS(WR_HELD_ADDRS),
+      .KEEP_ADDRS(USE_FLOPS)
+  ) u_wr_held (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_en       (i_wr_en),
+      .i_addr     (i_wr_addr),
+      .i_hold     (i_wr_hold),
+      .i_hold_addr(i_wr_hold_addr),
+      .i_use_held (i_wr_use_held),
+      .i_held_pick(i_wr_held_pick),
+      .o_addr     (wr_addr)
+  );
+
   if (USE_FLOPS) begin : g_flops
     logic [WIDTH-1:0] mem_r[DEPTH];
     logic [WIDTH-1:0] rd_data_r;
-    logic [ADDR_W-1:0] rd_addr;
-    logic [ADDR_W-1:0] wr_addr;
-
-    // Pick the read and write addresses
-    pb_ram_held #(
-        .ADDR_W    (ADDR_W),
-        .HELD_ADDRS(RD_HELD_ADDRS)
-    ) u_rd_held (
-        .i_clk      (i_clk),
-        .i_addr     (i_rd_addr),
-        .i_hold     (i_rd_hold),
-        .i_hold_addr(i_rd_hold_addr),
-        .i_use_held (i_rd_use_held),
-        .i_held_pick(i_rd_held_pick),
-        .o_addr     (rd_addr)
-    );
-
-    pb_ram_held #(
-        .ADDR_W    (ADDR_W),
-        .HELD_ADDRS(WR_HELD_ADDRS)
-    ) u_wr_held (
-        .i_clk      (i_clk),
-        .i_addr     (i_wr_addr),
-        .i_hold     (i_wr_hold),
-        .i_hold_addr(i_wr_hold_addr),
-        .i_use_held (i_wr_use_held),
-        .i_held_pick(i_wr_held_pick),
-        .o_addr     (wr_addr)
-    );
 
     // Write
     always_ff @(posedge i_clk) begin
@@ -107,6 +116,10 @@ module pb_ram_1r1w
     logic [        ROWS-1:0] wr_row_en;
     logic [      WIDE_W-1:0] wr_data_wide;
     logic [      WIDE_W-1:0] rd_data_wide [ROWS];
+    logic                    unused_addr;
+
+    // The rows take the port's addresses and keep their own held copies
+    assign unused_addr = ^{rd_addr, wr_addr};
 
     // Split the addresses, keep the held addresses, and select the row read last
     pb_ram_rows #(
@@ -238,35 +251,6 @@ module pb_ram_1r1w
       i_wr_addr
   )))
   else $error("pb_ram_1r1w: unknown write address");
-
-  // Held addresses
-  for (genvar held = 0; held < RD_HELD_ADDRS; held++) begin : g_rd_held_checks
-    a_read_held_in_range :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
-        i_rd_hold[held] |-> !$isunknown(
-        i_rd_hold_addr[held]
-    ) && int'(i_rd_hold_addr[held]) < DEPTH)
-    else
-      $error(
-          "pb_ram_1r1w: held read address %0d unknown or past DEPTH %0d",
-          i_rd_hold_addr[held],
-          DEPTH
-      );
-  end
-
-  for (genvar held = 0; held < WR_HELD_ADDRS; held++) begin : g_wr_held_checks
-    a_write_held_in_range :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
-        i_wr_hold[held] |-> !$isunknown(
-        i_wr_hold_addr[held]
-    ) && int'(i_wr_hold_addr[held]) < DEPTH)
-    else
-      $error(
-          "pb_ram_1r1w: held write address %0d unknown or past DEPTH %0d",
-          i_wr_hold_addr[held],
-          DEPTH
-      );
-  end
 `endif
 
 endmodule

@@ -247,21 +247,6 @@ module pb_ram_rows #(
   a_write_one_row :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) $onehot0(o_wr_row_en))
   else $error("pb_ram_rows: more than one macro row written");
-
-  // Held picks in range
-  if (RD_HELD_ADDRS > 0) begin : g_rd_pick_check
-    a_read_pick_in_range :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
-        i_rd_en && i_rd_use_held |-> int'(i_rd_held_pick) < RD_HELD_ADDRS)
-    else $error("pb_ram_rows: read picks held address %0d of %0d", i_rd_held_pick, RD_HELD_ADDRS);
-  end
-
-  if (WR_HELD_ADDRS > 0 && !ONE_PORT) begin : g_wr_pick_check
-    a_write_pick_in_range :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
-        i_wr_en && i_wr_use_held |-> int'(i_wr_held_pick) < WR_HELD_ADDRS)
-    else $error("pb_ram_rows: write picks held address %0d of %0d", i_wr_held_pick, WR_HELD_ADDRS);
-  end
 `endif
 
 endmodule
