@@ -255,6 +255,8 @@ read-modify-write of its set row.
      - Arbitration among requests whose lane room is reserved (and, for data
        operations, whose data slot is free), lane room reserved, chosen
        operation registered
+   * - I
+     - Issue register, which drives the tag RAM's read set and A1
    * - A1
      - Tag RAM read
    * - T1
@@ -268,13 +270,16 @@ read-modify-write of its set row.
        applied in the MSHRs, trackers and queues
 
 When the operation in T1 works on the same set as the one in T2, it is held
-and A issues nothing, so back-to-back operations on one set cost a one-cycle
-bubble. It is held one cycle more when the operation on its set in T3
+together with A1 and I, and A picks nothing while I is full, so back-to-back
+operations on one set cost a one-cycle bubble. It is held one cycle more when
+the operation on its set in T3
 allocates, merges into or completes an MSHR or tracker. Log reads and writes
 and the completion of a maintenance request read no tag row and are never
 held. An operation in T1 whose set is
 being written in T3, or was written in the cycle before, takes that row in
-place of the RAM row, and this forwarding is the only bypass.
+place of the RAM row, and this forwarding is the only bypass. Whether the T1
+operation takes such a row is found a cycle ahead, from the set of the
+operation that enters T1 and the decision in T2, and registered.
 
 The MSHR and tracker match of the line is made in T1 against registered state
 and registered for T2. A decision reaches the MSHRs, trackers and queues from
@@ -284,12 +289,16 @@ made by the operations ahead. Two operations on one line therefore never both
 allocate, and a prefetch behind a write sees the write's tracker. T2 takes the free MSHRs and trackers as they are in its own
 cycle. The MSHRs count the allocation in T3 as made, and a tracker being
 allocated in T3 counts as busy, so the operation in T2 retries if it needs
-that tracker.
+that tracker. The limits on prefetch and maintenance MSHRs are judged from
+the counts of the cycle before plus the allocation in T3, so an MSHR freed in
+that cycle still counts for one more cycle.
 
 The data RAMs start one line access every two cycles (the data slot), beat 0
 half in the first cycle and beat 1 half in the second. An operation that needs
 the data array issues only when its T3 falls on a slot start, which A ensures
-by not issuing a data operation behind another one in A1. Tag-only
+by never placing two data operations next to each other in I and A1. A data
+operation is not picked while I holds one, nor while I is empty and a stall
+holds one in A1. Tag-only
 operations (index updates, coherence completions without data, snoops that
 move no data, directory updates, walker steps) use the other cycles.
 
@@ -318,25 +327,28 @@ Cycle 0 is the cycle in which the request is valid at the core pins.
    * - 3
      - A
    * - 4
-     - A1
+     - I
    * - 5
-     - T1
+     - A1
    * - 6
-     - T2
+     - T1
    * - 7
-     - T3, data RAM beat-0 half read
+     - T2
    * - 8
-     - Beat-1 half read, beat-0 correction
+     - T3, data RAM beat-0 half read
    * - 9
-     - Beat 0 into the fetch lane
+     - Beat-1 half read, beat-0 correction
    * - 10
+     - Beat 0 into the fetch lane
+   * - 11
      - Response crossbar register, beat 0 on the pins through the bypass of the
-       empty ordered output queue, beat 1 follows in cycle 11
+       empty ordered output queue, beat 1 follows in cycle 12
 
-The bank's part, from the fetch queue to beat 0 on the lane, takes 7 cycles
+The bank's part, from the fetch queue to beat 0 on the lane, takes 8 cycles
 (``tc_bank_hit_latency``), and a data-slot misalignment can add one cycle in A.
-An unloaded hit measured at the core pins (``tc_unloaded_latency``) takes 10
-cycles against the target of 14.
+An unloaded hit measured at the core pins (``tc_unloaded_latency``) takes 11
+cycles against the target of 14. The issue register I added the eleventh
+cycle, to take the arbiter's decision off the tag RAM address.
 
 .. list-table:: SVB hit
    :header-rows: 1
@@ -388,7 +400,10 @@ Bank queues and arbitration
      - Fetch, prefetch and data lanes
 
 Fills, replays of merged requests and coherence completions come from the
-MSHRs and trackers and have no queue. Priority, highest first:
+MSHRs and trackers and have no queue. The MSHRs offer one request at a time
+from a register, demand MSHRs first. While an offer waits, the next one is
+picked among the other MSHRs, so a take loads it at once, and the taken MSHR
+marks its request in flight in the next cycle. Priority, highest first:
 
 1. fills, replays, coherence completions and external snoops, round robin;
 2. demand, round robin over the fetch and data queues of all cores, joined by
@@ -404,11 +419,12 @@ until that prefetch issues. For a prefetch already in an MSHR, the MSHR is
 promoted instead.
 
 An operation issues only if room is reserved in the lane FIFO that it will
-write and, for a data operation, only into a data slot. The lanes take the
-reservation a cycle after issue, and the room that the arbiter and the snoop
+write and, for a data operation, only into a data slot. The room is reserved
+when A picks the operation, and the lanes take the reservation a cycle later.
+The room that the arbiter and the snoop
 check see already counts a reservation on its way. Each queue has at most one
 operation in the pipeline. Its head stays in the queue from issue until the
-decision reaches it from T3, so one queue issues at most once every five
+decision reaches it from T3, so one queue issues at most once every six
 cycles, and other queues fill the cycles between. A request whose line is
 busy (an MSHR or tracker holds it as read line or victim line, including a
 writeback not yet completed, or an MSHR of the line still owes its CompAck)

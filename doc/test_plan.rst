@@ -972,7 +972,7 @@ cover every unit: the common cells, the registers, the maintenance engine, the
 fabric interface, the writeback buffer, the core port, the crossbar, the bank
 units, the top level and the streaming units. Rows were added for the
 coherence engine and the streaming units, which were written after the first
-draw, and rows M07 and M23 left the table when their lines were rewritten.
+draw, and rows M07, M23 and M27 left the table when their lines were rewritten.
 Row M11 is an equivalent fault, proved with the proof that the table names.
 
 CI also runs line and branch coverage of ``rtl/`` with a 90 % goal and the

@@ -173,8 +173,8 @@ class pb_tb_tests;
     foreach (env.cores[c]) group.push_back(env.cores[c].fetch(line(5, 40 + (c + 1) % 4)));
     wait_all(group);
     foreach (group[i]) pb_tb_log::info($sformatf("core %0d fetch hit among four: %0d cycles", group[i].core, group[i].beat0_at - group[i].accepted_at));
-    pb_tb_log::info($sformatf("L2-hit latency at the bank, fetch queue to beat 0 on the lane: %0d cycles (specified 7, 8 with a data-slot misalignment)", worst));
-    if (worst > 8) pb_tb_log::error($sformatf("unloaded L2-hit latency %0d cycles exceeds the specification's 7 (8 with slot misalignment)", worst));
+    pb_tb_log::info($sformatf("L2-hit latency at the bank, fetch queue to beat 0 on the lane: %0d cycles (specified 8, 9 with a data-slot misalignment)", worst));
+    if (worst > 9) pb_tb_log::error($sformatf("unloaded L2-hit latency %0d cycles exceeds the specification's 8 (9 with slot misalignment)", worst));
   endtask
 
   // DR-1: same-line pairs one or a few cycles apart

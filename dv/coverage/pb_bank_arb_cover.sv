@@ -10,7 +10,7 @@ module pb_bank_arb_cover
     input logic head_promoted[3*NUM_CORES],
     input logic index_drop,
     input logic walk_aged,
-    input logic issue,
+    input logic pick,
     input logic urgent_any,
     input logic demand_any
 );
@@ -38,7 +38,7 @@ module pb_bank_arb_cover
 
   // A demand head waiting on class 1
   c_demand_waits_urgent :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) issue && urgent_any && demand_any);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) pick && urgent_any && demand_any);
 
   // An index update dropped at a full queue
   c_index_drop_bank :

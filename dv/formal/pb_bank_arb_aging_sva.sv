@@ -7,18 +7,18 @@ module pb_bank_arb_aging_sva
     parameter  int SOURCES  = 3 * NUM_CORES + 5,
     localparam int DEMAND_N = 3 * NUM_CORES + 1
 ) (
-    input logic               i_clk,
-    input logic               i_rst_n,
-    input logic [SOURCES-1:0] i_cand_ready,
-    input logic [SOURCES-1:0] i_issue_onehot,
-    input logic               i_head_valid [3*NUM_CORES],
-    input logic               i_head_aged  [3*NUM_CORES],
-    input logic               i_urgent_any,
-    input logic               i_demand_any,
-    input logic               i_issue_valid,
-    input pb_bk_op_t          i_issue,
-    input logic               i_fb_valid,
-    input pb_bk_fb_t          i_fb
+    input logic                    i_clk,
+    input logic                    i_rst_n,
+    input logic      [SOURCES-1:0] i_cand_ready,
+    input logic      [SOURCES-1:0] i_issue_onehot,
+    input logic                    i_head_valid  [3*NUM_CORES],
+    input logic                    i_head_aged   [3*NUM_CORES],
+    input logic                    i_urgent_any,
+    input logic                    i_demand_any,
+    input logic                    i_issue_valid,
+    input pb_bk_op_t               i_issue,
+    input logic                    i_fb_valid,
+    input pb_bk_fb_t               i_fb
 );
 
   localparam int PASS_W = $clog2(DEMAND_N + 1);
@@ -53,7 +53,7 @@ module pb_bank_arb_aging_sva
         passed_r[core] <= passed_r[core] + 1'b1;
       end
       if (!i_rst_n || done[core]) begin
-        wait_r[core] <= '0;
+        wait_r[core]   <= '0;
         queued_r[core] <= 1'b0;
       end else begin
         queued_r[core] <= queued_r[core] || i_head_valid[2*NUM_CORES+core];
@@ -73,21 +73,31 @@ module pb_bank_arb_aging_sva
     a_aged_served :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
         waiting[core] && other_demand && !issued[core] |-> int'(passed_r[core]) < DEMAND_N - 1)
-    else $error("pb_bank_arb_aging_sva: aged low head of core %0d passed over %0d times", core,
-                int'(passed_r[core]) + 1);
+    else
+      $error(
+          "pb_bank_arb_aging_sva: aged low head of core %0d passed over %0d times",
+          core,
+          int'(passed_r[core]) + 1
+      );
 
     a_aged_hurry :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
         issued[core] && i_head_aged[2*NUM_CORES+core] |-> i_issue.hurry)
-    else $error("pb_bank_arb_aging_sva: aged low head of core %0d issued outside the demand class",
-                core);
+    else
+      $error(
+          "pb_bank_arb_aging_sva: aged low head of core %0d issued outside the demand class", core
+      );
 
     a_ages_in_time :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
         i_head_valid[2*NUM_CORES+core] && int'(wait_r[core]) > AGING_LIMIT |->
         i_head_aged[2*NUM_CORES+core])
-    else $error("pb_bank_arb_aging_sva: low head of core %0d waited %0d cycles without aging",
-                core, wait_r[core]);
+    else
+      $error(
+          "pb_bank_arb_aging_sva: low head of core %0d waited %0d cycles without aging",
+          core,
+          wait_r[core]
+      );
   end
 
 endmodule
@@ -98,13 +108,13 @@ bind pb_bank_arb pb_bank_arb_aging_sva #(
     .i_clk         (i_clk),
     .i_rst_n       (i_rst_n),
     .i_cand_ready  (cand_ready),
-    .i_issue_onehot(issue_onehot),
+    .i_issue_onehot(pick_onehot),
     .i_head_valid  (head_valid),
     .i_head_aged   (head_aged),
     .i_urgent_any  (urgent_any),
     .i_demand_any  (demand_any),
-    .i_issue_valid (o_issue_valid),
-    .i_issue       (o_issue),
+    .i_issue_valid (pick),
+    .i_issue       (pick_op),
     .i_fb_valid    (i_fb_valid),
     .i_fb          (i_fb)
 );

@@ -65,16 +65,16 @@ module pb_bank_arb
   typedef logic [SOURCES-1:0] src_vec_t;
 
   // Core queue heads
-  logic                                 queue_push     [CORE_QUEUES];
-  pb_bank_req_t                         queue_req      [CORE_QUEUES];
-  pb_line_t                             queue_line     [CORE_QUEUES];
-  logic                                 queue_full     [CORE_QUEUES];
-  logic                                 head_valid     [CORE_QUEUES];
-  pb_bank_req_t                         head_req       [CORE_QUEUES];
-  pb_line_t                             head_line      [CORE_QUEUES];
-  logic                                 head_aged      [CORE_QUEUES];
-  logic                                 head_promoted  [CORE_QUEUES];
-  logic                                 low_hurry      [  NUM_CORES];
+  logic                                 queue_push       [CORE_QUEUES];
+  pb_bank_req_t                         queue_req        [CORE_QUEUES];
+  pb_line_t                             queue_line       [CORE_QUEUES];
+  logic                                 queue_full       [CORE_QUEUES];
+  logic                                 head_valid       [CORE_QUEUES];
+  pb_bank_req_t                         head_req         [CORE_QUEUES];
+  pb_line_t                             head_line        [CORE_QUEUES];
+  logic                                 head_aged        [CORE_QUEUES];
+  logic                                 head_promoted    [CORE_QUEUES];
+  logic                                 low_hurry        [  NUM_CORES];
 
   // Bank queue heads
   logic                                 index_full;
@@ -93,9 +93,9 @@ module pb_bank_arb
   pb_fab_snoop_t                        snoop_head;
 
   // Candidates and grants
-  pb_bk_op_t                            cand_op        [    SOURCES];
+  pb_bk_op_t                            cand_op          [    SOURCES];
   src_vec_t                             cand_ready;
-  src_vec_t                             issue_onehot;
+  src_vec_t                             pick_onehot;
   src_vec_t                             done_vec;
   src_vec_t                             retry_vec;
   logic          [        URGENT_N-1:0] urgent_req;
@@ -107,13 +107,21 @@ module pb_bank_arb
   logic          [           LOW_N-1:0] low_req;
   logic          [           LOW_N-1:0] low_grant;
   logic                                 low_any;
-  logic                                 issue;
+  logic                                 pick;
+  pb_bk_op_t                            pick_op;
+  logic                                 hold;
+  logic                                 slot_busy;
   logic                                 index_drop;
   logic                                 prefetch_aged;
 
   logic          [$clog2(URGENT_N)-1:0] urgent_idx;
   logic          [$clog2(DEMAND_N)-1:0] demand_idx;
   logic          [   $clog2(LOW_N)-1:0] low_idx;
+
+  // Issue register
+  logic                                 issue_valid_r;
+  pb_bk_op_t                            issue_r;
+  src_vec_t                             issue_line_sel_r;
 
   // Room of one lane of a core, none for a lane code past the array
   function automatic pb_lane_room_t lane_room(pb_core_t core, pb_lane_e lane);
@@ -194,7 +202,7 @@ module pb_bank_arb
         .o_head_line    (head_line[queue]),
         .o_head_aged    (head_aged[queue]),
         .o_promoted     (head_promoted[queue]),
-        .i_issue        (issue_onehot[queue]),
+        .i_issue        (pick_onehot[queue]),
         .i_done         (done_vec[queue]),
         .i_retry        (retry_vec[queue]),
         .i_wake         (i_wake),
@@ -227,7 +235,7 @@ module pb_bank_arb
       .o_head_line    (index_line),
       .o_head_aged    (index_aged),
       .o_promoted     (index_promoted),
-      .i_issue        (issue_onehot[SRC_INDEX_Q]),
+      .i_issue        (pick_onehot[SRC_INDEX_Q]),
       .i_done         (done_vec[SRC_INDEX_Q]),
       .i_retry        (retry_vec[SRC_INDEX_Q]),
       .i_wake         (i_wake),
@@ -250,7 +258,7 @@ module pb_bank_arb
       .o_full      (walk_full),
       .o_head_valid(walk_valid),
       .o_head      (walk_head),
-      .i_issue     (issue_onehot[SRC_WALK_Q]),
+      .i_issue     (pick_onehot[SRC_WALK_Q]),
       .i_done      (done_vec[SRC_WALK_Q]),
       .i_retry     (retry_vec[SRC_WALK_Q]),
       .i_wake      (i_wake)
@@ -284,7 +292,7 @@ module pb_bank_arb
       .o_full      (snoop_full),
       .o_head_valid(snoop_valid),
       .o_head      (snoop_head),
-      .i_issue     (issue_onehot[SRC_SNOOP_Q]),
+      .i_issue     (pick_onehot[SRC_SNOOP_Q]),
       .i_done      (done_vec[SRC_SNOOP_Q]),
       .i_retry     (retry_vec[SRC_SNOOP_Q]),
       .i_wake      (i_wake)
@@ -387,7 +395,7 @@ module pb_bank_arb
     for (int source = 0; source < SOURCES; source++) begin
       cand_ready[source] = present[source] &&
           (int'(lane_room(cand_op[source].core, cand_op[source].lane)) >=
-           int'(cand_op[source].resv_beats)) && !(cand_op[source].data_slot && i_slot_busy);
+           int'(cand_op[source].resv_beats)) && !(cand_op[source].data_slot && slot_busy);
     end
   end
 
@@ -412,7 +420,7 @@ module pb_bank_arb
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_req      (urgent_req),
-      .i_advance  (issue && urgent_any),
+      .i_advance  (pick && urgent_any),
       .o_grant    (urgent_grant),
       .o_grant_idx(urgent_idx),
       .o_any      (urgent_any)
@@ -424,7 +432,7 @@ module pb_bank_arb
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_req      (demand_req),
-      .i_advance  (issue && !urgent_any && demand_any),
+      .i_advance  (pick && !urgent_any && demand_any),
       .o_grant    (demand_grant),
       .o_grant_idx(demand_idx),
       .o_any      (demand_any)
@@ -436,66 +444,91 @@ module pb_bank_arb
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_req      (low_req),
-      .i_advance  (issue && !urgent_any && !demand_any && low_any),
+      .i_advance  (pick && !urgent_any && !demand_any && low_any),
       .o_grant    (low_grant),
       .o_grant_idx(low_idx),
       .o_any      (low_any)
   );
 
+  // Hold the pick while the issued op waits out a stall of the tag pipeline.
+  // A slot op must not follow another into A1, which is the issued op when
+  // it moves on, or the op held in A1 when the register is empty.
+  assign hold = issue_valid_r && i_stall;
+  assign slot_busy = (issue_valid_r && issue_r.data_slot) || (i_stall && i_slot_busy);
+
   // Pick the winner by class
-  assign issue = !i_stall && (|cand_ready);
+  assign pick = !hold && (|cand_ready);
 
   always_comb begin
-    issue_onehot = '0;
-    if (issue) begin
+    pick_onehot = '0;
+    if (pick) begin
       if (urgent_any) begin
-        issue_onehot[SRC_MSHR_Q]  = urgent_grant[0];
-        issue_onehot[SRC_COH_Q]   = urgent_grant[1];
-        issue_onehot[SRC_SNOOP_Q] = urgent_grant[2];
+        pick_onehot[SRC_MSHR_Q]  = urgent_grant[0];
+        pick_onehot[SRC_COH_Q]   = urgent_grant[1];
+        pick_onehot[SRC_SNOOP_Q] = urgent_grant[2];
       end else if (demand_any) begin
         for (int queue = 0; queue < CORE_QUEUES; queue++) begin
-          issue_onehot[queue] = demand_grant[queue];
+          pick_onehot[queue] = demand_grant[queue];
         end
-        issue_onehot[SRC_WALK_Q] = demand_grant[3*NUM_CORES];
+        pick_onehot[SRC_WALK_Q] = demand_grant[3*NUM_CORES];
       end else if (low_any) begin
         for (int core = 0; core < NUM_CORES; core++) begin
-          issue_onehot[2*NUM_CORES+core] = low_grant[core];
+          pick_onehot[2*NUM_CORES+core] = low_grant[core];
         end
-        issue_onehot[SRC_WALK_Q] = low_grant[NUM_CORES];
+        pick_onehot[SRC_WALK_Q] = low_grant[NUM_CORES];
       end else begin
-        issue_onehot[SRC_INDEX_Q] = cand_ready[SRC_INDEX_Q];
+        pick_onehot[SRC_INDEX_Q] = cand_ready[SRC_INDEX_Q];
       end
     end
   end
 
-  // Drive the issued op and its line. The line is taken from the winner of the
-  // demand or low class alone, because no op of a higher class carries one, so
-  // the line does not wait for the fill and completion requests.
   always_comb begin
-    o_issue = '0;
-    o_issue_line = '0;
+    pick_op = '0;
     for (int source = 0; source < SOURCES; source++) begin
-      if (issue_onehot[source]) begin
-        o_issue = o_issue | cand_op[source];
+      if (pick_onehot[source]) begin
+        pick_op = pick_op | cand_op[source];
       end
     end
+  end
+
+  assign o_mshr_req_take = pick_onehot[SRC_MSHR_Q];
+  assign o_coh_req_take = pick_onehot[SRC_COH_Q];
+
+  // Reserve room for the answer at the pick
+  assign o_resv_valid = pick && (pick_op.resv_beats != '0);
+  assign o_resv.core = pick_op.core;
+  assign o_resv.lane = pick_op.lane;
+  assign o_resv.beats = pick_op.resv_beats;
+
+  // Register the issued op. Its line stays at the head of its queue, which is
+  // parked until the op's outcome, so only the queue is registered.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      issue_valid_r <= 1'b0;
+      issue_line_sel_r <= '0;
+    end else if (!hold) begin
+      issue_valid_r <= pick;
+      issue_line_sel_r <= pick_onehot;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (pick) begin
+      issue_r <= pick_op;
+    end
+  end
+
+  always_comb begin
+    o_issue_line = '0;
     for (int queue = NUM_CORES; queue < CORE_QUEUES; queue++) begin
-      if (demand_any ? demand_grant[queue] :
-          (queue >= 2 * NUM_CORES) && low_grant[queue-2*NUM_CORES]) begin
+      if (issue_line_sel_r[queue]) begin
         o_issue_line = o_issue_line | head_line[queue];
       end
     end
   end
 
-  assign o_issue_valid = issue;
-  assign o_mshr_req_take = issue_onehot[SRC_MSHR_Q];
-  assign o_coh_req_take = issue_onehot[SRC_COH_Q];
-
-  // Reserve room for the answer
-  assign o_resv_valid = issue && (o_issue.resv_beats != '0);
-  assign o_resv.core = o_issue.core;
-  assign o_resv.lane = o_issue.lane;
-  assign o_resv.beats = o_issue.resv_beats;
+  assign o_issue_valid = issue_valid_r;
+  assign o_issue = issue_r;
 
   // Route the T2 outcome to its queue
   always_comb begin
@@ -516,7 +549,7 @@ module pb_bank_arb
   always_comb begin
     prefetch_aged = 1'b0;
     for (int core = 0; core < NUM_CORES; core++) begin
-      if (issue_onehot[2*NUM_CORES+core] && head_aged[2*NUM_CORES+core]) begin
+      if (pick_onehot[2*NUM_CORES+core] && head_aged[2*NUM_CORES+core]) begin
         prefetch_aged = 1'b1;
       end
     end
@@ -537,33 +570,47 @@ module pb_bank_arb
   // Skip the first cycle after a reset, whose past values are those of the reset
   logic check_en_r;
 
-  // Room of the issued op's lane, as a signal so that the check samples it
-  pb_lane_room_t issue_room;
-  assign issue_room = lane_room(o_issue.core, o_issue.lane);
+  // Room of the picked op's lane, as a signal so that the check samples it
+  pb_lane_room_t pick_room;
+  assign pick_room = lane_room(pick_op.core, pick_op.lane);
 
   always_ff @(posedge i_clk) check_en_r <= i_rst_n;
 
   // One winner at most
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) $onehot0(issue_onehot))
-  else $error("pb_bank_arb: more than one source issued");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) $onehot0(pick_onehot))
+  else $error("pb_bank_arb: more than one source picked");
 
-  // Issue only with room and a free data slot
+  // Pick only with room and a free data slot
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
-      o_issue_valid |-> int'(issue_room) >= int'(o_issue.resv_beats))
-  else $error("pb_bank_arb: issue without lane room");
+      pick |-> int'(pick_room) >= int'(pick_op.resv_beats))
+  else $error("pb_bank_arb: pick without lane room");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
-      o_issue_valid && o_issue.data_slot |-> !i_slot_busy)
-  else $error("pb_bank_arb: slot op issued behind another slot op");
+      pick && pick_op.data_slot |-> !slot_busy)
+  else $error("pb_bank_arb: slot op picked behind another slot op");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) i_stall |-> !o_issue_valid)
-  else $error("pb_bank_arb: issue during a stall");
+  // Slot ops are never side by side in the issue register and A1
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+      !(issue_valid_r && issue_r.data_slot && i_slot_busy))
+  else $error("pb_bank_arb: slot ops in the issue register and A1 together");
+
+  // The issued op and its line hold through a stall
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) hold |-> !pick)
+  else $error("pb_bank_arb: pick while the issued op is held");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+      hold |=> o_issue_valid && $stable(
+      o_issue
+  ) && $stable(
+      o_issue_line
+  ))
+  else $error("pb_bank_arb: issued op changed during a stall");
 
   // Demand is never passed over for a lower class
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
-      o_issue_valid && demand_any |-> !(issue_onehot[SRC_WALK_Q] && !walk_aged) &&
-      !issue_onehot[SRC_INDEX_Q] &&
-      !(o_issue.src.kind == SRC_LOW && !o_issue.hurry))
+      pick && demand_any |-> !(pick_onehot[SRC_WALK_Q] && !walk_aged) &&
+      !pick_onehot[SRC_INDEX_Q] &&
+      !(pick_op.src.kind == SRC_LOW && !pick_op.hurry))
   else $error("pb_bank_arb: a low or index op passed a ready demand op");
 `endif
 

@@ -120,14 +120,24 @@ module pb_mshr
   pb_mshr_t wb_idx;
   count_t prefetch_count;
   count_t maint_count;
+  logic prefetch_room_r[2];
+  logic maint_room_r[2];
+  logic alloc_prefetch;
+  logic alloc_maint;
   entry_vec_t taken;
 
   // Requests into the arbiter
+  entry_vec_t req_ready;
   entry_vec_t req_urgent;
   entry_vec_t req_pick;
   entry_vec_t req_grant;
   pb_mshr_t req_idx;
   logic req_any;
+  logic req_load;
+  logic req_valid_r;
+  entry_vec_t req_sel_r;
+  pb_bk_mshr_req_t req_r;
+  pb_bk_mshr_req_t req_nxt;
 
   // Fabric requests
   entry_vec_t ack_block_r[ENTRIES];
@@ -185,7 +195,7 @@ module pb_mshr
       promote_sel[entry] = i_promote_valid && entry_read_live[entry] &&
           (entry_kind[entry] == MK_PREFETCH) && (entry_addr[entry] == i_promote.addr);
       fb_sel[entry] = i_fb_valid && (i_fb.src.kind == SRC_MSHR) && (i_fb.mshr == pb_mshr_t'(entry));
-      take_sel[entry] = i_req_take && req_grant[entry];
+      take_sel[entry] = i_req_take && req_sel_r[entry];
       fab_sent_sel[entry] = fab_load && send_grant[entry];
       data_sel[entry] = data_taken && (data_txn.mshr == pb_mshr_t'(entry));
       read_comp_sel[entry] = comp_taken && (comp_txn.slot == TXN_READ) &&
@@ -268,14 +278,17 @@ module pb_mshr
   end
 
   assign read_idx = first_entry(read_match);
-  assign wb_idx   = first_entry(wb_match);
+  assign wb_idx = first_entry(wb_match);
 
   // Count the live prefetch and maintenance entries, and the one being
   // allocated now, because the next decision comes a cycle before that
   // allocation shows in the entries
+  assign alloc_prefetch = i_alloc_valid && (i_alloc.kind == MK_PREFETCH);
+  assign alloc_maint = i_alloc_valid && (i_alloc.kind == MK_MAINT);
+
   always_comb begin
-    prefetch_count = count_t'(i_alloc_valid && (i_alloc.kind == MK_PREFETCH));
-    maint_count = count_t'(i_alloc_valid && (i_alloc.kind == MK_MAINT));
+    prefetch_count = count_t'(alloc_prefetch);
+    maint_count = count_t'(alloc_maint);
     for (int entry = 0; entry < ENTRIES; entry++) begin
       if (entry_valid[entry] && (entry_kind[entry] == MK_PREFETCH)) begin
         prefetch_count = prefetch_count + 1'b1;
@@ -285,6 +298,22 @@ module pb_mshr
       end
     end
     taken = entry_valid | alloc_sel;
+  end
+
+  // Judge the limits from last cycle's counts, which still hold every entry
+  // live now, with room for one more in case this cycle allocates one. An
+  // entry freed last cycle is counted a cycle too long, which only delays a
+  // prefetch or maintenance miss.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      prefetch_room_r <= '{1'b1, 1'b1};
+      maint_room_r <= '{1'b1, 1'b1};
+    end else begin
+      prefetch_room_r[0] <= int'(prefetch_count) < MSHR_PREFETCH_MAX;
+      prefetch_room_r[1] <= int'(prefetch_count) + 1 < MSHR_PREFETCH_MAX;
+      maint_room_r[0] <= int'(maint_count) < MSHR_MAINT_MAX;
+      maint_room_r[1] <= int'(maint_count) + 1 < MSHR_MAINT_MAX;
+    end
   end
 
   // Answer the lookup. A writeback match names its own entry, because an
@@ -307,19 +336,24 @@ module pb_mshr
     end
     o_look.free = !(&taken);
     o_look.free_idx = first_entry(~taken);
-    o_look.prefetch_ok = int'(prefetch_count) < MSHR_PREFETCH_MAX;
-    o_look.maint_ok = int'(maint_count) < MSHR_MAINT_MAX;
+    o_look.prefetch_ok = prefetch_room_r[alloc_prefetch];
+    o_look.maint_ok = maint_room_r[alloc_maint];
     o_look.ack_wait = |(ack_match & ~skip);
   end
 
-  // Offer one request to the arbiter, demand entries first
+  // Offer one request to the arbiter from a register, demand entries first.
+  // The next offer is picked among the other entries while one is offered, so
+  // that the arbiter's take only selects the next value. An entry's offer
+  // holds until it is taken, and its in-flight flag rises the cycle after.
   always_comb begin
     for (int entry = 0; entry < ENTRIES; entry++) begin
-      req_urgent[entry] = entry_req_valid[entry] && (entry_kind[entry] inside {MK_DEMAND, MK_CMO});
+      req_ready[entry]  = entry_req_valid[entry] && !req_sel_r[entry];
+      req_urgent[entry] = req_ready[entry] && (entry_kind[entry] inside {MK_DEMAND, MK_CMO});
     end
   end
 
-  assign req_pick = (|req_urgent) ? req_urgent : entry_req_valid;
+  assign req_pick = (|req_urgent) ? req_urgent : req_ready;
+  assign req_load = !req_valid_r || i_req_take;
 
   pb_rr_arb #(
       .N(ENTRIES)
@@ -327,18 +361,35 @@ module pb_mshr
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_req      (req_pick),
-      .i_advance  (i_req_take),
+      .i_advance  (req_load && req_any),
       .o_grant    (req_grant),
       .o_grant_idx(req_idx),
       .o_any      (req_any)
   );
 
   always_comb begin
-    o_req = entry_req[req_idx];
-    o_req.mshr = req_idx;
+    req_nxt = entry_req[req_idx];
+    req_nxt.mshr = req_idx;
   end
 
-  assign o_req_valid = req_any;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      req_valid_r <= 1'b0;
+      req_sel_r   <= '0;
+    end else if (req_load) begin
+      req_valid_r <= req_any;
+      req_sel_r   <= req_grant;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (req_load && req_any) begin
+      req_r <= req_nxt;
+    end
+  end
+
+  assign o_req_valid = req_valid_r;
+  assign o_req = req_r;
 
   // Note the entries of the same line that still owe a CompAck. The new
   // entry holds its fabric request until those CompAcks are out, because the
@@ -562,6 +613,17 @@ module pb_mshr
       i_alloc_valid && (i_alloc.kind == MK_PREFETCH) |-> int'(prefetch_count) <= MSHR_PREFETCH_MAX)
   else $error("pb_mshr: prefetch allocation beyond the limit");
 
+  // The registered limits are never looser than the counts
+  a_prefetch_ok_safe :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+      o_look.prefetch_ok |-> int'(prefetch_count) < MSHR_PREFETCH_MAX)
+  else $error("pb_mshr: prefetch room judged from a stale count");
+
+  a_maint_ok_safe :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+      o_look.maint_ok |-> int'(maint_count) < MSHR_MAINT_MAX)
+  else $error("pb_mshr: maintenance room judged from a stale count");
+
   a_maint_alloc_ok :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
       i_alloc_valid && (i_alloc.kind == MK_MAINT) |-> int'(maint_count) <= MSHR_MAINT_MAX)
@@ -626,8 +688,22 @@ module pb_mshr
 
   a_req_not_in_flight :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
-      o_req_valid |-> !entry_in_flight[req_idx])
-  else $error("pb_mshr: entry %0d offered a second request", req_idx);
+      o_req_valid |-> !entry_in_flight[o_req.mshr])
+  else $error("pb_mshr: entry %0d offered a second request", o_req.mshr);
+
+  // The registered offer is still the entry's own
+  pb_bk_mshr_req_t req_expect;
+
+  always_comb begin
+    req_expect = entry_req[o_req.mshr];
+    req_expect.mshr = o_req.mshr;
+  end
+
+  a_req_current :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) o_req_valid |-> $onehot(
+      req_sel_r
+  ) && req_sel_r[o_req.mshr] && entry_req_valid[o_req.mshr] && (o_req == req_expect))
+  else $error("pb_mshr: offer of entry %0d went stale", o_req.mshr);
 
   a_fb_in_flight :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)

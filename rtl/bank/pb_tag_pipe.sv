@@ -111,6 +111,11 @@ module pb_tag_pipe
   pb_set_t last_set_r;
   pb_tag_row_t last_row_r;
 
+  // Pending rows of the T1 op, found a cycle ahead
+  logic t1_on_t3_r;
+  logic t1_on_last_r;
+  pb_set_t t1_next_set;
+
   // Set rewritten after a correction
   logic hard_valid_r;
   pb_set_t hard_set_r;
@@ -266,8 +271,7 @@ module pb_tag_pipe
     // Take the pending row over the RAM when one is waiting
     always_comb begin
       if (!t1_from_ram) begin
-        t1_raw[way] = (t3_valid_r && t3_write_r && t3_set_r == t1_op_r.set) ? t3_row_r[way] :
-            last_row_r[way];
+        t1_raw[way] = t1_on_t3_r ? t3_row_r[way] : last_row_r[way];
         t1_fixed[way] = t1_raw[way];
         t1_single[way] = 1'b0;
         t1_double[way] = 1'b0;
@@ -284,8 +288,22 @@ module pb_tag_pipe
   end
 
   assign t1_tag = pb_addr_tag(t1_op_r.addr);
-  assign t1_from_ram = !((t3_valid_r && t3_write_r && t3_set_r == t1_op_r.set) ||
-                         (last_valid_r && last_set_r == t1_op_r.set));
+  assign t1_from_ram = !(t1_on_t3_r || t1_on_last_r);
+
+  // Compare the set of next cycle's T1 op with the rows that T3 and the
+  // last-row register will then hold. Those are the T2 decision and the T3
+  // write of this cycle, and the T1 op is the A1 op unless a stall holds it.
+  assign t1_next_set = o_stall ? t1_op_r.set : a1_op_r.set;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      t1_on_t3_r   <= 1'b0;
+      t1_on_last_r <= 1'b0;
+    end else begin
+      t1_on_t3_r   <= decide && !pb_bk_tagless(t2_op_r.op) && (t2_op_r.set == t1_next_set);
+      t1_on_last_r <= t3_valid_r && t3_write_r && (t3_set_r == t1_next_set);
+    end
+  end
   assign t1_checked = !pb_bk_tagless(t1_op_r.op) && (t1_op_r.op != BOP_WALK_INIT);
 
   // Mask the ways that a miss of the T1 op may take
@@ -660,9 +678,18 @@ module pb_tag_pipe
 
   always_ff @(posedge i_clk) check_en_r <= i_rst_n;
 
-  // The op behind a stall is not lost
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) o_stall |-> !i_issue_valid)
-  else $error("pb_tag_pipe: issue during a stall");
+  // The pending rows found a cycle ahead are those of the T1 op
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+      t1_valid_r |-> t1_on_t3_r == (t3_valid_r && t3_write_r && t3_set_r == t1_op_r.set) &&
+      t1_on_last_r == (last_valid_r && last_set_r == t1_op_r.set))
+  else $error("pb_tag_pipe: pending-row bypass of the T1 op is stale");
+
+  // The op behind a stall is held for A1
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+      o_stall && i_issue_valid |=> i_issue_valid && $stable(
+      i_issue
+  ))
+  else $error("pb_tag_pipe: issued op dropped during a stall");
 
   // Two slot ops never meet in the data RAM
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)

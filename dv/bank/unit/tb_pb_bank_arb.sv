@@ -65,6 +65,11 @@ module tb_pb_bank_arb;
   logic issue_valid;
   pb_bk_op_t issue;
   pb_line_t issue_line;
+  logic pick;
+  pb_bk_op_t pick_op;
+  bit slot_free;
+  bit issue_moves;
+  pb_bk_op_t issue_seen;
   logic fb_valid;
   pb_bk_fb_t fb;
   logic wake;
@@ -272,26 +277,28 @@ module tb_pb_bank_arb;
     return 1'b1;
   endfunction
 
-  // Check the issue of this cycle against the model
+  // Check the pick of this cycle against the model. A slot op must not
+  // follow the issued op into A1, nor join an op that a stall holds there.
   task automatic check_issue();
     int source;
     int best;
+    slot_free = !((issue_valid && issue.data_slot) || (stall && slot_busy));
     best = CLASS_INDEX + 1;
     for (int other = 0; other < SOURCES; other++) begin
-      if (model_ready(other, !slot_busy) && class_of(other) < best) begin
+      if (model_ready(other, slot_free) && class_of(other) < best) begin
         best = class_of(other);
       end
     end
-    if (!issue_valid) begin
-      if (best <= CLASS_INDEX && !stall) begin
-        fail($sformatf("nothing issued although class %0d was ready", best));
+    if (!pick) begin
+      if (best <= CLASS_INDEX && !(issue_valid && stall)) begin
+        fail($sformatf("nothing picked although class %0d was ready", best));
       end
       return;
     end
     checks++;
-    source = source_of(issue.src);
-    if (stall) fail("issue during a stall");
-    if (!model_ready(source, !slot_busy)) begin
+    source = source_of(pick_op.src);
+    if (issue_valid && stall) fail("pick while the issued op is held");
+    if (!model_ready(source, slot_free)) begin
       fail($sformatf("source %0d issued while not ready", source));
     end
     if (class_of(source) != best) begin
@@ -301,28 +308,25 @@ module tb_pb_bank_arb;
     if (source <= SRC_INDEX_Q) begin
       pb_bank_req_t head;
       head = model_queue[source][0];
-      if (issue.id != head.id || issue.op != pb_bk_op_e'({1'b0, head.op})) begin
+      if (pick_op.id != head.id || pick_op.op != pb_bk_op_e'({1'b0, head.op})) begin
         fail($sformatf(
              "source %0d issued id %0d op %0d, expected id %0d op %0d",
              source,
-             issue.id,
-             issue.op,
+             pick_op.id,
+             pick_op.op,
              head.id,
              head.op
              ));
       end
-      if (head.op != RQ_LOG_READ && head.op != RQ_LOG_WRITE && issue.addr != head.addr) begin
+      if (head.op != RQ_LOG_READ && head.op != RQ_LOG_WRITE && pick_op.addr != head.addr) begin
         fail($sformatf("source %0d issued the wrong line", source));
       end
-      if ((head.op == RQ_LOG_READ || head.op == RQ_LOG_WRITE) && (issue.set != pb_log_set(
+      if ((head.op == RQ_LOG_READ || head.op == RQ_LOG_WRITE) && (pick_op.set != pb_log_set(
               head.log_line
-          ) || issue.way != pb_log_way(
+          ) || pick_op.way != pb_log_way(
               head.log_line
           ))) begin
         fail($sformatf("source %0d issued a log op at the wrong set or way", source));
-      end
-      if (source >= NUM_CORES && source < CORE_QUEUES && issue_line != model_line[source][0]) begin
-        fail($sformatf("source %0d issued the wrong line data", source));
       end
       if (source >= 2 * NUM_CORES && source < CORE_QUEUES) begin
         if (head_wait[source] > max_low_wait) max_low_wait = head_wait[source];
@@ -331,12 +335,22 @@ module tb_pb_bank_arb;
         end
       end
     end
-    if (resv_valid != (issue.resv_beats != '0)) fail("reservation does not follow the issue");
+    if (resv_valid != (pick_op.resv_beats != '0)) fail("reservation does not follow the pick");
     if (source == SRC_MSHR_Q && !mshr_req_take) fail("MSHR request issued without take");
     if (source == SRC_COH_Q && !coh_req_take) fail("completion issued without take");
     in_flight[source] = 1'b1;
     issued[source]++;
     if (source < CORE_QUEUES) head_wait[source] = 0;
+  endtask
+
+  // Check the line of the issued op, which its queue still holds
+  task automatic check_line();
+    int source;
+    if (!issue_valid) return;
+    source = source_of(issue.src);
+    if (source >= NUM_CORES && source < CORE_QUEUES && issue_line != model_line[source][0]) begin
+      fail($sformatf("source %0d issued the wrong line data", source));
+    end
   endtask
 
   // Drive random traffic, play the tag pipeline and check every issue
@@ -500,9 +514,14 @@ module tb_pb_bank_arb;
         end
       end
 
-      // Sample the combinational outputs before the next edge
+      // Sample the pick and the issue register before the next edge
       @(negedge clk);
+      pick = dut.pick;
+      pick_op = dut.pick_op;
       check_issue();
+      check_line();
+      issue_moves = issue_valid && !stall;
+      issue_seen  = issue;
       if (events.index_drop) seen_drops++;
 
       // Update the models for the coming edge
@@ -575,8 +594,8 @@ module tb_pb_bank_arb;
       if (coh_req_take) coh_pending = 1'b0;
       stage_t2 = stage_t1;
       stage_t2_valid = stage_t1_valid;
-      stage_t1 = issue;
-      stage_t1_valid = issue_valid;
+      stage_t1 = issue_seen;
+      stage_t1_valid = issue_moves;
       for (int core = 0; core < NUM_CORES; core++) begin
         if (fetch_valid[core] && fetch_ready[core]) begin
           model_queue[core].push_back(fetch_req[core]);

@@ -128,6 +128,12 @@ module tb_pb_mshr;
   int cycle;
   int errors;
   bit traffic_on;
+  bit [ENTRIES-1:0] prev_asking;
+  bit [ENTRIES-1:0] prev_urgent;
+  bit prev_reload;
+  int limit_cycle;
+  int limit_count[2];
+  int limit_prev[2];
   int take_percent;
   int retry_percent;
   int fab_ready_percent;
@@ -149,42 +155,42 @@ module tb_pb_mshr;
   pb_mshr #(
       .BANK_ID(BANK_ID)
   ) u_dut (
-      .i_clk           (clk),
-      .i_rst_n         (rst_n),
-      .i_cfg           (cfg),
-      .i_look          (look),
-      .o_look          (look_rsp),
-      .i_alloc_valid   (alloc_valid),
-      .i_alloc         (alloc),
-      .i_merge_valid   (merge_valid),
-      .i_merge         (merge),
-      .i_wb_done_valid (wb_done_valid),
-      .i_wb_done       (wb_done),
-      .i_promote_valid (promote_valid),
-      .i_promote       (promote),
-      .o_req_valid     (req_valid),
-      .o_req           (req),
-      .i_req_take      (req_take),
-      .i_fb_valid      (fb_valid),
-      .i_fb            (fb),
-      .i_fab_data_valid(fab_data_valid),
-      .i_fab_data      (fab_data),
-      .i_fab_comp_valid(fab_comp_valid),
-      .i_fab_comp      (fab_comp),
-      .o_fab_req_valid (fab_req_valid),
-      .i_fab_req_ready (fab_req_ready),
-      .o_fab_req       (fab_req),
-      .o_comp_ack_valid(comp_ack_valid),
-      .i_comp_ack_ready(comp_ack_ready),
-      .o_comp_ack      (comp_ack),
+      .i_clk                (clk),
+      .i_rst_n              (rst_n),
+      .i_cfg                (cfg),
+      .i_look               (look),
+      .o_look               (look_rsp),
+      .i_alloc_valid        (alloc_valid),
+      .i_alloc              (alloc),
+      .i_merge_valid        (merge_valid),
+      .i_merge              (merge),
+      .i_wb_done_valid      (wb_done_valid),
+      .i_wb_done            (wb_done),
+      .i_promote_valid      (promote_valid),
+      .i_promote            (promote),
+      .o_req_valid          (req_valid),
+      .o_req                (req),
+      .i_req_take           (req_take),
+      .i_fb_valid           (fb_valid),
+      .i_fb                 (fb),
+      .i_fab_data_valid     (fab_data_valid),
+      .i_fab_data           (fab_data),
+      .i_fab_comp_valid     (fab_comp_valid),
+      .i_fab_comp           (fab_comp),
+      .o_fab_req_valid      (fab_req_valid),
+      .i_fab_req_ready      (fab_req_ready),
+      .o_fab_req            (fab_req),
+      .o_comp_ack_valid     (comp_ack_valid),
+      .i_comp_ack_ready     (comp_ack_ready),
+      .o_comp_ack           (comp_ack),
       .i_comp_ack_done_valid(comp_ack_valid && comp_ack_ready),
-      .i_comp_ack_done (comp_ack_txn.mshr),
-      .i_fill_idx      (fill_idx),
-      .o_fill_line     (fill_line),
-      .o_release       (release_pulse),
-      .o_events        (events),
-      .o_err_valid     (err_valid),
-      .o_err           (err)
+      .i_comp_ack_done      (comp_ack_txn.mshr),
+      .i_fill_idx           (fill_idx),
+      .o_fill_line          (fill_line),
+      .o_release            (release_pulse),
+      .o_events             (events),
+      .o_err_valid          (err_valid),
+      .o_err                (err)
   );
 
   initial begin
@@ -340,24 +346,33 @@ module tb_pb_mshr;
     return 1'b1;
   endfunction
 
-  // Compare the offered request with what its entry may offer
+  // Compare the offered request with what its entry may offer. The offer is
+  // registered, so it follows the entries a cycle late and holds until taken.
   function automatic void check_request();
     pb_bk_mshr_req_t expected;
-    bit any;
-    bit any_urgent;
-    any = 1'b0;
-    any_urgent = 1'b0;
+    bit [ENTRIES-1:0] asking;
+    bit [ENTRIES-1:0] urgent;
+    asking = '0;
+    urgent = '0;
     for (int entry = 0; entry < ENTRIES; entry++) begin
       if (entry_request(entry, expected)) begin
-        any = 1'b1;
-        if (model[entry].kind inside {MK_DEMAND, MK_CMO}) any_urgent = 1'b1;
+        asking[entry] = 1'b1;
+        if (model[entry].kind inside {MK_DEMAND, MK_CMO}) urgent[entry] = 1'b1;
       end
     end
-    if (req_valid != any) begin
-      fail($sformatf("request valid %0b, model has %0s request", req_valid, any ? "a" : "no"));
+    prev_urgent = prev_urgent & {ENTRIES{prev_reload}};
+    if (!req_valid && (asking & prev_asking) != '0) begin
+      fail($sformatf("request valid 0, entries %b asked for two cycles", asking & prev_asking));
+    end
+    prev_asking = asking;
+    if (!req_valid) begin
+      prev_urgent = urgent;
       return;
     end
-    if (!req_valid) return;
+    if (prev_urgent != '0 && !(model[req.mshr].kind inside {MK_DEMAND, MK_CMO})) begin
+      fail("a prefetch or maintenance request went ahead of a demand request");
+    end
+    prev_urgent = urgent & ~(ENTRIES'(1) << req.mshr);
     if (!entry_request(int'(req.mshr), expected)) begin
       fail($sformatf("entry %0d offered a request it may not make", req.mshr));
     end else begin
@@ -379,9 +394,6 @@ module tb_pb_mshr;
              expected.kind.name()
              ));
       end
-    end
-    if (any_urgent && !(model[req.mshr].kind inside {MK_DEMAND, MK_CMO})) begin
-      fail("a prefetch or maintenance request went ahead of a demand request");
     end
   endfunction
 
@@ -434,8 +446,9 @@ module tb_pb_mshr;
     if (look_rsp.on_wb && !wb_match(int'(look_rsp.idx), addr)) begin
       fail($sformatf(
            "lookup of %h names entry %0d, which owns no such writeback", addr, look_rsp.idx));
-    end else if (look_rsp.on_read && !look_rsp.on_wb &&
-                 !read_match(int'(look_rsp.idx), addr, skip_valid)) begin
+    end else if (look_rsp.on_read && !look_rsp.on_wb && !read_match(
+            int'(look_rsp.idx), addr, skip_valid
+        )) begin
       fail($sformatf("lookup of %h names entry %0d, which does not read it", addr, look_rsp.idx));
     end else if (look_rsp.hit && look_rsp.kind != model[look_rsp.idx].kind) begin
       fail($sformatf(
@@ -454,12 +467,22 @@ module tb_pb_mshr;
            "free %0b index %0d with %0d entries free", look_rsp.free, look_rsp.free_idx, free_count
            ));
     end
-    if (look_rsp.prefetch_ok != (count_kind(
-            MK_PREFETCH
-        ) < MSHR_PREFETCH_MAX) || look_rsp.maint_ok != (count_kind(
-            MK_MAINT
-        ) < MSHR_MAINT_MAX)) begin
-      fail("prefetch or maintenance limit does not match the live entries");
+    // The limits come from last cycle's counts and this cycle's allocation,
+    // so an entry freed last cycle still counts. They are never looser than
+    // the live entries.
+    if (limit_cycle != cycle) begin
+      limit_prev  = limit_count;
+      limit_cycle = cycle;
+    end
+    limit_count[0] = count_kind(MK_PREFETCH);
+    limit_count[1] = count_kind(MK_MAINT);
+    if (look_rsp.prefetch_ok != (limit_count[0] < MSHR_PREFETCH_MAX) &&
+        !(!look_rsp.prefetch_ok && limit_prev[0] + 1 >= MSHR_PREFETCH_MAX)) begin
+      fail("prefetch limit does not follow the live entries");
+    end
+    if (look_rsp.maint_ok != (limit_count[1] < MSHR_MAINT_MAX) &&
+        !(!look_rsp.maint_ok && limit_prev[1] + 1 >= MSHR_MAINT_MAX)) begin
+      fail("maintenance limit does not follow the live entries");
     end
   endfunction
 
@@ -1017,6 +1040,7 @@ module tb_pb_mshr;
       flight.retry = ($urandom_range(99) < retry_percent);
       flights.push_back(flight);
     end
+    prev_reload = !req_valid || req_take;
 
     // Fabric side
     drive_fabric();
