@@ -1006,12 +1006,12 @@ Later checks
 ------------
 
 ``make mutants`` is part of CI. It applies each active row of the mutant
-table (``dv/mutants/mutants.tsv``, 85 one-line RTL faults, each with the test
+table (``dv/mutants/mutants.tsv``, 84 one-line RTL faults, each with the test
 that must catch it) to its own copy of the sources, and runs the test in the
 second simulator. All rows are active and every module file with logic has
 rows. The first draw gave two rows to each block, rows were added for the
 coherence engine and the streaming units when they were written, and rows
-M07 and M23 left the table when their lines were rewritten. Rows M40 to M87
+M07, M23 and M27 left the table when their lines were rewritten. Rows M40 to M87
 were drawn per module file, two for each file that had none, which covers the
 RAM rows and held addresses, the register counters and error log, the core
 port and its parts, the crossbar, the bank queues, the tag pipeline and its
@@ -1043,7 +1043,7 @@ New checks kill all thirteen:
 
 Each of these tests passes on the unchanged RTL in both simulators. The
 whole table was last run by the mutant runner with the options of ``make
-mutants``, and every row passed, 84 killed and M11 proved equivalent.
+mutants``, and every row passed, M11 proved equivalent and the rest killed.
 
 CI also runs line and branch coverage of ``rtl/`` with a 90 % goal and the
 cover points above (``make coverage``), and the formal proofs at small sizes
