@@ -24,8 +24,11 @@ foreach lib $libs {
 }
 file mkdir $outdir
 
-# Expand a file list, with nested -f lists counted from the current folder
+# Expand a file list, with nested -f lists counted from the current folder, and collect its
+# +define+ and +incdir+ options
+set list_options {}
 proc read_filelist {path} {
+  global list_options
   set channel [open $path]
   set text [read $channel]
   close $channel
@@ -38,6 +41,14 @@ proc read_filelist {path} {
     }
     if {[regexp {^-[fF]\s+(\S+)$} $line -> nested]} {
       lappend files {*}[read_filelist $nested]
+    } elseif {[regexp {^\+define\+(.+)$} $line -> names]} {
+      foreach name [split $names +] {
+        lappend list_options -define $name
+      }
+    } elseif {[regexp {^\+incdir\+(.+)$} $line -> folders]} {
+      foreach folder [split $folders +] {
+        lappend list_options -include $folder
+      }
     } elseif {[string index $line 0] eq "-" || [string index $line 0] eq "+"} {
       error "synth.tcl: $path: option '$line' is not handled"
     } else {
@@ -53,12 +64,12 @@ read_liberty -dont_use $::env(SYNTH_DONT_USE) $libs
 
 # Read the design
 set sources [read_filelist $filelist]
-puts "synth: reading $top from $filelist ([llength $sources] files) $overrides"
+puts "synth: reading $top from $filelist ([llength $sources] files) $list_options $overrides"
 set parameters {}
 foreach override $overrides {
   lappend parameters -parameter $override
 }
-read_rtl -top $top -ignore_assertions {*}$parameters {*}$sources
+read_rtl -top $top -ignore_assertions {*}$list_options {*}$parameters {*}$sources
 
 # Build each block named in SYNTH_BLOCKS, other than the top, once on its own with its ports
 # as written, and the top around its instances
@@ -86,7 +97,8 @@ read_sdc $sdc
 # Build the netlist
 puts "synth: synthesizing on $::env(SYNTH_THREADS) threads"
 set_thread_count $::env(SYNTH_THREADS)
-synthesize
+# Keep the inner stages, which guide the equivalence check
+synthesize -stages $outdir/stages
 write_netlist $outdir/$top.v
 puts "synth: netlist $outdir/$top.v"
 
