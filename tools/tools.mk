@@ -34,3 +34,21 @@ synth_command = SYNTH_LIBS='$(SYNTH_LIBS)' SYNTH_DONT_USE='$(SYNTH_DONT_USE)' SY
 
 # Print the layout estimate of a finished synthesis from its run record: $(1) output folder
 synth_estimate = $(PYTHON) -c 'import json, sys; print(json.load(open(sys.argv[1]))["native"])' $(1)/run.json
+
+# Layout for make pnr
+# The stock flow runs the router in place of openroad, and takes the netlist of synth-small.
+PNR_FLOW_TOOLS = OPENROAD_EXE=$$(command -v laypnr)
+
+# Equivalence for make eqcheck: $(1) top, $(2) file list, $(3) netlist, $(4) stages of its synthesis, $(5) output folder
+# The check runs in the output folder, with its inputs copied one folder below.
+EQCHECK_WALL ?= 3600
+eqcheck_command = EQ_LIBS='$(SYNTH_LIBS)' EQ_MACROS='$(MACROS)' EQ_CLOCK=i_clk EQ_WALL=$(EQCHECK_WALL) \
+  bash tools/eqcheck.sh $(1) $(2) $(3) $(4) $(5)
+
+# Gate-level run for make gatesim: $(1) test, $(2) netlist, $(3) build folder
+# The netlist runs in four states from unknown values, with the cell models' timing checks off.
+GATESIM_CELLS = $(sort $(wildcard $(PLATFORM_DIR)/verilog/stdcell/*RVT*.v)) $(PLATFORM_DIR)/verilog/stdcell/empty.v
+gatesim_command = poppy sim --cache $(3) --build-threads 4 --timescale 1ns/1ps -nospecify \
+  -f dv/top/tb_pb_l2_gate.f $(addprefix -v ,$(GATESIM_CELLS)) $(2) --top tb_pb_l2_gate --seed 1 \
+  +pb_ram_seed=1 +pb_test=$(1)
+GATESIM_FAIL = ^(ERROR|FATAL):

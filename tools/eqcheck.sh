@@ -1,0 +1,84 @@
+#!/usr/bin/env bash
+# Equivalence of a netlist and its RTL
+
+set -euo pipefail
+if [ $# -ne 5 ]; then
+  echo "eqcheck.sh: expected TOP FILELIST NETLIST STAGES OUTDIR, got '$*'" >&2
+  exit 2
+fi
+top=$1 filelist=$2 netlist=$3 stages=$4 outdir=$5
+for name in EQ_LIBS EQ_MACROS EQ_CLOCK EQ_WALL; do
+  if [ -z "${!name:-}" ]; then
+    echo "eqcheck.sh: $name is not set" >&2
+    exit 2
+  fi
+done
+for file in "$filelist" "$netlist" $EQ_LIBS; do
+  test -f "$file" || { echo "eqcheck.sh: $file is missing" >&2; exit 2; }
+done
+test -d "$stages" || { echo "eqcheck.sh: stages folder $stages is missing" >&2; exit 2; }
+
+# Lay the inputs one folder below the real working folder, which the checker requires
+rm -rf "$outdir"
+mkdir -p "$outdir/in/lib"
+outdir=$(cd "$outdir" && pwd -P)
+cp "$netlist" "$outdir/in/net.v"
+cp -r "$stages" "$outdir/in/stages"
+libs=()
+lib_options=()
+for lib in $EQ_LIBS; do
+  name=$(basename "$lib" .gz)
+  case $lib in
+    *.gz) gzip -dc "$lib" > "$outdir/in/lib/$name" ;;
+    *) cp "$lib" "$outdir/in/lib/$name" ;;
+  esac
+  libs+=("in/lib/$name")
+  lib_options+=(--lib "$outdir/in/lib/$name")
+done
+
+# Write the reference from the RTL, with the macros as boxes
+echo "eqcheck: reference of $top from $filelist"
+boxes=()
+for macro in $EQ_MACROS; do
+  boxes+=(--blackbox "$macro")
+done
+gatesyn ref --top "$top" --ignore-assertions "${lib_options[@]}" "${boxes[@]}" \
+  --findings "$outdir/in/findings.txt" -o "$outdir/in/ref.v" -f "$filelist"
+
+# Let an x of the reference take any value where the findings name one
+golden_x=free
+if grep -qE '^(x|undriven|full_case|parallel_case)\b' "$outdir/in/findings.txt"; then
+  golden_x=dont_care
+  echo "eqcheck: the reference holds x values (see in/findings.txt), so golden_x is dont_care"
+fi
+
+# Write the job
+quoted=$(printf "'%s', " "${libs[@]}")
+cat > "$outdir/job.yaml" <<JOB
+input_paths:
+  - ['in/ref.v', 'in/ref.v.boxes']
+  - ['in/net.v', 'in/ref.v.boxes']
+verilog_design1_top: '$top'
+verilog_design2_top: '$top'
+liberty_files: [${quoted%, }]
+mode: replace
+golden_x: $golden_x
+coarse_cells: true
+clock: ['$EQ_CLOCK']
+hints: ['in/stages']
+budget_wall_s: $EQ_WALL
+report_json: 'report.json'
+log_file: 'eqcheck.log'
+JOB
+
+# Prove the netlist; only exit 0 is a proof
+echo "eqcheck: proving $netlist against $top, limit $EQ_WALL s"
+status=0
+(cd "$outdir" && eqcheck --config job.yaml) || status=$?
+case $status in
+  0) echo "eqcheck: $top EQUIVALENT" ;;
+  1) echo "eqcheck: $top NOT EQUIVALENT, see $outdir/eqcheck.log" ;;
+  2) echo "eqcheck: $top UNDECIDED (no answer within the limit), see $outdir/eqcheck.log" ;;
+  *) echo "eqcheck: the check did not run (exit $status), see $outdir/eqcheck.log" ;;
+esac
+exit $status
