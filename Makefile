@@ -50,7 +50,7 @@ OPEN_TOOLS := $(VERILATOR) $(VERILATOR_COVERAGE) $(SLANG) $(VERIBLE_FORMAT) $(PY
 
 include tools/tools.mk
 
-.PHONY: help ci lint test coverage elab mutants model synth synth-bank pnr check-tools format clean formal
+.PHONY: help ci lint test coverage elab mutants model synth synth-bank synth-small pnr eqcheck gatesim check-tools format clean formal
 
 help:
 	@echo "make ci           lint, test, coverage, elab and formal, as CI runs them"
@@ -63,7 +63,10 @@ help:
 	@echo "make model        protocol models (not part of CI)"
 	@echo "make synth        full-size synthesis and timing at the slow corner"
 	@echo "make synth-bank   one full-size bank (BANK_ID=0) with its own constraints"
-	@echo "make pnr          layout of the small build (not wired yet)"
+	@echo "make synth-small  the two-bank build that make pnr lays out"
+	@echo "make pnr          synthesis and layout of the small build, judged at both corners"
+	@echo "make eqcheck      equivalence of the small build's synthesized and routed netlists to the RTL"
+	@echo "make gatesim      the small build's netlist from unknown values through reset and a few tests"
 	@echo "make check-tools  every tool the flow needs, with its version"
 	@echo "make format       format the RTL with Verible"
 
@@ -189,6 +192,9 @@ SYNTH_LIBS = $(addprefix $(SYNTH_LIB_DIR)/,asap7sc7p5t_AO_RVT_SS_nldm_211120.lib
 SYNTH_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYNTH_RESET = i_rst_n
 
+# A negative slack ends synthesis, except ahead of the layout, which times the netlist again
+SYNTH_SLACK_FATAL ?= 1
+
 # Full-size synthesis target, with one bank in its place until the top is in the full build
 SYNTH_TOP = pb_l2_top
 SYNTH_STAND_IN = pb_bank
@@ -200,12 +206,17 @@ SYNTH_DIR = $(BUILD_DIR)/synth/full
 # One full-size bank on its own, with the bank constraints
 synth-bank: SYNTH_DIR = $(BUILD_DIR)/synth/bank
 
-# Synthesize the full build, or one bank, and time it at the slow corner
-synth synth-bank:
+# The two-bank build, which the layout takes
+synth-small: SYNTH_DIR = $(BUILD_DIR)/synth/small
+
+# Synthesize the full build, the small build or one bank, and time it at the slow corner
+synth synth-bank synth-small:
 	@for lib in $(SYNTH_LIBS); do
 	  test -f $$lib || { echo "synth: library $$lib is missing"; exit 1; }
 	done
-	if [ $@ = synth-bank ]; then
+	if [ $@ = synth-small ]; then
+	  top=$(SYNTH_TOP); overrides=; filelist=$(FILELIST_small); sdc=syn/pb_l2.sdc
+	elif [ $@ = synth-bank ]; then
 	  top=$(SYNTH_STAND_IN); overrides="$(SYNTH_STAND_IN_OVERRIDES)"
 	  filelist=$(SYNTH_STAND_IN_FILELIST); sdc=$(SYNTH_STAND_IN_SDC)
 	elif grep -q '^[[:space:]]*rtl/top/$(SYNTH_TOP)\.sv' $(FILELIST_full); then
@@ -246,13 +257,119 @@ synth synth-bank:
 	grep -m 10 '^Endpoint' $(SYNTH_DIR)/endpoints.txt | sed 's/^/  /'
 	if awk -v slack="$${figure[worst_slack_ps]}" 'BEGIN { exit !(slack < 0) }'; then
 	  echo "synth: TIMING FAILED, $$top misses the clock by $${figure[worst_slack_ps]#-} ps"
+	  if [ "$(SYNTH_SLACK_FATAL)" = 0 ]; then
+	    echo "synth: the layout times the netlist again, so the run goes on"
+	    exit 0
+	  fi
 	  exit 1
 	fi
 	echo "synth: timing met"
 
+# Layout of the small build by the stock flow, with four cores for the router
+SMALL_SYNTH_DIR = $(BUILD_DIR)/synth/small
+PNR_DIR = $(BUILD_DIR)/pnr
+PNR_CONFIG = syn/config.mk
+PNR_CORES ?= 4
+PNR_CORNERS = WC BC
+PNR_REPORTS = $(PNR_DIR)/reports/asap7/pb_l2_small/base
+
+# Synthesize the small build, lay it out and judge the sign-off figures
 pnr:
-	@echo "make pnr: not wired yet (see syn/README.rst)"
-	exit 1
+	@test -n "$(FLOW_HOME)" -a -f "$(FLOW_HOME)/Makefile" || { echo "pnr: FLOW_HOME does not hold the flow"; exit 1; }
+	netlist=$(SMALL_SYNTH_DIR)/pb_l2_top.v
+	if [ -f $$netlist ] && [ -z "$$(find rtl dv/macros syn/pb_l2.sdc tools/synth.tcl -newer $$netlist -print -quit)" ]; then
+	  echo "pnr: $$netlist is newer than its sources, so synthesis is not run again"
+	else
+	  $(MAKE) synth-small SYNTH_SLACK_FATAL=0
+	fi
+	rm -rf $(PNR_DIR)
+	mkdir -p $(PNR_DIR)
+	log=$(PNR_DIR)/flow.log
+	echo "pnr: layout of $$(git rev-parse --short HEAD)$$(git diff --quiet HEAD -- rtl syn || echo ' with local changes'), log in $$log"
+	start=$$(date +%s)
+
+	# Run the flow to the final report
+	if ! (cd $(PNR_DIR) && $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) \
+	    NUM_CORES=$(PNR_CORES) $(PNR_FLOW_TOOLS) finish) > $$log 2>&1; then
+	  tail -n 30 $$log
+	  echo "pnr: flow FAILED after $$(( ($$(date +%s) - start) / 60 )) min, see $$log"
+	  exit 1
+	fi
+	echo "pnr: flow finished in $$(( ($$(date +%s) - start) / 60 )) min"
+
+	# Judge the sign-off figures
+	$(PYTHON) syn/pnr_report.py $(PNR_REPORTS) --corners $(PNR_CORNERS)
+
+# Prove the small build's synthesized and routed netlists equal to the RTL, and the full build's
+# netlist with EQCHECK_FULL=1. Every netlist must already be built, and only a proof passes.
+PNR_NETLIST = $(PNR_DIR)/results/asap7/pb_l2_small/base/6_final.v
+EQCHECK_DIR = $(BUILD_DIR)/eqcheck
+EQCHECK_FULL ?= 0
+
+eqcheck:
+	@status=0
+	runs="synthesized:$(SMALL_SYNTH_DIR)/pb_l2_top.v:$(FILELIST_small):$(SMALL_SYNTH_DIR)"
+	runs+=" routed:$(PNR_NETLIST):$(FILELIST_small):$(SMALL_SYNTH_DIR)"
+	if [ "$(EQCHECK_FULL)" = 1 ]; then
+	  runs+=" full:$(SYNTH_DIR)/pb_l2_top.v:$(FILELIST_full):$(SYNTH_DIR)"
+	fi
+	for run in $$runs; do
+	  IFS=: read -r name netlist filelist synth_dir <<< "$$run"
+	  if [ ! -f $$netlist ] || [ ! -d $$synth_dir/stages ]; then
+	    echo "eqcheck $$name: FAILED, $$netlist or $$synth_dir/stages is missing (run make synth-small, make pnr or make synth first)"
+	    status=1
+	    continue
+	  fi
+	  mkdir -p $(EQCHECK_DIR)
+	  log=$(EQCHECK_DIR)/$$name.log
+	  echo "eqcheck $$name: $$netlist against the RTL of $$filelist, log in $$log"
+	  start=$$(date +%s)
+	  if ($(call eqcheck_command,pb_l2_top,$$filelist,$$netlist,$$synth_dir/stages,$(EQCHECK_DIR)/$$name)) > $$log 2>&1; then
+	    echo "eqcheck $$name: EQUIVALENT in $$(( $$(date +%s) - start )) s"
+	  else
+	    tail -n 5 $$log
+	    echo "eqcheck $$name: FAILED after $$(( $$(date +%s) - start )) s, see $$log"
+	    status=1
+	  fi
+	done
+	exit $$status
+
+# Run the small build's netlist from unknown values through reset, the initialization walk and a
+# few top-level tests. The tests that reach macros by their RTL paths can't run on a netlist.
+GATESIM_TESTS ?= tc_reset_alone tc_registers tc_one_core
+GATESIM_NETLIST ?= $(SMALL_SYNTH_DIR)/pb_l2_top.v
+GATESIM_DIR = $(BUILD_DIR)/gatesim
+
+gatesim:
+	@test -f $(GATESIM_NETLIST) || { echo "gatesim: FAILED, $(GATESIM_NETLIST) is missing (run make synth-small)"; exit 1; }
+	test -d $(PLATFORM_DIR)/verilog/stdcell || { echo "gatesim: FAILED, no cell models in $(PLATFORM_DIR)/verilog/stdcell"; exit 1; }
+	mkdir -p $(GATESIM_DIR)
+
+	# Rename the netlist's top, which the shell with the RTL's ports wraps
+	netlist=$(GATESIM_DIR)/pb_l2_top_netlist.v
+	sed '0,/^module pb_l2_top\b/s//module pb_l2_top_netlist/' $(GATESIM_NETLIST) > $$netlist
+	grep -q '^module pb_l2_top_netlist\b' $$netlist || { echo "gatesim: FAILED, no module pb_l2_top in $(GATESIM_NETLIST)"; exit 1; }
+	status=0
+	for test in $(GATESIM_TESTS); do
+	  log=$(GATESIM_DIR)/$$test.log
+	  echo "gatesim: $$test on $(GATESIM_NETLIST), log in $$log"
+	  start=$$(date +%s)
+	  result=0
+	  ($(call gatesim_command,$$test,$$netlist,$(GATESIM_DIR)/cache)) > $$log 2>&1 || result=$$?
+	  seconds=$$(( $$(date +%s) - start ))
+
+	  # Pass only on the test's own verdict, a clean log and every control output known
+	  known=$$(grep -oE '\[gate\] control outputs known on [0-9]+ of [0-9]+' $$log | tail -n 1 || true)
+	  if [ $$result -eq 0 ] && grep -q "^PASS $$test$$" $$log && ! grep -qE '$(GATESIM_FAIL)' $$log \
+	      && [ -n "$$known" ] && awk '{ exit !($$6 == $$8 && $$8 > 0) }' <<< "$$known"; then
+	    echo "gatesim: $$test passed in $$seconds s, $${known#\[gate\] }"
+	  else
+	    grep -E '$(GATESIM_FAIL)|^FAIL|\[gate\]' $$log | head -n 10 || tail -n 10 $$log
+	    echo "gatesim: $$test FAILED (exit $$result) after $$seconds s, see $$log"
+	    status=1
+	  fi
+	done
+	exit $$status
 
 check-tools:
 	@status=0

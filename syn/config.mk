@@ -27,6 +27,18 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# Floorplan
+# Floorplan and placement
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.60
+
+# Hold repair aims past zero, so that routing detours keep the fast corner met
+export HOLD_SLACK_MARGIN = 20
+
+# Reset timing
+# The reset is one unbuffered net until placement repair buffers it, so it is cut after synthesis
+# and timed again from clock tree synthesis on.
+export POST_SYNTH_TCL = $(PROJECT_DIR)/syn/reset_untimed.tcl
+export PRE_CTS_TCL = $(PROJECT_DIR)/syn/reset_timed.tcl
+
+# Sign-off figures for pnr_report.py
+export POST_FINAL_REPORT_TCL = $(PROJECT_DIR)/syn/signoff.tcl
