@@ -7,7 +7,7 @@ if [ $# -ne 5 ]; then
   exit 2
 fi
 top=$1 filelist=$2 netlist=$3 stages=$4 outdir=$5
-for name in EQ_LIBS EQ_MACROS EQ_CLOCK EQ_WALL; do
+for name in EQ_LIBS EQ_MACROS EQ_CLOCK EQ_WALL EQ_MEMORY; do
   if [ -z "${!name:-}" ]; then
     echo "eqcheck.sh: $name is not set" >&2
     exit 2
@@ -67,12 +67,13 @@ coarse_cells: true
 clock: ['$EQ_CLOCK']
 hints: ['in/stages']
 budget_wall_s: $EQ_WALL
+budget_rss_gb: $EQ_MEMORY
 report_json: 'report.json'
 log_file: 'eqcheck.log'
 JOB
 
 # Prove the netlist; only exit 0 is a proof
-echo "eqcheck: proving $netlist against $top, limit $EQ_WALL s"
+echo "eqcheck: proving $netlist against $top, limits $EQ_WALL s and $EQ_MEMORY GB"
 status=0
 (cd "$outdir" && eqcheck --config job.yaml) || status=$?
 case $status in
