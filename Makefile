@@ -206,8 +206,11 @@ SYNTH_DIR = $(BUILD_DIR)/synth/full
 # One full-size bank on its own, with the bank constraints
 synth-bank: SYNTH_DIR = $(BUILD_DIR)/synth/bank
 
-# The two-bank build, which the layout takes
-synth-small: SYNTH_DIR = $(BUILD_DIR)/synth/small
+# The two-bank build, or one unit of it (PNR_UNIT), which the layout takes
+PNR_UNIT ?=
+SMALL_TOP = $(if $(PNR_UNIT),$(PNR_UNIT),$(SYNTH_TOP))
+SMALL_SYNTH_DIR = $(BUILD_DIR)/synth/small$(if $(PNR_UNIT),-$(PNR_UNIT))
+synth-small: SYNTH_DIR = $(SMALL_SYNTH_DIR)
 
 # Synthesize the full build, the small build or one bank, and time it at the slow corner
 synth synth-bank synth-small:
@@ -215,7 +218,7 @@ synth synth-bank synth-small:
 	  test -f $$lib || { echo "synth: library $$lib is missing"; exit 1; }
 	done
 	if [ $@ = synth-small ]; then
-	  top=$(SYNTH_TOP); overrides=; filelist=$(FILELIST_small); sdc=syn/pb_l2.sdc
+	  top=$(SMALL_TOP); overrides=; filelist=$(FILELIST_small); sdc=syn/pb_l2.sdc
 	elif [ $@ = synth-bank ]; then
 	  top=$(SYNTH_STAND_IN); overrides="$(SYNTH_STAND_IN_OVERRIDES)"
 	  filelist=$(SYNTH_STAND_IN_FILELIST); sdc=$(SYNTH_STAND_IN_SDC)
@@ -265,18 +268,21 @@ synth synth-bank synth-small:
 	fi
 	echo "synth: timing met"
 
-# Layout of the small build by the stock flow, with four cores for the router
-SMALL_SYNTH_DIR = $(BUILD_DIR)/synth/small
-PNR_DIR = $(BUILD_DIR)/pnr
+# Layout of the small build by the stock flow, with four cores for the router. PNR_UNIT lays out
+# one unit of it in the same way, with the same configuration and constraints.
+PNR_DIR = $(BUILD_DIR)/pnr$(if $(PNR_UNIT),-$(PNR_UNIT))
 PNR_CONFIG = syn/config.mk
 PNR_CORES ?= 4
 PNR_CORNERS = WC BC
-PNR_REPORTS = $(PNR_DIR)/reports/asap7/pb_l2_small/base
+PNR_NICKNAME = pb_l2_small$(if $(PNR_UNIT),_$(PNR_UNIT))
+PNR_UNIT_SETTINGS = $(if $(PNR_UNIT),DESIGN_NAME=$(PNR_UNIT) DESIGN_NICKNAME=$(PNR_NICKNAME) \
+  SYNTH_NETLIST_FILES=$(abspath $(SMALL_SYNTH_DIR))/$(PNR_UNIT).v)
+PNR_REPORTS = $(PNR_DIR)/reports/asap7/$(PNR_NICKNAME)/base
 
 # Synthesize the small build, lay it out and judge the sign-off figures
 pnr:
 	@test -n "$(FLOW_HOME)" -a -f "$(FLOW_HOME)/Makefile" || { echo "pnr: FLOW_HOME does not hold the flow"; exit 1; }
-	netlist=$(SMALL_SYNTH_DIR)/pb_l2_top.v
+	netlist=$(SMALL_SYNTH_DIR)/$(SMALL_TOP).v
 	if [ -f $$netlist ] && [ -z "$$(find rtl dv/macros syn/pb_l2.sdc tools/synth.tcl -newer $$netlist -print -quit)" ]; then
 	  echo "pnr: $$netlist is newer than its sources, so synthesis is not run again"
 	else
@@ -285,12 +291,12 @@ pnr:
 	rm -rf $(PNR_DIR)
 	mkdir -p $(PNR_DIR)
 	log=$(PNR_DIR)/flow.log
-	echo "pnr: layout of $$(git rev-parse --short HEAD)$$(git diff --quiet HEAD -- rtl syn || echo ' with local changes'), log in $$log"
+	echo "pnr: layout of $(SMALL_TOP) at $$(git rev-parse --short HEAD)$$(git diff --quiet HEAD -- rtl syn || echo ' with local changes'), log in $$log"
 	start=$$(date +%s)
 
 	# Run the flow to the final report
 	if ! (cd $(PNR_DIR) && $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) \
-	    NUM_CORES=$(PNR_CORES) $(PNR_FLOW_TOOLS) finish) > $$log 2>&1; then
+	    NUM_CORES=$(PNR_CORES) $(PNR_UNIT_SETTINGS) $(PNR_FLOW_TOOLS) finish) > $$log 2>&1; then
 	  tail -n 30 $$log
 	  echo "pnr: flow FAILED after $$(( ($$(date +%s) - start) / 60 )) min, see $$log"
 	  exit 1
@@ -302,19 +308,19 @@ pnr:
 
 # Prove the small build's synthesized and routed netlists equal to the RTL, and the full build's
 # netlist with EQCHECK_FULL=1. Every netlist must already be built, and only a proof passes.
-PNR_NETLIST = $(PNR_DIR)/results/asap7/pb_l2_small/base/6_final.v
-EQCHECK_DIR = $(BUILD_DIR)/eqcheck
+PNR_NETLIST = $(PNR_DIR)/results/asap7/$(PNR_NICKNAME)/base/6_final.v
+EQCHECK_DIR = $(BUILD_DIR)/eqcheck$(if $(PNR_UNIT),-$(PNR_UNIT))
 EQCHECK_FULL ?= 0
 
 eqcheck:
 	@status=0
-	runs="synthesized:$(SMALL_SYNTH_DIR)/pb_l2_top.v:$(FILELIST_small):$(SMALL_SYNTH_DIR)"
-	runs+=" routed:$(PNR_NETLIST):$(FILELIST_small):$(SMALL_SYNTH_DIR)"
+	runs="synthesized:$(SMALL_TOP):$(SMALL_SYNTH_DIR)/$(SMALL_TOP).v:$(FILELIST_small):$(SMALL_SYNTH_DIR)"
+	runs+=" routed:$(SMALL_TOP):$(PNR_NETLIST):$(FILELIST_small):$(SMALL_SYNTH_DIR)"
 	if [ "$(EQCHECK_FULL)" = 1 ]; then
-	  runs+=" full:$(SYNTH_DIR)/pb_l2_top.v:$(FILELIST_full):$(SYNTH_DIR)"
+	  runs+=" full:$(SYNTH_TOP):$(SYNTH_DIR)/$(SYNTH_TOP).v:$(FILELIST_full):$(SYNTH_DIR)"
 	fi
 	for run in $$runs; do
-	  IFS=: read -r name netlist filelist synth_dir <<< "$$run"
+	  IFS=: read -r name top netlist filelist synth_dir <<< "$$run"
 	  if [ ! -f $$netlist ] || [ ! -d $$synth_dir/stages ]; then
 	    echo "eqcheck $$name: FAILED, $$netlist or $$synth_dir/stages is missing (run make synth-small, make pnr or make synth first)"
 	    status=1
@@ -322,9 +328,9 @@ eqcheck:
 	  fi
 	  mkdir -p $(EQCHECK_DIR)
 	  log=$(EQCHECK_DIR)/$$name.log
-	  echo "eqcheck $$name: $$netlist against the RTL of $$filelist, log in $$log"
+	  echo "eqcheck $$name: $$netlist against the RTL of $$top in $$filelist, log in $$log"
 	  start=$$(date +%s)
-	  if ($(call eqcheck_command,pb_l2_top,$$filelist,$$netlist,$$synth_dir/stages,$(EQCHECK_DIR)/$$name)) > $$log 2>&1; then
+	  if ($(call eqcheck_command,$$top,$$filelist,$$netlist,$$synth_dir/stages,$(EQCHECK_DIR)/$$name)) > $$log 2>&1; then
 	    echo "eqcheck $$name: EQUIVALENT in $$(( $$(date +%s) - start )) s"
 	  else
 	    tail -n 5 $$log
@@ -336,7 +342,7 @@ eqcheck:
 
 # Run the small build's netlist from unknown values through reset, the initialization walk and a
 # few top-level tests. The tests that reach macros by their RTL paths can't run on a netlist.
-GATESIM_TESTS ?= tc_reset_alone tc_registers tc_one_core
+GATESIM_TESTS ?= tc_reset_alone tc_registers tc_unloaded_latency
 GATESIM_NETLIST ?= $(SMALL_SYNTH_DIR)/pb_l2_top.v
 GATESIM_DIR = $(BUILD_DIR)/gatesim
 
