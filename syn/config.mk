@@ -31,8 +31,10 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.60
 
-# Hold repair aims past zero, so that routing detours keep the fast corner met
+# Hold repair aims past zero, so that routing detours keep the fast corner met, and may add more
+# buffers after clock tree synthesis than the flow's own repair
 export HOLD_SLACK_MARGIN = 20
+export POST_CTS_TCL = $(PROJECT_DIR)/syn/hold_repair.tcl
 
 # Reset timing
 # The reset is one unbuffered net until placement repair buffers it, so it is cut after synthesis
