@@ -39,12 +39,12 @@ synth_estimate = $(PYTHON) -c 'import json, sys; print(json.load(open(sys.argv[1
 # The stock flow runs the router in place of openroad, and takes the netlist of synth-small.
 PNR_FLOW_TOOLS = OPENROAD_EXE=$$(command -v laypnr)
 
-# Equivalence for make eqcheck: $(1) top, $(2) file list, $(3) netlist, $(4) stages of its synthesis, $(5) output folder,
+# Equivalence for make equiv: $(1) top, $(2) file list, $(3) netlist, $(4) stages of its synthesis, $(5) output folder,
 # within a time and memory limit
 # The check runs in the output folder, with its inputs copied one folder below.
-EQCHECK_WALL ?= 3600
-EQCHECK_MEMORY ?= 8
-eqcheck_command = EQ_LIBS='$(SYNTH_LIBS)' EQ_MACROS='$(MACROS)' EQ_CLOCK=i_clk EQ_WALL=$(EQCHECK_WALL) EQ_MEMORY=$(EQCHECK_MEMORY) \
+EQUIV_WALL ?= 3600
+EQUIV_MEMORY ?= 8
+equiv_command = EQ_LIBS='$(SYNTH_LIBS)' EQ_MACROS='$(MACROS)' EQ_CLOCK=i_clk EQ_WALL=$(EQUIV_WALL) EQ_MEMORY=$(EQUIV_MEMORY) \
   bash tools/eqcheck.sh $(1) $(2) $(3) $(4) $(5)
 
 # Gate-level run for make gatesim: $(1) test, $(2) netlist, $(3) build folder
