@@ -50,7 +50,7 @@ OPEN_TOOLS := $(VERILATOR) $(VERILATOR_COVERAGE) $(SLANG) $(VERIBLE_FORMAT) $(PY
 
 include tools/tools.mk
 
-.PHONY: help ci lint test coverage elab mutants model synth synth-bank synth-small pnr eqcheck gatesim check-tools format clean formal
+.PHONY: help ci lint test coverage elab mutants model synth synth-bank synth-small pnr equiv gatesim check-tools format clean formal
 
 help:
 	@echo "make ci           lint, test, coverage, elab and formal, as CI runs them"
@@ -65,7 +65,7 @@ help:
 	@echo "make synth-bank   one full-size bank (BANK_ID=0) with its own constraints"
 	@echo "make synth-small  the two-bank build that make pnr lays out"
 	@echo "make pnr          synthesis and layout of the small build, judged at both corners"
-	@echo "make eqcheck      equivalence of the small build's synthesized and routed netlists to the RTL"
+	@echo "make equiv        equivalence of the small build's synthesized and routed netlists to the RTL"
 	@echo "make gatesim      the small build's netlist from unknown values through reset and a few tests"
 	@echo "make check-tools  every tool the flow needs, with its version"
 	@echo "make format       format the RTL with Verible"
@@ -307,34 +307,34 @@ pnr:
 	$(PYTHON) syn/pnr_report.py $(PNR_REPORTS) --corners $(PNR_CORNERS)
 
 # Prove the small build's synthesized and routed netlists equal to the RTL, and the full build's
-# netlist with EQCHECK_FULL=1. Every netlist must already be built, and only a proof passes.
+# netlist with EQUIV_FULL=1. Every netlist must already be built, and only a proof passes.
 PNR_NETLIST = $(PNR_DIR)/results/asap7/$(PNR_NICKNAME)/base/6_final.v
-EQCHECK_DIR = $(BUILD_DIR)/eqcheck$(if $(PNR_UNIT),-$(PNR_UNIT))
-EQCHECK_FULL ?= 0
+EQUIV_DIR = $(BUILD_DIR)/equiv$(if $(PNR_UNIT),-$(PNR_UNIT))
+EQUIV_FULL ?= 0
 
-eqcheck:
+equiv:
 	@status=0
 	runs="synthesized:$(SMALL_TOP):$(SMALL_SYNTH_DIR)/$(SMALL_TOP).v:$(FILELIST_small):$(SMALL_SYNTH_DIR)"
 	runs+=" routed:$(SMALL_TOP):$(PNR_NETLIST):$(FILELIST_small):$(SMALL_SYNTH_DIR)"
-	if [ "$(EQCHECK_FULL)" = 1 ]; then
+	if [ "$(EQUIV_FULL)" = 1 ]; then
 	  runs+=" full:$(SYNTH_TOP):$(SYNTH_DIR)/$(SYNTH_TOP).v:$(FILELIST_full):$(SYNTH_DIR)"
 	fi
 	for run in $$runs; do
 	  IFS=: read -r name top netlist filelist synth_dir <<< "$$run"
 	  if [ ! -f $$netlist ] || [ ! -d $$synth_dir/stages ]; then
-	    echo "eqcheck $$name: FAILED, $$netlist or $$synth_dir/stages is missing (run make synth-small, make pnr or make synth first)"
+	    echo "equiv $$name: FAILED, $$netlist or $$synth_dir/stages is missing (run make synth-small, make pnr or make synth first)"
 	    status=1
 	    continue
 	  fi
-	  mkdir -p $(EQCHECK_DIR)
-	  log=$(EQCHECK_DIR)/$$name.log
-	  echo "eqcheck $$name: $$netlist against the RTL of $$top in $$filelist, log in $$log"
+	  mkdir -p $(EQUIV_DIR)
+	  log=$(EQUIV_DIR)/$$name.log
+	  echo "equiv $$name: $$netlist against the RTL of $$top in $$filelist, log in $$log"
 	  start=$$(date +%s)
-	  if ($(call eqcheck_command,$$top,$$filelist,$$netlist,$$synth_dir/stages,$(EQCHECK_DIR)/$$name)) > $$log 2>&1; then
-	    echo "eqcheck $$name: EQUIVALENT in $$(( $$(date +%s) - start )) s"
+	  if ($(call equiv_command,$$top,$$filelist,$$netlist,$$synth_dir/stages,$(EQUIV_DIR)/$$name)) > $$log 2>&1; then
+	    echo "equiv $$name: EQUIVALENT in $$(( $$(date +%s) - start )) s"
 	  else
 	    tail -n 5 $$log
-	    echo "eqcheck $$name: FAILED after $$(( $$(date +%s) - start )) s, see $$log"
+	    echo "equiv $$name: FAILED after $$(( $$(date +%s) - start )) s, see $$log"
 	    status=1
 	  fi
 	done
