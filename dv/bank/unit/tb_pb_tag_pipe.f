@@ -15,4 +15,5 @@ rtl/bank/pb_tag_core_op.sv
 rtl/bank/pb_tag_complete.sv
 rtl/bank/pb_tag_decide.sv
 rtl/bank/pb_tag_pipe.sv
+dv/formal/pb_coh_owner_sva.sv
 dv/bank/unit/tb_pb_tag_pipe.sv
