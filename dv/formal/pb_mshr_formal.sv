@@ -179,7 +179,7 @@ module pb_mshr_formal
     if (flight_now) begin
       // Replay: answered, retried, merged again or missed again into a second entry
       dec_alloc.waiter = flight_waiter_r;
-      dec_alloc.answer = 1'b0;
+      dec_alloc.answer = i_dec_answer;
       dec_merge.waiter = flight_waiter_r;
       if (flight_kind_r == MREQ_REPLAY && !i_flight_retry) begin
         if (mshr_look.ack_wait) begin
