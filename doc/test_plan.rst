@@ -1057,9 +1057,42 @@ instead of one tracked entry.
      - 80 cycles
      - 222 s
      - ``tb_pb_bank_arb``
+   * - ``pb_mshr_waiters``
+     - Every waiter given to an MSHR entry (a merge, or a first requester
+       that the allocation brings) is held by that entry until it is
+       answered, and leaves it once, and no two entries read one line from
+       the fabric at once
+     - ``pb_mshr``, allocations into entries 0 and 1, four waiters each, two
+       lines, one request in flight
+     - Unbounded
+     - 40 s
+     - ``tb_pb_mshr``, ``tb_pb_bank``
+   * - ``pb_coh_owner``
+     - At most one L1-D holds a line in E or M, and then no other L1-D holds
+       it. E is granted only while no other core holds a copy in its L1-D,
+       L1-I or SVB. Every copy has its presence bit, and an E or M copy has
+       the owner flag with its core as the only sharer
+     - ``pb_coh`` with ``pb_tag_decide``, two cores, two lines, one way of one
+       set, one MSHR
+     - Unbounded
+     - 88 s
+     - ``tb_pb_tag_pipe``, ``tb_pb_bank``
+   * - ``pb_tag_pipe_victim``
+     - A miss never takes as its victim a way whose line has an active
+       tracker
+     - ``pb_tag_pipe`` with ``pb_coh``, two sets, tag RAM and SECDED units
+       replaced by free values
+     - 16 cycles
+     - 88 s
+     - ``tb_pb_bank``
 
 Run times are those of one ``make formal`` with two proofs at a time, which
-took 3 min 48 s in all. The SVB proof is bounded because the reachability
+took 3 min 48 s in all, for the first four proofs. The last three were run
+alone on a machine shared with other jobs (load above 60 on eight cores), so
+the table gives the processor time of their tools. Their wall times there
+were 4, 16 and 17 minutes, mostly spent waiting for a processor, and whether
+the owner and victim proofs stay within ``FORMAL_TIMEOUT`` on the CI machine
+has not been measured. The SVB proof is bounded because the reachability
 engine does not close on 32 entries within the time limit. Fourteen cycles
 cover an allocation, a prefetch's two data beats, a hit or a claim, a kill and
 a replacement of the same entry. The aging proof is bounded because a head
@@ -1072,5 +1105,117 @@ allows an aged, ready low head at most one turn of the 13-way demand round
 robin, and also checks that every low head that has waited ``AGING_LIMIT``
 cycles is marked aged.
 
-The single L1-D owner and nothing lost or duplicated in the MSHRs and the
-coherence trackers have no proof yet.
+The MSHR proof drives ``pb_mshr`` through its own ports as the decision
+stage does. A read that finds a live entry of its line merges when the entry
+can take it and otherwise waits, and a read that finds none allocates the
+lowest free entry. The request that an entry offers is taken at any time and
+decided in any later cycle, and a replay may be answered, retried, merged into
+another entry or miss again into a second entry of its line. Decisions reach
+the entries a cycle later, as from T3, and no decision is made while one of
+them changes an entry, which is what the interlock of the tag pipeline
+ensures for every operation on the set. Read data, CompAcks and promotions
+come at any time they are expected. Because every choice of the arbiter is
+left free, the proof holds for any arbiter that keeps these rules. The
+environment allocates into the first two entries only, takes one request at a
+time, and sends no victim writebacks and no CMO or maintenance work. With
+all eight entries in use the reachability engine ran 10 minutes without
+closing.
+
+The owner proof joins the trackers of ``pb_coh`` to the decision units
+(``pb_tag_decide``, ``pb_tag_core_op``, ``pb_tag_complete`` and
+``pb_tag_victim``) over a directory row that the harness keeps. One
+operation is decided a cycle and its row is written at once, which is the
+order that the interlock and the row forwarding of the tag pipeline give to
+operations on one set. Those two mechanisms are not part of this proof. The
+harness models each core's L1-D copy (I, S, E or M) and its L1-I or SVB copy.
+A core asks only for what its copy allows, except that an Upgrade may arrive
+after an invalidation. It drops clean copies silently, writes an E copy into
+M, writes back an M copy, and answers each snoop in any later cycle from the
+copy it holds. Completions of the trackers, fills of the one MSHR and
+external snoops are decided in any cycle. A miss takes its victim through
+``pb_tag_victim`` among the ways that no tracker or MSHR holds, as T1 does.
+With one way, every miss to the other line evicts a line, so the
+back-invalidation of a held victim is part of the proof. Cbo operations and
+walker steps are left out.
+
+The victim proof runs the whole tag pipeline, with its interlock and row
+forwarding, against the trackers of ``pb_coh``. The arbiter's choice is free:
+any operation on either set whenever the pipeline does not stall, and a
+completion whenever the trackers offer one. The tag RAM returns any row on
+every read and the SECDED decoders report any correction, so every row and
+every tag error is covered. The MSHR lookup, the lane room and the snoop
+answers are free as well. The proof is bounded because the reachability
+engine does not close on the pipeline's rows. Sixteen cycles cover a reset,
+the first decision in T3 at cycle 5, every tracker allocated in the cycles
+after it, and a tracker that collects its answer, offers its completion,
+passes the five stages and is released by cycle 12, each with a later miss on
+the same set behind it.
+
+The MSHR and victim harnesses read internal state through hierarchical
+references, which the formal front end accepts. The MSHR proof counts the
+waiters that each entry holds, and the victim proof reads the active trackers
+with their sets and ways. The owner proof reads only its own model and the
+ports. In the owner proof, registers without a reset start at zero
+(``setundef -zero -init``). From any start value the reachability engine had
+not closed the proof after 5 minutes. Every such register in ``pb_coh`` and
+in the harness is written before it is read.
+
+The checkers in the testbenches follow every entry and every decision. The
+MSHR checker is bound into each ``pb_mshr_entry`` and compares the waiters
+held with those given less those answered. The line check is the
+``a_one_read`` assertion of ``pb_mshr``. The owner checker is bound into
+``pb_tag_pipe`` and checks, for every decision in T2, that no row is written
+with an owner flag beside more than one sharer, that an E grant finds no
+other copy in the entry it reads (unless a write tracker has removed them)
+and leaves that core as the only sharer with the owner flag, and that a
+shared grant leaves the core a sharer without the owner flag. The L1-D copies
+themselves are followed by the proof's model only. The victim checker is
+bound into ``pb_bank`` and reads the trackers of ``u_coh`` at every MSHR
+allocation with a victim.
+
+Each property was shown to fail with one planted fault, on a copy of the
+RTL:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Fault planted
+     - Result
+   * - ``pb_mshr_waiters``, waiters held
+     - A merge leaves the waiter count of ``pb_mshr_entry`` unchanged
+     - Fails at cycle 6
+   * - ``pb_mshr_waiters``, one read per line
+     - The lookup of ``pb_mshr`` matches owned writebacks in place of live
+       reads
+     - Fails at cycle 6
+   * - ``pb_coh_owner``, one owner
+     - ``pb_tag_core_op`` never sees another core's ownership on a
+       ReadShared hit
+     - Fails at cycle 5 through the presence check, which implies this
+       one. With the presence and E checks taken out of the copy of the
+       harness, fails at cycle 5 through this check
+   * - ``pb_coh_owner``, E alone
+     - ``pb_tag_core_op`` grants E on a ReadShared hit without looking at
+       the L1-I presence bits
+     - Fails at cycle 4
+   * - ``pb_coh_owner``, presence
+     - ``pb_tag_complete`` leaves the requester out of the sharers when a
+       tracker completes a ReadShared
+     - Fails at cycle 8
+   * - ``pb_tag_pipe_victim``
+     - T1 of ``pb_tag_pipe`` leaves the tracker ways out of the eligible
+       ways
+     - Fails at cycle 9
+
+The checkers in the testbenches were run against three of these faults in
+the second simulator. The waiter fault fails ``tb_pb_mshr`` through
+``a_waiters_held``, the E grant fault fails ``tb_pb_tag_pipe`` and
+``rt_bank_mixed_1`` through ``a_unique_alone``, and the victim fault fails
+``tc_victim_under_snoop`` and ``rt_bank_mixed_1`` through ``a_victim_free``.
+
+The owner and victim proofs end such a run in ERROR rather than FAIL. Their
+engine reports the failing assertion and its cycle in the log, and then the
+witness converter (``yosys-witness aiw2yw``) stops with an internal
+assertion error while it maps the trace onto their registers, so no trace is
+written. ``run.py`` counts both results as failures.
