@@ -52,7 +52,7 @@ module pb_coh_formal
     return addr[LINE_ADDR_W-1-:LINE_W];
   endfunction
 
-  // Directory row: the first ways are kept, the others stay invalid
+  // Directory row, of which the first ways are kept
   pb_tag_row_t                       row_r;
   pb_tag_row_t                       row;
   pb_tag_row_t                       row_new;
@@ -150,7 +150,7 @@ module pb_coh_formal
       .o_rrip    (victim_rrip)
   );
 
-  // Pick the op of this cycle: a completion, a fill, an external snoop or a core request
+  // Pick a completion, a fill, an external snoop or a core request
   assign coh_now  = coh_flight_r && i_coh_decide;
   assign fill_now = !coh_now && mshr_r && !mshr_wait_r && i_fill;
 
@@ -369,7 +369,7 @@ module pb_coh_formal
     end
   end
 
-  // Answer of this cycle to a core
+  // Decode the answer to a core
   assign answer = lane_push_valid && (lane_push.beats != '0);
   assign answer_core = lane_push.core;
   assign answer_line = line_of(lane_push.addr);
@@ -405,7 +405,7 @@ module pb_coh_formal
       end
     end else begin
       for (int core = 0; core < CORES; core++) begin
-        // Silent drops of clean copies and writes to unique ones
+        // Drop clean copies and write unique ones
         if (i_drop_valid[core]) begin
           if (i_drop_icopy[core]) begin
             icopy_r[core][i_drop_line[core]] <= 1'b0;
@@ -417,7 +417,7 @@ module pb_coh_formal
           l1_r[core][i_write_line[core]] <= L1_M;
         end
 
-        // Snoop answers
+        // Answer snoops
         if (i_ans_valid[core]) begin
           if (i_ans_inval[core]) begin
             snoop_i_r[core][i_ans_tracker[core]] <= 1'b0;
@@ -432,12 +432,12 @@ module pb_coh_formal
           end
         end
 
-        // A written-back line leaves the L1-D
+        // Drop a written-back line
         if (decide && !fb.retry && op.op == BOP_WRITEBACK && int'(op.core) == core) begin
           l1_r[core][line_of(op.addr)] <= L1_I;
         end
 
-        // Snoops sent this cycle
+        // Take the snoops sent
         if (snoop_push_valid) begin
           if (snoop_push.snoop_d[core]) begin
             snoop_d_r[core][snoop_push.tracker] <= 1'b1;
@@ -448,7 +448,7 @@ module pb_coh_formal
           end
         end
 
-        // Answers with data or a grant
+        // Take the answers with data or a grant
         if (answer && int'(answer_core) == core) begin
           if (lane_push.kind inside {LB_FETCH_DATA, LB_PREFETCH_DATA}) begin
             icopy_r[core][answer_line] <= 1'b1;
@@ -468,7 +468,7 @@ module pb_coh_formal
     end
   end
 
-  // Checks for every line
+  // Check every line
   for (genvar line = 0; line < LINES; line++) begin : g_line
     logic          unique_held;
     logic          other_copy;
@@ -477,7 +477,7 @@ module pb_coh_formal
     logic          presence_ok;
     logic          owner_ok;
 
-    // Entry of the line in the directory
+    // Find the line in the directory
     always_comb begin
       present = 1'b0;
       entry   = '0;
@@ -489,7 +489,7 @@ module pb_coh_formal
       end
     end
 
-    // Copies against the directory
+    // Compare the copies with the directory
     always_comb begin
       unique_held = 1'b0;
       other_copy = 1'b0;
@@ -517,15 +517,15 @@ module pb_coh_formal
       end
     end
 
-    // At most one L1-D holds the line in E or M, and then no other L1-D holds it
+    // Allow one L1-D in E or M, and then no other L1-D copy
     a_one_owner :
     assert property (@(posedge i_clk) !i_rst_n || !other_copy);
 
-    // Every copy has its presence bit, and an E or M copy has the owner flag alone
+    // Mark every copy in the presence bits, and an E or M copy with the owner flag alone
     a_presence :
     assert property (@(posedge i_clk) !i_rst_n || (presence_ok && owner_ok));
 
-    // E is granted only while no other core holds a copy of any kind
+    // Grant E only while no other copy of any kind exists
     logic grant_alone;
 
     always_comb begin

@@ -26,7 +26,7 @@ module pb_coh_owner_sva
   logic          others_before;
   logic          rows_owned;
 
-  // Way of the answered line and its entry before and after the decision
+  // Find the answered way and its entry before and after the decision
   always_comb begin
     way = '0;
     for (int index = 0; index < NUM_WAYS; index++) begin
@@ -48,7 +48,7 @@ module pb_coh_owner_sva
       (o_lane_push.grant != GRANT_NONE);
   assign self = pb_core_vec_t'(1) << i_op.core;
 
-  // Other copies in the entry read, which only a completed write tracker has removed
+  // Find other copies in the entry read, which only a completed write tracker removes
   assign others_before = (read_entry.state != TS_I) && (((read_entry.sharers & ~self) != '0) ||
       (read_entry.l1i != '0) || (read_entry.svb != '0)) &&
       !(i_op.op == BOP_COH_DONE && i_info.kind == TK_REQUEST);

@@ -35,7 +35,7 @@ module pb_mshr_formal
 
   typedef logic [HELD_W-1:0] held_t;
 
-  // Lines of the proof, one bank and one set
+  // Place the lines of the proof in one bank and one set
   function automatic pb_line_addr_t line_addr(logic [LINE_W-1:0] line);
     return pb_line_addr_t'(line) << (LINE_ADDR_W - LINE_W);
   endfunction
@@ -134,7 +134,7 @@ module pb_mshr_formal
       .o_err                (err)
   );
 
-  // Fabric inputs
+  // Drive the fabric inputs
   always_comb begin
     cfg = '0;
     cfg.mem_fill_en = 1'b1;
@@ -147,9 +147,9 @@ module pb_mshr_formal
     promote.addr = line_addr(i_promote_line);
   end
 
-  // Decide one op a cycle by the rules of the decision stage: the feedback of the request in
-  // flight when it comes, else a new core read. Nothing is decided while the decision of the
-  // cycle before changes the MSHRs, as the tag pipeline holds an op on the same set.
+  // Decide one op a cycle as the decision stage does, the request in flight first and else a
+  // new core read. Nothing is decided while the decision of the cycle before changes the MSHRs,
+  // because the tag pipeline holds an op on the same set until then.
   assign flight_now = flight_r && i_flight_decide && !touch;
 
   always_comb begin
@@ -177,7 +177,7 @@ module pb_mshr_formal
     dec_fb_valid = flight_now;
 
     if (flight_now) begin
-      // Replay: answered, retried, merged again or missed again into a second entry
+      // Answer, retry, merge or allocate again for a replay
       dec_alloc.waiter = flight_waiter_r;
       dec_alloc.answer = i_dec_answer;
       dec_merge.waiter = flight_waiter_r;
@@ -199,7 +199,7 @@ module pb_mshr_formal
         end
       end
     end else if (i_dec_valid && !touch) begin
-      // New core read: wait, dec_merge or allocate
+      // Wait, merge or allocate for a new core read
       dec_alloc.kind = i_dec_prefetch ? MK_PREFETCH : MK_DEMAND;
       dec_alloc.answer = i_dec_answer;
       dec_alloc.waiter.op = i_dec_prefetch ? BOP_PREFETCH : BOP_READ_SHARED;
@@ -301,8 +301,8 @@ module pb_mshr_formal
     end
   end
 
-  // Waiters each entry holds: its list, a first requester still to replay, and a first
-  // requester that the fill or the CMO completion answers
+  // Count the waiters each entry holds, in its list or as a first requester still to replay
+  // or to answer from the fill or the CMO completion
   for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_held
     assign data_expected[entry] = u_mshr.g_entry[entry].u_entry.o_data_expected;
 
@@ -316,11 +316,11 @@ module pb_mshr_formal
                   !u_mshr.g_entry[entry].u_entry.fill_done_r) ||
                  (u_mshr.g_entry[entry].u_entry.kind_r == MK_CMO))) : '0;
 
-    // Every waiter is held until it is answered once
+    // Hold every waiter until it is answered once
     a_waiters_held :
     assert property (@(posedge i_clk) !i_rst_n || (held[entry] == given_r[entry]));
 
-    // No other entry reads the same line at once
+    // Read one line from one entry at a time
     for (genvar other = entry + 1; other < ENTRIES; other++) begin : g_other
       logic same_read;
 

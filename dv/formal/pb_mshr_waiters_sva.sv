@@ -57,8 +57,8 @@ module pb_mshr_waiters_sva
     end
   end
 
-  // Waiters held: the list, a first requester still to replay, and a first requester that the
-  // fill or the CMO completion answers
+  // Count the waiters held, in the list or as a first requester still to replay or to answer
+  // from the fill or the CMO completion
   assign held = (i_valid && i_read_live) ? held_t'(i_waiter_count) + held_t'(i_first_replay) +
       held_t'(i_first_valid && ((i_fill && i_answer && !i_fill_done) || (i_kind == MK_CMO))) : '0;
 

@@ -169,7 +169,7 @@ module pb_tag_pipe_formal
       .o_err            (coh_err)
   );
 
-  // A miss never takes a way whose line has an active tracker
+  // Never take a victim way whose line has an active tracker
   for (genvar tracker = 0; tracker < TRACKERS; tracker++) begin : g_tracker
     logic under;
 

@@ -17,7 +17,7 @@ module pb_tag_pipe_victim_sva
 
   logic [TRACKERS-1:0] under;
 
-  // Trackers active on the way that a miss takes
+  // Find the trackers active on the way that a miss takes
   always_comb begin
     for (int tracker = 0; tracker < TRACKERS; tracker++) begin
       under[tracker] = i_active[tracker] && (i_set[tracker] == i_alloc.set) &&
