@@ -951,6 +951,19 @@ Each of these tests prints its figures on lines that begin with ``FIGURE``.
 The workload tests replay every line of their traces within the runner's
 time limit, in about two minutes each in the second simulator.
 
+``tc_loaded_latency`` also prints what its figure is measured against. A
+passive monitor on each bank (``dv/top/pb_l2_bank_monitor.sv``) watches the
+bank's fetch queue inputs, the arbiter's queue heads, candidates, issued
+operation and T2 feedback, the lane pushes and the lane outputs. The test
+prints, for the 25000 cycles after its 5000-cycle warm-up, the share of data
+slots used and the operations issued per 100 cycles of each kind in every
+bank. It then splits the demand fetch hits at or above the 99th percentile
+into crossbar, bank queue, pipeline (A to T3) and lane and port time, gives
+the mean wait of each cause in the queue, and bounds the percentile that each
+arbitration change could reach by removing the waits it addresses. These
+lines are diagnostics and are not checked. The test passes or fails on the
+99th percentile alone.
+
 Prefetch aging is checked alongside the loaded latency. Each bank asserts that
 a low or walker queue head joins the demand round robin once it has waited 64
 cycles, and the test reports the longest wait of any head. Counters read

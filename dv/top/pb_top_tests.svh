@@ -1200,7 +1200,10 @@ class pb_top_tests;
       env.cores[core].start_data(pool, 4000, 300);
     end
     warm = env.cycle + 5000;
-    run_for(30000);
+    run_for(5000);
+    bank_stats().open(env.cycle);
+    run_for(25000);
+    bank_stats().close(env.cycle);
     drain(1000000);
     foreach (env.cores[core]) begin
       foreach (env.cores[core].latencies[i]) begin
@@ -1220,10 +1223,151 @@ class pb_top_tests;
           "[test] %0d demand fetch hits: median %0d, 99th percentile %0d, worst %0d cycles (target %0d)",
           hits.size(), hits[hits.size()/2], p99, hits[$], LOADED_P99_TARGET);
       $display("FIGURE loaded_p99_first_beat %0d cycles target %0d", p99, LOADED_P99_TARGET);
+      report_bank_load();
+      report_fetch_split(warm, p99);
       if (p99 > LOADED_P99_TARGET)
         fail($sformatf("99th percentile demand fetch hit latency %0d cycles", p99));
     end
   endtask
+
+  // Print the load of every bank over the measured window
+  function void report_bank_load();
+    pb_top_bank_stats stats;
+    real per_hundred;
+    stats = bank_stats();
+    per_hundred = 100.0 / real'(stats.window_cycles);
+    $display("[test] bank load over %0d cycles, operations issued per 100 cycles", stats.window_cycles);
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      string rates;
+      rates = "";
+      for (int kind = 0; kind < pb_top_bank_stats::LOAD_KINDS; kind++) begin
+        rates = {rates, $sformatf(" %s %0.1f",
+                                  pb_top_bank_stats::load_name(pb_top_bank_stats::load_e'(kind)),
+                                  per_hundred * real'(stats.loads[bank][kind]))};
+      end
+      $display("FIGURE loaded_bank%0d_data_slots %0.1f %% of slots", bank,
+               200.0 * real'(stats.slot_ops[bank]) / real'(stats.window_cycles));
+      $display("FIGURE loaded_bank%0d_rates%s no_answer %0.1f aged %0.1f per 100 cycles", bank, rates,
+               per_hundred * real'(stats.silent_ops[bank]), per_hundred * real'(stats.aged_ops[bank]));
+    end
+  endfunction
+
+  // Split the demand fetch hits at or above the p99 by where they waited
+  function void report_fetch_split(longint warm, int p99);
+    pb_top_bank_stats stats;
+    int tail;
+    int unmatched;
+    int retried;
+    real front;
+    real queued;
+    real pipeline;
+    real lanes;
+    real port;
+    real waits[pb_top_bank_stats::WAIT_REASONS];
+    int latencies[$];
+    int found[$];
+    int unmatched_latency;
+    stats = bank_stats();
+    tail = 0;
+    unmatched = 0;
+    unmatched_latency = 0;
+    retried = 0;
+    front = 0.0;
+    queued = 0.0;
+    pipeline = 0.0;
+    lanes = 0.0;
+    port = 0.0;
+    foreach (waits[reason]) waits[reason] = 0.0;
+
+    // Match every hit to its path through the bank
+    foreach (env.cores[core]) begin
+      foreach (env.cores[core].latencies[i]) begin
+        pb_top_core::latency_t record;
+        pb_top_bank_stats::fetch_t fetch;
+        longint t_first;
+        int index;
+        record = env.cores[core].latencies[i];
+        if (record.next_line || record.fabric_read || record.t0 < warm) continue;
+        t_first = record.t0 + longint'(record.latency);
+        index = stats.find(core, record.addr, record.t0, t_first);
+        latencies.push_back(record.latency);
+        found.push_back(index);
+        if (record.latency < p99) continue;
+        if (index < 0) begin
+          unmatched++;
+          unmatched_latency += record.latency;
+          continue;
+        end
+        fetch = stats.fetches[index];
+        tail++;
+        retried += int'(fetch.issues > 1);
+        front += real'(fetch.t_push - record.t0);
+        queued += real'(fetch.t_issue - fetch.t_push);
+        pipeline += real'(fetch.t_decide - fetch.t_issue);
+        lanes += real'(fetch.t_lane - fetch.t_decide);
+        port += real'(t_first - fetch.t_lane);
+        foreach (waits[reason]) waits[reason] += real'(fetch.waits[reason]);
+      end
+    end
+
+    // Print the mean split of the tail
+    if (tail == 0) begin
+      $display("[test] no hit at or above the p99 went through a bank, %0d unmatched", unmatched);
+      return;
+    end
+    $display("[test] %0d bank hits at or above the p99 (%0d retried), mean cycles below", tail, retried);
+    if (unmatched > 0) begin
+      $display("[test] %0d hits at or above the p99 never entered a bank fetch queue, mean %0.1f cycles",
+               unmatched, real'(unmatched_latency) / real'(unmatched));
+    end
+    $display("FIGURE loaded_p99_crossbar %0.1f cycles", front / real'(tail));
+    $display("FIGURE loaded_p99_bank_queue %0.1f cycles", queued / real'(tail));
+    $display("FIGURE loaded_p99_pipeline %0.1f cycles", pipeline / real'(tail));
+    $display("FIGURE loaded_p99_lanes_port %0.1f cycles (data read and lane %0.1f, port %0.1f)",
+             (lanes + port) / real'(tail), lanes / real'(tail), port / real'(tail));
+
+    // Print each cause of queue wait and the p99 without it
+    foreach (waits[reason]) begin
+      pb_top_bank_stats::wait_e cause;
+      cause = pb_top_bank_stats::wait_e'(reason);
+      $display("FIGURE loaded_p99_wait_%s %0.2f cycles, p99 %0d without it",
+               pb_top_bank_stats::wait_name(cause), waits[reason] / real'(tail),
+               p99_without(latencies, found, '{cause}));
+    end
+
+    // Bound the gain of each arbitration change by the waits it removes
+    $display("[test] p99 with the waits of one change removed (a bound, the load stays):");
+    $display("[test]   fetch ahead of demand data: %0d", p99_without(
+             latencies, found, '{pb_top_bank_stats::WAIT_DATA, pb_top_bank_stats::WAIT_SLOT_DATA}));
+    $display("[test]   no-answer operations below demand: %0d", p99_without(
+             latencies, found, '{pb_top_bank_stats::WAIT_URGENT_SILENT, pb_top_bank_stats::WAIT_WALK}));
+    $display("[test]   two fetch heads per core: %0d", p99_without(
+             latencies, found, '{pb_top_bank_stats::WAIT_BEHIND_ISSUED}));
+    $display("[test]   data slot to the oldest fetch over prefetch and log: %0d", p99_without(
+             latencies, found, '{pb_top_bank_stats::WAIT_SLOT_LOW, pb_top_bank_stats::WAIT_LOW}));
+    $display("[test]   all four: %0d", p99_without(latencies, found, '{
+             pb_top_bank_stats::WAIT_DATA, pb_top_bank_stats::WAIT_SLOT_DATA,
+             pb_top_bank_stats::WAIT_URGENT_SILENT, pb_top_bank_stats::WAIT_WALK,
+             pb_top_bank_stats::WAIT_BEHIND_ISSUED, pb_top_bank_stats::WAIT_SLOT_LOW,
+             pb_top_bank_stats::WAIT_LOW}));
+  endfunction
+
+  // The p99 of the hits with some causes of queue wait taken out
+  function int p99_without(int latencies[$], int found[$], pb_top_bank_stats::wait_e causes[]);
+    int shortened[$];
+    pb_top_bank_stats stats;
+    stats = bank_stats();
+    foreach (latencies[i]) begin
+      int latency;
+      latency = latencies[i];
+      if (found[i] >= 0) begin
+        foreach (causes[cause]) latency -= stats.fetches[found[i]].waits[causes[cause]];
+      end
+      shortened.push_back(latency);
+    end
+    shortened.sort();
+    return shortened[(shortened.size() * 99) / 100];
+  endfunction
 
   // Prefetch never starves demand: every demand fetch hit ends within a bound
   function void check_demand_bound();

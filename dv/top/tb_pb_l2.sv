@@ -126,6 +126,32 @@ module tb_pb_l2;
       .i_irq   (apb_if.o_irq)
   );
 
+  // Watch the queues, arbiter and lanes of every bank
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank_monitor
+    pb_l2_bank_monitor #(
+        .BANK(bank)
+    ) u_monitor (
+        .i_clk            (clk),
+        .i_rst_n          (core_if.i_rst_n),
+        .i_fetch_valid    (u_dut.g_bank[bank].u_bank.i_fetch_valid),
+        .i_fetch_ready    (u_dut.g_bank[bank].u_bank.o_fetch_ready),
+        .i_fetch_req      (u_dut.g_bank[bank].u_bank.i_fetch_req),
+        .i_head_valid     (u_dut.g_bank[bank].u_bank.u_arb.head_valid),
+        .i_ready          (u_dut.g_bank[bank].u_bank.u_arb.cand_ready),
+        .i_stall          (u_dut.g_bank[bank].u_bank.u_arb.i_stall),
+        .i_slot_busy      (u_dut.g_bank[bank].u_bank.u_arb.i_slot_busy),
+        .i_issue_valid    (u_dut.g_bank[bank].u_bank.u_arb.o_issue_valid),
+        .i_issue          (u_dut.g_bank[bank].u_bank.u_arb.o_issue),
+        .i_fb_valid       (u_dut.g_bank[bank].u_bank.u_arb.i_fb_valid),
+        .i_fb             (u_dut.g_bank[bank].u_bank.u_arb.i_fb),
+        .i_lane_push_valid(u_dut.g_bank[bank].u_bank.u_lanes.i_push_valid),
+        .i_lane_push      (u_dut.g_bank[bank].u_bank.u_lanes.i_push),
+        .i_lane_valid     (u_dut.g_bank[bank].u_bank.o_lane_valid),
+        .i_lane_beat      (u_dut.g_bank[bank].u_bank.o_lane_beat),
+        .i_lane_ready     (u_dut.g_bank[bank].u_bank.i_lane_ready)
+    );
+  end
+
   // Run the test named by +pb_test
   initial begin
     string name;

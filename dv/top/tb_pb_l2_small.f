@@ -9,4 +9,5 @@ dv/top/pb_l2_core_checker.sv
 dv/top/pb_l2_fab_checker.sv
 dv/top/pb_l2_apb_checker.sv
 dv/top/pb_top_tb_pkg.sv
+dv/top/pb_l2_bank_monitor.sv
 dv/top/tb_pb_l2.sv

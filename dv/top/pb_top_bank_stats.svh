@@ -1,0 +1,200 @@
+// Bank load seen by the bank monitors
+
+class pb_top_bank_stats;
+  // Issued operations by kind
+  typedef enum int {
+    LOAD_FETCH,
+    LOAD_DATA,
+    LOAD_FILL,
+    LOAD_COMPLETION,
+    LOAD_SNOOP,
+    LOAD_PREFETCH,
+    LOAD_LOG,
+    LOAD_INDEX,
+    LOAD_WALK,
+    LOAD_KINDS
+  } load_e;
+
+  // Why a queued demand fetch did not issue in a cycle
+  typedef enum int {
+    WAIT_BEHIND_ISSUED,
+    WAIT_BEHIND_WAITING,
+    WAIT_RETRIED,
+    WAIT_LINE,
+    WAIT_STALL,
+    WAIT_SLOT_LOW,
+    WAIT_SLOT_DATA,
+    WAIT_SLOT_FETCH,
+    WAIT_SLOT_URGENT,
+    WAIT_LANE,
+    WAIT_URGENT_ANSWER,
+    WAIT_URGENT_SILENT,
+    WAIT_DATA,
+    WAIT_FETCH,
+    WAIT_LOW,
+    WAIT_WALK,
+    WAIT_REASONS
+  } wait_e;
+
+  // Path of one demand fetch through its bank
+  typedef struct {
+    int core;
+    int bank;
+    int id;
+    pb_line_addr_t addr;
+    longint t_push;
+    longint t_issue;
+    longint t_decide;
+    longint t_lane;
+    int issues;
+    int pending;
+    int waits[WAIT_REASONS];
+  } fetch_t;
+
+  // Load of every bank in the window
+  bit window_open;
+  longint window_start;
+  longint window_cycles;
+  longint loads[NUM_BANKS][LOAD_KINDS];
+  longint slot_ops[NUM_BANKS];
+  longint silent_ops[NUM_BANKS];
+  longint aged_ops[NUM_BANKS];
+
+  // Fetches in a bank, in queue order, and finished ones by core and line
+  fetch_t fetches[$];
+  int in_queue[NUM_BANKS][NUM_CORES][$];
+  int in_bank[longint];
+  int finished[longint][$];
+
+  static function string load_name(load_e kind);
+    case (kind)
+      LOAD_FETCH: return "fetch";
+      LOAD_DATA: return "data";
+      LOAD_FILL: return "fill";
+      LOAD_COMPLETION: return "completion";
+      LOAD_SNOOP: return "snoop";
+      LOAD_PREFETCH: return "prefetch";
+      LOAD_LOG: return "log";
+      LOAD_INDEX: return "index";
+      default: return "walk";
+    endcase
+  endfunction
+
+  static function string wait_name(wait_e reason);
+    case (reason)
+      WAIT_BEHIND_ISSUED: return "behind_issued_head";
+      WAIT_BEHIND_WAITING: return "behind_waiting_head";
+      WAIT_RETRIED: return "issued_and_retried";
+      WAIT_LINE: return "line_busy";
+      WAIT_STALL: return "set_hold";
+      WAIT_SLOT_LOW: return "slot_prefetch_log";
+      WAIT_SLOT_DATA: return "slot_demand_data";
+      WAIT_SLOT_FETCH: return "slot_other_fetch";
+      WAIT_SLOT_URGENT: return "slot_urgent";
+      WAIT_LANE: return "lane_room";
+      WAIT_URGENT_ANSWER: return "urgent_answering";
+      WAIT_URGENT_SILENT: return "urgent_no_answer";
+      WAIT_DATA: return "demand_data";
+      WAIT_FETCH: return "other_fetch";
+      WAIT_LOW: return "aged_low";
+      default: return "aged_walk";
+    endcase
+  endfunction
+
+  static function longint key(int core, longint value);
+    return longint'(core) << 48 | value;
+  endfunction
+
+  function void open(longint now);
+    window_open  = 1'b1;
+    window_start = now;
+  endfunction
+
+  function void close(longint now);
+    window_open   = 1'b0;
+    window_cycles = now - window_start;
+  endfunction
+
+  // Count one issued operation
+  function void note_load(int bank, load_e kind, bit slot, bit silent, bit aged);
+    if (!window_open) return;
+    loads[bank][kind]++;
+    slot_ops[bank] += longint'(slot);
+    silent_ops[bank] += longint'(silent);
+    aged_ops[bank] += longint'(aged);
+  endfunction
+
+  function void note_push(int bank, int core, int id, pb_line_addr_t addr, longint now);
+    fetch_t record;
+    record.core = core;
+    record.bank = bank;
+    record.id = id;
+    record.addr = addr;
+    record.t_push = now;
+    fetches.push_back(record);
+    in_queue[bank][core].push_back(fetches.size() - 1);
+    in_bank[key(core, longint'(id))] = fetches.size() - 1;
+  endfunction
+
+  // Charge one cycle to every fetch queued in a bank for one core
+  function void note_wait(int bank, int core, wait_e head_reason, bit head_issued);
+    foreach (in_queue[bank][core][position]) begin
+      int index;
+      index = in_queue[bank][core][position];
+      if (position > 0) begin
+        fetches[index].waits[head_issued ? WAIT_BEHIND_ISSUED : WAIT_BEHIND_WAITING]++;
+      end else if (head_issued) begin
+        fetches[index].pending++;
+      end else begin
+        fetches[index].waits[head_reason]++;
+      end
+    end
+  endfunction
+
+  function void note_issue(int bank, int core, longint now);
+    int index;
+    if (in_queue[bank][core].size() == 0) return;
+    index = in_queue[bank][core][0];
+    fetches[index].t_issue = now;
+    fetches[index].issues++;
+  endfunction
+
+  // Retry charges the cycles in the pipeline to the queue, and a decision leaves the queue
+  function void note_feedback(int bank, int core, bit retry);
+    int index;
+    if (in_queue[bank][core].size() == 0) return;
+    index = in_queue[bank][core][0];
+    if (retry) begin
+      fetches[index].waits[WAIT_RETRIED] += fetches[index].pending;
+    end else begin
+      void'(in_queue[bank][core].pop_front());
+    end
+    fetches[index].pending = 0;
+  endfunction
+
+  function void note_decide(int core, int id, longint now);
+    if (in_bank.exists(key(core, longint'(id)))) fetches[in_bank[key(core, longint'(id))]].t_decide = now;
+  endfunction
+
+  function void note_lane(int core, int id, longint now);
+    int index;
+    if (!in_bank.exists(key(core, longint'(id)))) return;
+    index = in_bank[key(core, longint'(id))];
+    in_bank.delete(key(core, longint'(id)));
+    fetches[index].t_lane = now;
+    finished[key(core, longint'(fetches[index].addr))].push_back(index);
+  endfunction
+
+  // Find the fetch of a line that entered its bank within a core's request
+  function int find(int core, pb_line_addr_t addr, longint t0, longint t_first);
+    longint line_key;
+    line_key = key(core, longint'(addr));
+    if (!finished.exists(line_key)) return -1;
+    foreach (finished[line_key][position]) begin
+      int index;
+      index = finished[line_key][position];
+      if (fetches[index].t_push >= t0 && fetches[index].t_lane <= t_first) return index;
+    end
+    return -1;
+  endfunction
+endclass
