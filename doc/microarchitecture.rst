@@ -464,6 +464,68 @@ either joins the MSHR, for a read with fewer than four waiters, or goes back
 to wait at the head of its queue until the line is released or 16 cycles
 pass. A waiting head holds only the queue it heads.
 
+Measured load
+~~~~~~~~~~~~~
+
+These figures come from ``tc_loaded_latency`` with seed 1, run by ``make
+test TESTS=tc_loaded_latency`` in the second simulator only, with the
+arbitration described above. Over its 25000 measured cycles each bank uses
+36 to 50 % of its data slots. Per 100 cycles it issues 8 to 14 demand
+fetches, about 6.5 demand data requests, 3 completions (0.2 of
+them answer no core), 0.5 fills, up to 1.5 prefetches, 0.7 log reads and
+writes and up to 7 index updates. Note that the data traffic of the test ends
+10815 cycles into the window, so these rates average a part with data traffic
+and a part without. While the data traffic runs, a bank takes about 15 demand
+data requests per 100 cycles, and every bank hit at or above the 99th
+percentile began in that part.
+
+The 99th percentile of the demand fetch hits is 23 cycles. The 31 hits at or
+above it that went through a bank spent a mean of 2 cycles in the crossbar,
+17.9 in the bank fetch queue, 4 from A to T3 and 3.1 in the data read, the
+lane and the port, so the queue holds nearly all of the time above an
+unloaded hit. Eight more hits at that percentile never entered a bank fetch
+queue.
+
+.. list-table:: Mean queue wait of the hits at or above the 99th percentile
+   :header-rows: 1
+   :widths: 60 20
+
+   * - Cause
+     - Cycles
+   * - Data slot taken by the op in A1 (urgent 3.0, demand data 2.2, another
+       fetch 1.4, prefetch or log 0.1)
+     - 6.6
+   * - Lost to an urgent op that answers a core
+     - 2.7
+   * - Behind its own queue's head while that head is in the pipeline
+     - 2.4
+   * - Lost to a demand data request
+     - 2.0
+   * - Behind its own queue's head while that head waits
+     - 1.6
+   * - Lost to another core's fetch
+     - 1.1
+   * - Set hold in T1
+     - 0.4
+   * - Lost to an urgent op that answers no core
+     - 0.2
+   * - Lost to an aged prefetch or log access
+     - 0.1
+
+The test also recomputes the percentile with the waits that a change would
+remove taken out of every hit. This is a bound, because the work that a
+change pushes back is not charged to anyone. Putting a demand fetch ahead of
+a demand data request (with an age bound on the data side) removes the
+demand data losses and the slots that data requests take, and gives at best
+21 cycles. Offering two heads from each fetch queue gives at best 22.
+Moving completions without an answer and walker steps below demand, and
+giving the data slot to the oldest fetch in place of a prefetch or log access,
+each remove 0.2 cycles or less and leave 23. All four together give at best
+19. The fetch-first change is the one worth about two cycles, and no single
+change reaches the 20-cycle target. A registered issue decision adds a cycle
+to every bank hit, so with it you can expect each of these figures to be
+about a cycle higher. This was not measured.
+
 Flow control and deadlock avoidance
 -----------------------------------
 

@@ -90,7 +90,7 @@ module pb_l2_bank_monitor
         stats.note_load(BANK, load_kind(i_issue), i_issue.data_slot,
                         i_issue.src.kind inside {SRC_MSHR, SRC_COH, SRC_SNOOP, SRC_WALK} &&
                         i_issue.resv_beats == '0,
-                        i_issue.hurry);
+                        i_issue.hurry, cycle);
       end
 
       // Charge the cycle to every queued fetch

@@ -59,6 +59,7 @@ class pb_top_bank_stats;
   longint slot_ops[NUM_BANKS];
   longint silent_ops[NUM_BANKS];
   longint aged_ops[NUM_BANKS];
+  longint last_data;
 
   // Fetches in a bank, in queue order, and finished ones by core and line
   fetch_t fetches[$];
@@ -116,7 +117,8 @@ class pb_top_bank_stats;
   endfunction
 
   // Count one issued operation
-  function void note_load(int bank, load_e kind, bit slot, bit silent, bit aged);
+  function void note_load(int bank, load_e kind, bit slot, bit silent, bit aged, longint now);
+    if (kind == LOAD_DATA) last_data = now;
     if (!window_open) return;
     loads[bank][kind]++;
     slot_ops[bank] += longint'(slot);

@@ -1267,10 +1267,12 @@ class pb_top_tests;
     int latencies[$];
     int found[$];
     int unmatched_latency;
+    int with_data;
     stats = bank_stats();
     tail = 0;
     unmatched = 0;
     unmatched_latency = 0;
+    with_data = 0;
     retried = 0;
     front = 0.0;
     queued = 0.0;
@@ -1300,6 +1302,7 @@ class pb_top_tests;
         end
         fetch = stats.fetches[index];
         tail++;
+        with_data += int'(record.t0 <= stats.last_data);
         retried += int'(fetch.issues > 1);
         front += real'(fetch.t_push - record.t0);
         queued += real'(fetch.t_issue - fetch.t_push);
@@ -1316,6 +1319,8 @@ class pb_top_tests;
       return;
     end
     $display("[test] %0d bank hits at or above the p99 (%0d retried), mean cycles below", tail, retried);
+    $display("[test] demand data last issued in cycle %0d, window %0d to %0d, %0d of those hits began before it",
+             stats.last_data, stats.window_start, stats.window_start + stats.window_cycles, with_data);
     if (unmatched > 0) begin
       $display("[test] %0d hits at or above the p99 never entered a bank fetch queue, mean %0.1f cycles",
                unmatched, real'(unmatched_latency) / real'(unmatched));
