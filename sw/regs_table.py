@@ -177,7 +177,7 @@ COUNTERS = [
         ("EXT_SNOOP", "External snoops"),
         ("BACK_INVALIDATE", "Back-invalidations"),
         ("INDEX_UPDATE", "Index pointer updates written"),
-        ("INDEX_DROP", "Index pointer updates dropped"),
+        ("INDEX_DROP", "Index pointer updates dropped on a full index queue, not counting updates that miss the tag"),
         ("PREFETCH_DROP", "Prefetches dropped"),
         ("PREFETCH_AGED", "Prefetches raised to demand priority by age"),
         ("TAG_CORRECTED", "Corrected tag errors"),

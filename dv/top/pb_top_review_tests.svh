@@ -800,7 +800,7 @@
                   bank_dropped[1] - bank_dropped[0], logged[1] - logged[0], 1, "lines out of the L2");
     if (updated[1] != updated[0])
       fail($sformatf("%0d pointers written for lines out of the L2", updated[1] - updated[0]));
-    if (bank_dropped[1] != bank_dropped[0] && bank_dropped[1] - bank_dropped[0] != longint'(absent.size()))
+    if (bank_dropped[1] != bank_dropped[0])
       fail($sformatf("%0d of %0d updates that missed the tag counted as dropped",
                      bank_dropped[1] - bank_dropped[0], absent.size()));
     foreach (absent[i]) env.cores[1].push_op(OP_FETCH, absent[i]);
