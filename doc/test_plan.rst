@@ -925,11 +925,7 @@ The cover points are cover properties in bind modules under
 ``dv/coverage``, one file for each RTL module that they watch. ``make
 coverage`` reports the count of each and fails on a point that no run hits,
 unless ``dv/coverage/exclusions.txt`` lists it as a known gap with its reason.
-These are not written yet: a fifth request waiting on an MSHR, a promotion
-that finds its prefetch already answered, a Cbo with an external snoop during
-the maintenance request, data errors crossed by beat, a log grow retry, a
-shrink with log operations in flight, and a request in the first allowed
-cycle. The list they come from:
+Every point of the list below is written:
 
 * each SVB entry transition and each kind of block ending
 * each stream state transition, and each reason a stream ends (entry

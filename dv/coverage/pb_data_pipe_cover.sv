@@ -7,6 +7,7 @@ module pb_data_pipe_cover
     input logic            i_clk,
     input logic            i_rst_n,
     input logic            err_check_valid,
+    input logic            beat0_checked,
     input pb_beat_poison_t err_single,
     input pb_beat_poison_t err_double
 );
@@ -35,6 +36,25 @@ module pb_data_pipe_cover
   c_double_granule_3 :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) err_check_valid && err_double[3]);
 
+
+  // Errors in each beat, the first checked in stage 1 and the second in stage 2
+  c_single_beat_0 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      err_check_valid && beat0_checked && err_single != '0);
+  c_double_beat_0 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      err_check_valid && beat0_checked && err_double != '0);
+  c_single_beat_1 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      err_check_valid && !beat0_checked && err_single != '0);
+  c_double_beat_1 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      err_check_valid && !beat0_checked && err_double != '0);
+
 endmodule
 
-bind pb_data_pipe pb_data_pipe_cover u_cover (.*);
+// Take the beat from the stage 1 command, whose type is local to the pipeline
+bind pb_data_pipe pb_data_pipe_cover u_cover (
+    .*,
+    .beat0_checked(stage1_valid_r && stage1_cmd_r.array_read)
+);

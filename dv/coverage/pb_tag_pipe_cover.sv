@@ -88,6 +88,12 @@ module pb_tag_pipe_cover
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
       decide && t2_op_r.op inside {BOP_SNOOP_SHARED, BOP_SNOOP_UNIQUE} && t2_mshr_look_r.on_wb);
 
+  // An external snoop while a Cbo of the line waits for its maintenance request
+  c_snoop_on_cbo :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      decide && t2_op_r.op inside {BOP_SNOOP_SHARED, BOP_SNOOP_UNIQUE} && t2_mshr_look_r.hit &&
+      t2_mshr_look_r.kind == MK_CMO);
+
   // Cbo operations in each line state
   c_cbo_clean_i :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
