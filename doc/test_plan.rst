@@ -973,13 +973,13 @@ Row M11 is an equivalent fault, proved with the proof that the table names.
 
 CI also runs line and branch coverage of ``rtl/`` with a 90 % goal and the
 cover points above (``make coverage``), and the formal proofs at small sizes
-(``make formal``), described below. Every Verilator model but the full-size
-top is built with coverage, so the models of ``make test`` serve both, and
-in CI ``make coverage`` takes the coverage files of the runs that ``make
-test`` has just passed instead of running them again. Only lines that hold a
-statement count as lines. Points inside ```ifndef SYNTHESIS`` blocks are left
-out, and ``dv/coverage/exclusions.txt`` gives every other exclusion with its
-reason.
+(``make formal``), described below. Every Verilator model is built with line
+and cover point coverage, the full-size top included, so every top-level test
+counts and the models of ``make test`` serve both. In CI ``make coverage``
+takes the coverage files of the runs that ``make test`` has just passed
+instead of running them again. Only lines that hold a statement count as
+lines. Points inside ```ifndef SYNTHESIS`` blocks are left out, and
+``dv/coverage/exclusions.txt`` gives every other exclusion with its reason.
 
 Formal proofs
 -------------

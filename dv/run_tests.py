@@ -33,11 +33,11 @@ OPTIMIZE_RUNTIME = "-O2"
 # Compiler cache for the runtime library, which every model compiles again with the same flags
 CCACHE = "ccache"
 
-# Line, branch and cover point coverage of rtl/ in every model but the full top, whose
-# instrumented build would cost more than the reduced top that runs the same units
+# Line, branch and cover point coverage of rtl/ in every model, so that each Verilator run of
+# make test also serves make coverage. Toggle coverage is left off.
 COVERAGE_DIR = "dv/coverage"
 COVERAGE_CONFIG = os.path.join(COVERAGE_DIR, "coverage.vlt")
-UNCOVERED_LISTS = {"dv/top/tb_pb_l2.f"}
+COVERAGE_OPTIONS = ["--coverage-line", "--coverage-user"]
 
 
 @dataclasses.dataclass
@@ -57,6 +57,7 @@ class Outcome:
     passed: bool
     reason: str
     seconds: float
+    cpu: float
 
 
 def parse_arguments():
@@ -154,10 +155,6 @@ def write_runs(directory, tests):
             handle.write(f"{test.name} {os.path.join(directory, test.name, 'coverage.dat')}\n")
 
 
-def covered(test):
-    return test.filelist not in UNCOVERED_LISTS
-
-
 def cover_files(test):
     # Bind files of the cover points whose module the bench compiles
     defined = set()
@@ -225,6 +222,7 @@ class Runner:
         self.patterns = patterns
         self.processes = set()
         self.lock = threading.Lock()
+        self.cpu = threading.local()
 
     def call(self, command, log_path, deadline, limit=None):
         # Run one command in its own process group so a time-out can end all of it
@@ -246,15 +244,35 @@ class Runner:
             with self.lock:
                 self.processes.add(process)
             try:
-                return process.wait(timeout=remaining)
+                return self.wait(process, remaining)
             except subprocess.TimeoutExpired:
                 os.killpg(process.pid, signal.SIGKILL)
-                process.wait()
+                self.wait(process, None)
                 log.write(f"\nkilled after {limit:.0f} s\n")
                 return "timeout"
             finally:
                 with self.lock:
                     self.processes.discard(process)
+
+    def wait(self, process, remaining):
+        # Reap the process with its resource use, which holds the CPU time of every child it
+        # waited for, such as the compiler jobs of a build
+        end = None if remaining is None else time.monotonic() + remaining
+        while True:
+            pid, status, usage = os.wait4(process.pid, 0 if end is None else os.WNOHANG)
+            if pid:
+                process.returncode = os.waitstatus_to_exitcode(status)
+                used = usage.ru_utime + usage.ru_stime
+                self.cpu.seconds = getattr(self.cpu, "seconds", 0.0) + used
+                return process.returncode
+            if time.monotonic() >= end:
+                raise subprocess.TimeoutExpired(process.args, remaining)
+            time.sleep(0.2)
+
+    def take_cpu(self):
+        seconds = getattr(self.cpu, "seconds", 0.0)
+        self.cpu.seconds = 0.0
+        return seconds
 
     def stop_all(self):
         with self.lock:
@@ -285,6 +303,7 @@ class Runner:
         # otherwise join the C++ into one file per job, and a few huge files compile slowly
         # and one at a time, so keep the files apart and the functions short.
         start = time.monotonic()
+        self.take_cpu()
         model_dir = self.model_dir(test)
         build_log = model_dir + ".log"
         jobs = str(self.arguments.verilator_jobs)
@@ -309,8 +328,7 @@ class Runner:
                 command += ["-MAKEFLAGS", f"OBJCACHE={CCACHE}"]
 
             # Instrument the RTL, and bind the cover points of the units the bench holds
-            if covered(test):
-                command += ["--coverage-line", "--coverage-user", COVERAGE_CONFIG] + cover_files(test)
+            command += COVERAGE_OPTIONS + [COVERAGE_CONFIG] + cover_files(test)
             os.makedirs(model_dir, exist_ok=True)
 
             # Reuse the model when sources and options are unchanged
@@ -323,7 +341,7 @@ class Runner:
                 shutil.rmtree(model_dir, ignore_errors=True)
         except (OSError, KeyError, ValueError) as error:
             failure = f"build runner error: {error!r}"
-        return failure, time.monotonic() - start
+        return failure, time.monotonic() - start, self.take_cpu()
 
     def run_verilator(self, test, directory, deadline):
         # Run from a random initial state drawn from the seed
@@ -334,12 +352,11 @@ class Runner:
         ]
         run_log = os.path.join(directory, "verilator.log")
 
-        # Write the coverage of an instrumented model into the run's folder, never an older file
-        if covered(test):
-            data = os.path.join(directory, "coverage.dat")
-            if os.path.exists(data):
-                os.remove(data)
-            run.append(f"+verilator+coverage+file+{data}")
+        # Write the coverage into the run's folder, never leaving an older file
+        data = os.path.join(directory, "coverage.dat")
+        if os.path.exists(data):
+            os.remove(data)
+        run.append(f"+verilator+coverage+file+{data}")
         failure = self.result(self.call(run, run_log, deadline), run_log, "simulation")
         return failure or self.check(run_log, test)
 
@@ -369,6 +386,7 @@ class Runner:
 
     def run(self, test, label, template, build_failure=None):
         start = time.monotonic()
+        self.take_cpu()
         deadline = start + self.arguments.timeout
         directory = os.path.join(self.arguments.coverage or self.arguments.build_dir, test.name)
         try:
@@ -383,7 +401,8 @@ class Runner:
                 failure = self.run_template(test, directory, template, label, deadline)
         except (OSError, KeyError, ValueError) as error:
             failure = f"runner error: {error!r}"
-        return Outcome(test.name, label, failure is None, failure or "", time.monotonic() - start)
+        return Outcome(test.name, label, failure is None, failure or "", time.monotonic() - start,
+                       self.take_cpu())
 
 
 def main():
@@ -423,10 +442,9 @@ def main():
             errors.append(("command line", f"no test named {name}"))
         tests = [test for test in tests if test.name in arguments.tests]
     if arguments.coverage:
-        left_out = [test.name for test in tests if not covered(test) or test.known_issue]
-        tests = [test for test in tests if covered(test) and not test.known_issue]
-        print(f"coverage: {len(tests)} tests of instrumented models, {len(left_out)} left out "
-              f"(full top or known issue)", flush=True)
+        left_out = [test.name for test in tests if test.known_issue]
+        tests = [test for test in tests if not test.known_issue]
+        print(f"coverage: {len(tests)} tests, {len(left_out)} known issues left out", flush=True)
 
     # Take the coverage of passing runs that make test has just made with the same models
     reused = []
@@ -478,6 +496,8 @@ def main():
     print(f"running {len(tests)} tests in {len(simulators)} simulators, "
           f"{arguments.jobs} at a time", flush=True)
     results = {test.name: [] for test in tests}
+    build_cpu = 0.0
+    run_cpu = {}
     done = 0
     total = len(tests) * len(simulators)
     pool = concurrent.futures.ThreadPoolExecutor(max_workers=max(1, arguments.jobs))
@@ -504,20 +524,22 @@ def main():
                 running, return_when=concurrent.futures.FIRST_COMPLETED)
             for future in finished:
                 if future in builds:
-                    failure, seconds = future.result()
+                    failure, seconds, cpu = future.result()
                     model_tests = builds.pop(future)
+                    build_cpu += cpu
                     verdict = f"FAILED: {failure}" if failure else "built"
                     print(f"[build] {model_tests[0].top} from {model_tests[0].filelist} "
-                          f"{verdict} ({seconds:.1f} s)", flush=True)
+                          f"{verdict} ({seconds:.1f} s, {cpu:.1f} s CPU)", flush=True)
                     for test in model_tests:
                         running.add(pool.submit(runner.run, test, "verilator", None, failure))
                     continue
                 outcome = future.result()
                 results[outcome.test].append(outcome)
+                run_cpu[outcome.simulator] = run_cpu.get(outcome.simulator, 0.0) + outcome.cpu
                 done += 1
                 verdict = "PASS" if outcome.passed else "FAIL"
                 line = f"[{done}/{total}] {verdict} {outcome.test} in {outcome.simulator} " \
-                       f"({outcome.seconds:.1f} s)"
+                       f"({outcome.seconds:.1f} s, {outcome.cpu:.1f} s CPU)"
                 if not outcome.passed:
                     line += f": {outcome.reason}"
                 print(line, flush=True)
@@ -553,6 +575,9 @@ def main():
         print(f"known issue (not counted): {name}: {reason}")
     for name, reason in failed:
         print(f"failed: {name}: {reason}")
+    cpu = ", ".join([f"Verilator builds {build_cpu:.0f} s"] +
+                    [f"{label} runs {seconds:.0f} s" for label, seconds in sorted(run_cpu.items())])
+    print(f"CPU time: {cpu}")
     print(f"{passed} passed, {len(failed)} failed", flush=True)
     return 1 if failed else 0
 
