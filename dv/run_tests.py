@@ -5,6 +5,8 @@ import argparse
 import concurrent.futures
 import dataclasses
 import glob
+import heapq
+import itertools
 import os
 import re
 import shlex
@@ -30,8 +32,15 @@ OUTPUT_SPLIT_CFUNCS = 1000
 OPTIMIZE_MODEL = "-O1"
 OPTIMIZE_RUNTIME = "-O2"
 
-# Compiler cache for the runtime library, which every model compiles again with the same flags
+# Compiler cache for the runtime library, which every model compiles again with the same flags.
+# The makefile gives the cache to the runtime library's objects alone.
 CCACHE = "ccache"
+CCACHE_MAKEFILE = os.path.abspath("dv/runtime_cache.mk")
+
+# Niceness of the simulation runs. The Verilator builds keep the CPU they need while runs
+# fill the rest, because the full top's build and then its runs set the length of the
+# regression.
+RUN_NICENESS = 10
 
 # Line, branch and cover point coverage of rtl/ in every model, so that each Verilator run of
 # make test also serves make coverage. Toggle coverage is left off.
@@ -224,12 +233,14 @@ class Runner:
         self.lock = threading.Lock()
         self.cpu = threading.local()
 
-    def call(self, command, log_path, deadline, limit=None):
+    def call(self, command, log_path, deadline, limit=None, nice=False):
         # Run one command in its own process group so a time-out can end all of it
         limit = self.arguments.timeout if limit is None else limit
         remaining = deadline - time.monotonic()
         if remaining <= 0:
             return "timeout"
+        if nice and shutil.which(command[0]) and shutil.which("nice"):
+            command = ["nice", "-n", str(RUN_NICENESS)] + command
         with open(log_path, "w", encoding="utf-8") as log:
             log.write("$ " + shlex.join(command) + "\n")
             log.flush()
@@ -323,9 +334,9 @@ class Runner:
             if not os.path.isfile(test.filelist):
                 return f"file list {test.filelist} not found ({test.origin})", 0.0
 
-            # Take compiled objects from the cache when it is installed
+            # Take the runtime library from the cache when it is installed
             if shutil.which(CCACHE):
-                command += ["-MAKEFLAGS", f"OBJCACHE={CCACHE}"]
+                command += ["-MAKEFLAGS", "-f", "-MAKEFLAGS", CCACHE_MAKEFILE]
 
             # Instrument the RTL, and bind the cover points of the units the bench holds
             command += COVERAGE_OPTIONS + [COVERAGE_CONFIG] + cover_files(test)
@@ -357,7 +368,7 @@ class Runner:
         if os.path.exists(data):
             os.remove(data)
         run.append(f"+verilator+coverage+file+{data}")
-        failure = self.result(self.call(run, run_log, deadline), run_log, "simulation")
+        failure = self.result(self.call(run, run_log, deadline, nice=True), run_log, "simulation")
         return failure or self.check(run_log, test)
 
     def run_template(self, test, directory, template, label, deadline):
@@ -377,7 +388,8 @@ class Runner:
                 return f"no design module found in {test.top} of {test.filelist}"
             command += [word.format(dut=module, **fields) for module in modules]
         log_path = os.path.join(directory, f"{label}.log")
-        failure = self.result(self.call(command, log_path, deadline), log_path, "simulation")
+        failure = self.result(self.call(command, log_path, deadline, nice=True), log_path,
+                              "simulation")
         return failure or self.check(log_path, test)
 
     def check(self, log_path, test):
@@ -502,16 +514,34 @@ def main():
     total = len(tests) * len(simulators)
     pool = concurrent.futures.ThreadPoolExecutor(max_workers=max(1, arguments.jobs))
     builder = concurrent.futures.ThreadPoolExecutor(max_workers=max(1, arguments.builds))
+    # Queue the runs that may start, Verilator runs of a built model ahead of the other
+    # simulators, whose runs could start from the first minute, and then the largest benches
+    ready = []
+    started = set()
+    arrival = itertools.count()
+
+    def queue(test, label, template, failure=None):
+        key = (0 if template is None else 1, -sizes[test.filelist], next(arrival))
+        heapq.heappush(ready, (key, label, template, failure, test))
+
+    def start_runs():
+        while ready and len(started) < max(1, arguments.jobs):
+            _, label, template, failure, test = heapq.heappop(ready)
+            future = pool.submit(runner.run, test, label, template, failure)
+            started.add(future)
+            running.add(future)
+
+    running = set()
     try:
-        # Start the other simulators at once, and build one Verilator model for each top and
-        # file list. The Verilator runs of a model start when it is built, so that no run
-        # holds a slot while it waits.
-        running = set()
+        # Queue the other simulators at once, and build one Verilator model for each top and
+        # file list. The Verilator runs of a model are queued when it is built, so that no
+        # run holds a slot while it waits.
         builds = {}
         for test in order:
             for label, template in simulators:
                 if template is not None:
-                    running.add(pool.submit(runner.run, test, label, template))
+                    queue(test, label, template)
+        start_runs()
         if any(template is None for _, template in simulators):
             for (top, filelist), model_tests in models.items():
                 builds[builder.submit(runner.build, model_tests[0])] = model_tests
@@ -531,8 +561,11 @@ def main():
                     print(f"[build] {model_tests[0].top} from {model_tests[0].filelist} "
                           f"{verdict} ({seconds:.1f} s, {cpu:.1f} s CPU)", flush=True)
                     for test in model_tests:
-                        running.add(pool.submit(runner.run, test, "verilator", None, failure))
+                        queue(test, "verilator", None, failure)
+                    start_runs()
                     continue
+                started.discard(future)
+                start_runs()
                 outcome = future.result()
                 results[outcome.test].append(outcome)
                 run_cpu[outcome.simulator] = run_cpu.get(outcome.simulator, 0.0) + outcome.cpu
