@@ -728,6 +728,14 @@ module tb_pb_maint;
     send(MAINT_GROW_LOG);
     wait_done();
     run_command(MAINT_SHRINK_LOG);
+
+    // Reset in the middle of the initialization walk
+    reset_pulse(2);
+    repeat (SETS_PER_BANK / 2) step();
+    if (phase != PH_INIT) fail("initialization walk ended before the reset in its middle");
+    reset_pulse(1);
+    wait_init();
+    run_command(MAINT_FLUSH_SET_WAY, 0, 2, 4);
     repeat (20) step();
 
     $display("tb_pb_maint: %0d walker operations taken in %0d cycles", ops_total, cycle);
