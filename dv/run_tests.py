@@ -234,7 +234,10 @@ class Runner:
         self.cpu = threading.local()
 
     def call(self, command, log_path, deadline, limit=None, nice=False):
-        # Run one command in its own process group so a time-out can end all of it
+        # Run one command in its own process group so a time-out can end all of it. The group
+        # stays in the runner's session, because a kernel that groups the scheduling of each
+        # session would give every build and run an equal share of the CPU whatever its jobs
+        # and niceness.
         limit = self.arguments.timeout if limit is None else limit
         remaining = deadline - time.monotonic()
         if remaining <= 0:
@@ -246,7 +249,7 @@ class Runner:
             log.flush()
             try:
                 process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT,
-                                           stdin=subprocess.DEVNULL, start_new_session=True)
+                                           stdin=subprocess.DEVNULL, process_group=0)
             except FileNotFoundError:
                 log.write(f"command not found: {command[0]}\n")
                 return f"command not found: {command[0]}"
