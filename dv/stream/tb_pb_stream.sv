@@ -1325,6 +1325,9 @@ module tb_pb_stream #(
     port.kill_percent = 2;
     step(300);
     bank.hold_line[log_addr(1, 1, 0)] = 1;
+
+    // Hold every log read from here to the reset, so that streams wait for their next line
+    for (int line = 0; line < NUM_CORES * 64; line++) bank.hold_log[line] = 1;
     step(200);
     valid_line = '0;
     for (int e = 0; e < SVB_BLOCKS; e++) begin
@@ -1342,6 +1345,7 @@ module tb_pb_stream #(
     port.commands.push_back('{lookup: 1, addr: valid_line, next_line: 0, kill: 1,
                               kill_addr: log_addr(0, 0, 3), idle: 0});
     rst_request = 1'b0;
+    bank.hold_log.delete();
     step(2);
     if (ref_model.n_hit + ref_model.n_claim != hits_before) begin
       pb_stream_report::error("lookup after reset found an entry");
