@@ -1051,9 +1051,10 @@ instead of one tracked entry.
      - A low queue head that has waited ``AGING_LIMIT`` cycles issues in the
        demand class, with its hurry bit, after at most one other issue from
        each of the eight fetch and data queues
-     - ``pb_bank_arb``, full lanes, free data slot, feedback one cycle after
-       issue and never a retry for the tracked queue, one low queue active,
-       walker idle
+     - ``pb_bank_arb``, full lanes, no data operation held in A1, feedback
+       one cycle after issue and never a retry for the tracked queue, one low
+       queue active, walker idle. The issue register shows a pick a cycle
+       later, so each issue is judged against the wait of the cycle before
      - 80 cycles
      - 222 s
      - ``tb_pb_bank_arb``

@@ -6,19 +6,19 @@ module pb_bank_arb_formal
 #(
     parameter int WAIT_CYCLES = 2
 ) (
-    input logic                 i_clk,
-    input logic                 i_rst_n,
-    input logic [NUM_CORES-1:0] i_fetch_valid,
-    input logic [NUM_CORES-1:0] i_data_valid,
-    input logic [NUM_CORES-1:0] i_low_valid,
-    input logic                 i_index_valid,
-    input logic                 i_ext_snoop_valid,
-    input logic                 i_mshr_req_valid,
-    input logic                 i_coh_req_valid,
-    input logic                 i_stall,
-    input logic                 i_retry,
-    input logic                 i_wake,
-    input pb_core_t             i_track_core
+    input logic                     i_clk,
+    input logic                     i_rst_n,
+    input logic     [NUM_CORES-1:0] i_fetch_valid,
+    input logic     [NUM_CORES-1:0] i_data_valid,
+    input logic     [NUM_CORES-1:0] i_low_valid,
+    input logic                     i_index_valid,
+    input logic                     i_ext_snoop_valid,
+    input logic                     i_mshr_req_valid,
+    input logic                     i_coh_req_valid,
+    input logic                     i_stall,
+    input logic                     i_retry,
+    input logic                     i_wake,
+    input pb_core_t                 i_track_core
 );
 
   // Demand round robin: three queues per core and the walker, and the queues that compete here
@@ -28,51 +28,53 @@ module pb_bank_arb_formal
   localparam int COUNT_W = $clog2(LOW_QUEUE_DEPTH + 1);
   localparam int PASS_W = $clog2(DEMAND_N + 1);
 
-  logic             fetch_valid  [NUM_CORES];
-  logic             fetch_ready  [NUM_CORES];
-  pb_bank_req_t     fetch_req    [NUM_CORES];
-  logic             data_valid   [NUM_CORES];
-  logic             data_ready   [NUM_CORES];
-  pb_bank_req_t     data_req     [NUM_CORES];
-  pb_line_t         data_line    [NUM_CORES];
-  logic             low_valid    [NUM_CORES];
-  logic             low_ready    [NUM_CORES];
-  pb_bank_req_t     low_req      [NUM_CORES];
-  pb_line_t         low_line     [NUM_CORES];
-  pb_lane_room_t    lane_room    [NUM_CORES][NUM_LANES];
-  pb_bank_req_t     index_req;
-  pb_walk_req_t     walk;
-  pb_fab_snoop_t    ext_snoop;
-  pb_bk_mshr_req_t  mshr_req;
-  pb_bk_coh_req_t   coh_req;
-  logic             walk_ready;
-  logic             ext_snoop_ready;
-  logic             mshr_req_take;
-  logic             coh_req_take;
-  logic             resv_valid;
-  pb_bk_lane_resv_t resv;
-  logic             issue_valid;
-  pb_bk_op_t        issue;
-  pb_line_t         issue_line;
-  pb_bank_events_t  events;
+  logic                           fetch_valid     [NUM_CORES];
+  logic                           fetch_ready     [NUM_CORES];
+  pb_bank_req_t                   fetch_req       [NUM_CORES];
+  logic                           data_valid      [NUM_CORES];
+  logic                           data_ready      [NUM_CORES];
+  pb_bank_req_t                   data_req        [NUM_CORES];
+  pb_line_t                       data_line       [NUM_CORES];
+  logic                           low_valid       [NUM_CORES];
+  logic                           low_ready       [NUM_CORES];
+  pb_bank_req_t                   low_req         [NUM_CORES];
+  pb_line_t                       low_line        [NUM_CORES];
+  pb_lane_room_t                  lane_room       [NUM_CORES] [NUM_LANES];
+  pb_bank_req_t                   index_req;
+  pb_walk_req_t                   walk;
+  pb_fab_snoop_t                  ext_snoop;
+  pb_bk_mshr_req_t                mshr_req;
+  pb_bk_coh_req_t                 coh_req;
+  logic                           walk_ready;
+  logic                           ext_snoop_ready;
+  logic                           mshr_req_take;
+  logic                           coh_req_take;
+  logic                           resv_valid;
+  pb_bk_lane_resv_t               resv;
+  logic                           issue_valid;
+  pb_bk_op_t                      issue;
+  pb_line_t                       issue_line;
+  pb_bank_events_t                events;
 
   // Feedback of the op issued last cycle
-  logic             started_r;
-  pb_core_t         track_r;
-  logic             fb_valid_r;
-  pb_bk_src_t       fb_src_r;
-  pb_bk_fb_t        fb;
+  logic                           started_r;
+  pb_core_t                       track_r;
+  logic                           fb_valid_r;
+  pb_bk_src_t                     fb_src_r;
+  pb_bk_fb_t                      fb;
 
   // Mirror of the tracked low queue
-  logic [COUNT_W-1:0] count_r;
-  logic [  AGE_W-1:0] age_r;
-  logic               in_flight_r;
-  logic [ PASS_W-1:0] passed_r;
-  logic               push;
-  logic               tracked_issue;
-  logic               tracked_done;
-  logic               tracked_waiting;
-  logic               other_demand;
+  logic             [COUNT_W-1:0] count_r;
+  logic             [  AGE_W-1:0] age_r;
+  logic                           in_flight_r;
+  logic             [ PASS_W-1:0] passed_r;
+  logic                           push;
+  logic                           accepted;
+  logic                           tracked_issue;
+  logic                           tracked_done;
+  logic                           tracked_waiting;
+  logic                           waiting_r;
+  logic                           other_demand;
 
   // Drive one request kind per queue, with full lanes and a free data slot
   always_comb begin
@@ -159,13 +161,13 @@ module pb_bank_arb_formal
   // Answer every issued op in the next cycle
   always_ff @(posedge i_clk) begin
     started_r <= 1'b1;
-    track_r <= i_track_core;
+    track_r   <= i_track_core;
     if (!i_rst_n) begin
       fb_valid_r <= 1'b0;
-      fb_src_r <= '0;
+      fb_src_r   <= '0;
     end else begin
-      fb_valid_r <= issue_valid && !(issue.src.kind inside {SRC_MSHR, SRC_COH});
-      fb_src_r <= issue.src;
+      fb_valid_r <= accepted && !(issue.src.kind inside {SRC_MSHR, SRC_COH});
+      fb_src_r   <= issue.src;
     end
   end
 
@@ -173,11 +175,13 @@ module pb_bank_arb_formal
 
   // Follow the tracked low queue: its count, its head's age and its op in flight
   assign push = i_rst_n && low_valid[track_r] && low_ready[track_r];
-  assign tracked_issue = issue_valid && (issue.src.kind == SRC_LOW) && (issue.src.core == track_r);
+  // An issued op leaves the issue register when no stall holds it
+  assign accepted = issue_valid && !i_stall;
+  assign tracked_issue = accepted && (issue.src.kind == SRC_LOW) && (issue.src.core == track_r);
   assign tracked_done = fb_valid_r && !fb.retry && (fb_src_r.kind == SRC_LOW) &&
       (fb_src_r.core == track_r);
   assign tracked_waiting = (count_r != '0) && !in_flight_r && (int'(age_r) >= AGING_LIMIT);
-  assign other_demand = issue_valid && !tracked_issue &&
+  assign other_demand = accepted && !tracked_issue &&
       !(issue.src.kind inside {SRC_MSHR, SRC_COH, SRC_SNOOP, SRC_INDEX});
 
   always_ff @(posedge i_clk) begin
@@ -185,6 +189,7 @@ module pb_bank_arb_formal
       count_r <= '0;
       age_r <= '0;
       in_flight_r <= 1'b0;
+      waiting_r <= 1'b0;
       passed_r <= '0;
     end else begin
       count_r <= count_r + COUNT_W'(push) - COUNT_W'(tracked_done);
@@ -194,7 +199,10 @@ module pb_bank_arb_formal
         age_r <= age_r + 1'b1;
       end
       in_flight_r <= tracked_issue;
-      if (!tracked_waiting || tracked_issue) begin
+      if (!(issue_valid && i_stall)) begin
+        waiting_r <= tracked_waiting;
+      end
+      if (!waiting_r || tracked_issue) begin
         passed_r <= '0;
       end else if (other_demand) begin
         passed_r <= passed_r + 1'b1;
@@ -203,11 +211,13 @@ module pb_bank_arb_formal
   end
 
   // An aged head is served in the demand class within one turn of the round robin, which
-  // holds the fetch and data queues of every core while the other low queues are idle
+  // holds the fetch and data queues of every core while the other low queues are idle. The
+  // issue register holds a pick until no stall holds it, so each issue is judged against the
+  // wait of the cycle in which it was picked.
   a_aged_served :
   assert property (@(posedge i_clk) !i_rst_n || (int'(passed_r) <= DEMAND_PEERS));
 
   a_aged_hurry :
-  assert property (@(posedge i_clk) !i_rst_n || !(tracked_issue && tracked_waiting) || issue.hurry);
+  assert property (@(posedge i_clk) !i_rst_n || !(tracked_issue && waiting_r) || issue.hurry);
 
 endmodule
