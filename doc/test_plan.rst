@@ -1053,10 +1053,11 @@ instead of one tracked entry.
        each of the eight fetch and data queues
      - ``pb_bank_arb``, full lanes, no data operation held in A1, feedback
        one cycle after issue and never a retry for the tracked queue, one low
-       queue active, walker idle. The issue register shows a pick a cycle
-       later, so each issue is judged against the wait of the cycle before
+       queue active, walker idle. The issue register holds a pick until no
+       stall holds it, so each issue is judged against the wait of the cycle
+       of its pick
      - 80 cycles
-     - 222 s
+     - Over 600 s, see below
      - ``tb_pb_bank_arb``
 
 Run times are those of one ``make formal`` with two proofs at a time, which
@@ -1066,7 +1067,11 @@ cover an allocation, a prefetch's two data beats, a hit or a claim, a kill and
 a replacement of the same entry. The aging proof is bounded because a head
 needs 64 cycles to age. Eighty cycles cover a head that ages at the earliest
 and then waits behind all eight fetch and data queues. With the bound lowered
-to seven other issues, the same job finds a counterexample at cycle 75.
+to seven other issues, the same job finds a counterexample at cycle 75. That
+run time and counterexample predate the issue register. With the register, a
+run on a machine shared at a load of 30 to 90 reached depth 76 without a
+counterexample after 968 s of solver time, which is past the 600 s limit of
+``make formal``, and did not finish depth 77 in the next six minutes.
 
 The aging checker in the unit testbench runs without the proof's limits. It
 allows an aged, ready low head at most one turn of the 13-way demand round
