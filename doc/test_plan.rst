@@ -911,6 +911,40 @@ Each of these tests prints its figures on lines that begin with ``FIGURE``.
 The workload tests replay every line of their traces within the runner's
 time limit, in about two minutes each in the second simulator.
 
+To read the coverage figures, the coverage tests follow every streamed block
+inside the block (``pb_top_stream_probe``, through ``pb_l2_stream_if``) and
+print the discards by cause, taking the first that applies:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Cause
+     - The discarded block
+   * - Fetched
+     - arrived while the core model's L1-I held the line or had a fetch of
+       it in flight, through a demand or a next-line fetch
+   * - Paused
+     - belonged to a stream that was replaced while paused
+   * - Past the end
+     - was not fetched by the core within 2,000 cycles after the discard, so
+       the stream ran past the end of the recurring sequence
+   * - Other
+     - was fetched again within 2,000 cycles after the discard
+
+For the fetched cause they print how long before the block arrived the core
+last fetched the line. They also print the share of each stream's first to
+eighth blocks that were used, and the median and 90th percentile of the
+cycles from the demand miss that started a stream to its pointer, its first
+SVB entry and its first block at the SVB, beside the cycles from one demand
+miss to the next. The workload tests print for each trace the recurrence as
+"Temporal Instruction Fetch Streaming" measures it in section 4.2: the share
+of misses that repeat an earlier stream (head and opportunity) and the median
+length of those streams in misses. The study finds 94 % of misses in
+recurring streams. A trace under two thirds of that share, or with a median
+stream shorter than ``BLOCKS_AHEAD`` misses, is marked as recurring far less
+than the study's workloads.
+
 Prefetch aging is checked alongside the loaded latency. Each bank asserts that
 a low or walker queue head joins the demand round robin once it has waited 64
 cycles, and the test reports the longest wait of any head. Counters read

@@ -28,9 +28,10 @@ class pb_top_classify;
   // Terminal number of each line address
   int terminal[pb_line_addr_t];
 
-  // Results
+  // Results, with the length in misses of each stream that repeats an earlier one
   class_e classes[$];
   int counts[CLASSES];
+  int repeat_lengths[$];
 
   function new();
     clear();
@@ -47,6 +48,7 @@ class pb_top_classify;
     digram.delete();
     terminal.delete();
     classes.delete();
+    repeat_lengths.delete();
     foreach (counts[i]) counts[i] = 0;
     void'(new_rule());
   endfunction
@@ -247,8 +249,18 @@ class pb_top_classify;
 
   // A later use of a rule: head, then opportunities
   function void add_repeat(int rule, ref int lengths[int]);
+    repeat_lengths.push_back(rule_length(rule, lengths));
     add_class(CLASS_HEAD, 1);
     add_class(CLASS_OPPORTUNITY, rule_length(rule, lengths) - 1);
+  endfunction
+
+  // Median length of the streams that repeat an earlier one
+  function int median_repeat();
+    int sorted[$];
+    if (repeat_lengths.size() == 0) return 0;
+    sorted = repeat_lengths;
+    sorted.sort();
+    return sorted[sorted.size()/2];
   endfunction
 
   function void add_first_use(int rule, ref bit seen[int], ref int lengths[int]);

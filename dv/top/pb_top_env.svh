@@ -9,6 +9,7 @@ class pb_top_env;
   virtual pb_l2_core_if core_vif;
   virtual pb_l2_fab_if fab_vif;
   virtual pb_l2_apb_if apb_vif;
+  virtual pb_l2_stream_if stream_vif;
 
   longint cycle;
   bit was_reset;

@@ -30,6 +30,7 @@ class pb_top_tests;
   longint discarded_total;
   longint log_total;
   longint fetch_total;
+  pb_top_stream_probe probe;
 
   function new(pb_top_env env);
     this.env  = env;
@@ -1035,12 +1036,19 @@ class pb_top_tests;
       cfg.dout_ready_pct = 60 + $urandom_range(30);
       cfg.rsp_ready_pct = 60 + $urandom_range(30);
     end
+    probe = new(env);
+    if (coverage) begin
+      fork
+        probe.run();
+      join_none
+    end
     foreach (env.cores[core]) begin
       env.cores[core].start_trace(trace, coverage ? 4 * trace.size() : 2 * trace.size());
       if (!coverage) env.cores[core].start_data(pool, 300, 20);
     end
     run_for(20000);
     drain(1000000);
+    probe.stop();
 
     // End every streamed block, then read the counters
     apb.maint(MAINT_FLUSH_ALL, 0, 0, 0, 200000);
@@ -1051,6 +1059,7 @@ class pb_top_tests;
       end
     end
     check_streaming_counts(counts, coverage);
+    if (coverage) probe.report(demand_total);
     check_demand_bound();
     env.ref_model.report_misses();
     judge_predictions();

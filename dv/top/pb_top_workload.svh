@@ -3,6 +3,7 @@
 typedef class pb_top_tests;
 
 `include "pb_top_classify.svh"
+`include "pb_top_stream_probe.svh"
 
 class pb_top_workload;
   localparam real COVERAGE_TARGET = 80.0;
@@ -11,6 +12,10 @@ class pb_top_workload;
   localparam int REPORT_CYCLES = 20000;
   localparam int TRACE_CYCLES_MAX = 1_500_000;
   localparam int STALL_REPORTS = 5;
+  // Share of misses in recurring streams that "Temporal Instruction Fetch Streaming" reports
+  // for its server workloads, and the share below which a trace is said to recur far less
+  localparam real STUDY_RECURRING = 94.0;
+  localparam real RECURRING_LOW = STUDY_RECURRING * 2.0 / 3.0;
 
   // Each RISC-V program has its own code region, and cores running one program share it
   localparam pb_line_addr_t QUERY_BASE = 40'h00_0020_0000;
@@ -21,6 +26,7 @@ class pb_top_workload;
   pb_top_env env;
   string name;
   pb_top_classify grammar;
+  pb_top_stream_probe probe;
 
   string trace_file[NUM_CORES];
   pb_line_addr_t trace_base[NUM_CORES];
@@ -30,12 +36,14 @@ class pb_top_workload;
   logic [31:0] counts[NUM_CORES][pb_regs_map_pkg::CORE_COUNT_EVENTS];
   int classes[NUM_CORES][pb_top_classify::CLASSES];
   int streamed[NUM_CORES][pb_top_classify::CLASSES];
+  int stream_lengths[NUM_CORES][$];
 
   function new(pb_top_tests owner);
     tests = owner;
     env = owner.env;
     name = owner.name;
     grammar = new();
+    probe = new(env);
     if (!$value$plusargs("pb_trace_accesses=%d", accesses_max)) accesses_max = 0;
   endfunction
 
@@ -93,9 +101,13 @@ class pb_top_workload;
     tests.bring_up_streaming(0);
     env.ref_model.streams.loaded();
     if (!start_traces()) return;
+    fork
+      probe.run();
+    join_none
     wait_traces();
     if (tests.failure != "") return;
     tests.drain(1000000);
+    probe.stop();
     env.report_progress("drained");
 
     // End every streamed block, then read the counters
@@ -108,6 +120,7 @@ class pb_top_workload;
     end
     classify_misses();
     dump_misses();
+    report_recurrence();
     report_figures();
   endtask
 
@@ -190,6 +203,7 @@ class pb_top_workload;
         classes[core][grammar.classes[i]]++;
         if (env.ref_model.miss_hit[core][i]) streamed[core][grammar.classes[i]]++;
       end
+      stream_lengths[core] = grammar.repeat_lengths;
       $display(
           "[workload] core %0d: %0d misses, %0d rules: non-repetitive %0d, new %0d, head %0d, opportunity %0d (%0d streamed)",
           core, grammar.classes.size(), grammar.rules_used(),
@@ -222,6 +236,56 @@ class pb_top_workload;
       foreach (env.ref_model.misses[core][i]) $fdisplay(file, "%h", env.ref_model.misses[core][i]);
       $fclose(file);
       $display("[workload] core %0d: miss sequence written to %s", core, path);
+    end
+  endfunction
+
+  // Recurrence of each trace as the study measures it: misses that repeat an earlier stream (head
+  // and opportunity), and the median length of those streams in misses
+  function void recurrence(int cores[$], output real recurring, output real opportunity,
+                           output int median);
+    longint misses;
+    longint repeating;
+    longint opportunities;
+    int lengths[$];
+    misses = 0;
+    repeating = 0;
+    opportunities = 0;
+    foreach (cores[i]) begin
+      int core;
+      core = cores[i];
+      misses += longint'(env.ref_model.misses[core].size());
+      repeating += longint'(classes[core][pb_top_classify::CLASS_HEAD] +
+                            classes[core][pb_top_classify::CLASS_OPPORTUNITY]);
+      opportunities += longint'(classes[core][pb_top_classify::CLASS_OPPORTUNITY]);
+      foreach (stream_lengths[core][j]) lengths.push_back(stream_lengths[core][j]);
+    end
+    lengths.sort();
+    recurring = percent(repeating, misses);
+    opportunity = percent(opportunities, misses);
+    median = lengths.size() == 0 ? 0 : lengths[lengths.size()/2];
+  endfunction
+
+  // Print the recurrence of each trace source beside the study's
+  function void report_recurrence();
+    string sources[$];
+    foreach (trace_file[core]) begin
+      bit known;
+      known = 0;
+      foreach (sources[i]) known |= sources[i] == trace_file[core];
+      if (!known) sources.push_back(trace_file[core]);
+    end
+    foreach (sources[i]) begin
+      int cores[$];
+      real recurring;
+      real opportunity;
+      int median;
+      foreach (trace_file[core]) if (trace_file[core] == sources[i]) cores.push_back(core);
+      recurrence(cores, recurring, opportunity, median);
+      $display(
+          "FIGURE recurrence %s: %0.1f %% of misses repeat an earlier stream, %0.1f %% opportunity, median stream %0d misses (study: %0.0f %% in recurring streams)%s",
+          sources[i], recurring, opportunity, median, STUDY_RECURRING,
+          (recurring < RECURRING_LOW || median < BLOCKS_AHEAD) ?
+          ", far below the study's recurrence" : "");
     end
   endfunction
 
@@ -299,6 +363,7 @@ class pb_top_workload;
     coverage = percent(opportunity_streamed, opportunity);
     discards = percent(discarded, misses);
     traffic  = percent(log_lines, fetches);
+    probe.report(misses);
     $display("FIGURE coverage_opportunity %0.1f %% target >= %0.0f", coverage, COVERAGE_TARGET);
     $display("FIGURE discards %0.1f %% target < %0.0f", discards, DISCARD_LIMIT);
     $display("FIGURE log_traffic %0.1f %% target < %0.0f", traffic, TRAFFIC_LIMIT);

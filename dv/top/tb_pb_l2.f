@@ -5,6 +5,7 @@
 dv/top/pb_l2_core_if.sv
 dv/top/pb_l2_fab_if.sv
 dv/top/pb_l2_apb_if.sv
+dv/top/pb_l2_stream_if.sv
 dv/top/pb_l2_core_checker.sv
 dv/top/pb_l2_fab_checker.sv
 dv/top/pb_l2_apb_checker.sv

@@ -21,6 +21,7 @@ module tb_pb_l2;
       .i_clk  (clk),
       .i_rst_n(core_if.i_rst_n)
   );
+  pb_l2_stream_if stream_if (.i_clk(clk));
 
   pb_l2_top u_dut (
       .i_clk            (clk),
@@ -70,6 +71,31 @@ module tb_pb_l2;
       .o_pready         (apb_if.o_pready),
       .o_pslverr        (apb_if.o_pslverr)
   );
+
+  // Watch the stream engines and SVBs for the coverage tests
+  for (genvar core = 0; core < NUM_CORES; core++) begin : g_core_watch
+    assign stream_if.ptr_valid[core] = u_dut.g_core[core].fetch_ptr_valid &&
+        u_dut.g_core[core].fetch_ptr.valid;
+    assign stream_if.ptr_addr[core] = u_dut.g_core[core].fetch_ptr_addr;
+    assign stream_if.stream_en[core] = u_dut.g_core[core].u_stream_engine.i_stream_en;
+    assign stream_if.alloc_fire[core] = u_dut.g_core[core].alloc_valid &&
+        u_dut.g_core[core].alloc_ready;
+    assign stream_if.alloc_addr[core] = u_dut.g_core[core].alloc_addr;
+    assign stream_if.alloc_stream[core] = u_dut.g_core[core].alloc_stream;
+    assign stream_if.alloc_gen[core] = u_dut.g_core[core].alloc_gen;
+    assign stream_if.alloc_entry[core] = u_dut.g_core[core].alloc_entry;
+    assign stream_if.pf_valid[core] = u_dut.g_core[core].pf_valid;
+    assign stream_if.pf_beat[core] = u_dut.g_core[core].pf_beat;
+    for (genvar kind = 0; kind < SVB_END_KINDS; kind++) begin : g_kind
+      assign stream_if.block_end[core][kind] = u_dut.g_core[core].svb_end[kind];
+    end
+    for (genvar stream = 0; stream < STREAMS; stream++) begin : g_stream
+      assign stream_if.stream_state[core][stream] =
+          u_dut.g_core[core].u_stream_engine.g_stream[stream].u_stream.state_r;
+      assign stream_if.stream_gen[core][stream] =
+          u_dut.g_core[core].u_stream_engine.g_stream[stream].u_stream.gen_r;
+    end
+  end
 
   // Protocol checks on every port
   for (genvar core = 0; core < NUM_CORES; core++) begin : g_core_check
@@ -137,8 +163,9 @@ module tb_pb_l2;
 
     if (!$value$plusargs("pb_test=%s", name)) name = "tc_one_core";
     if (!$value$plusargs("pb_ram_seed=%d", seed)) seed = 1;
-    cfg   = new(name, seed);
-    env   = new(cfg, core_if, fab_if, apb_if);
+    cfg = new(name, seed);
+    env = new(cfg, core_if, fab_if, apb_if);
+    env.stream_vif = stream_if;
     tests = new(env);
     $display("[tb] test %s, seed %0d, %0d banks of %0d sets", name, seed, NUM_BANKS, SETS_PER_BANK);
 
