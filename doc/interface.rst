@@ -1226,7 +1226,11 @@ the pointer and follows it only if the entry there equals the miss address and
 the line has no uncorrectable error. It then prefetches the logged lines that
 follow into the SVB, keeping four blocks prefetched and not yet used, and
 reads the next log lines of the share as it goes. It pauses after an entry
-whose hit bit is clear until that block is used. A stream ends silently when
+whose hit bit is clear until that block is used. A logged line that the SVB
+already holds, or that is among the last 16 lines the core has asked for
+(demand and next-line fetches alike, counted as they are looked up in the
+SVB), is skipped. A skipped entry is not prefetched and counts as used, so the
+stream does not pause on it. A stream ends silently when
 a check fails, so a stale pointer into an overwritten or resized log, or a
 damaged log line, costs only the prefetches it no longer makes.
 
