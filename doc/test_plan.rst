@@ -199,7 +199,8 @@ it, and a stream is followed only if the entry there is readable, equals the
 miss address and lies in no line with an injected error. The model then
 issues what the engine must issue: the entries that follow in log order, at
 most ``BLOCKS_AHEAD`` blocks not yet ended, skipping a line it already holds
-for that core's SVB, and pausing after an entry whose hit bit is clear until
+for that core's SVB or that is among the last 16 lines the core model sent,
+and pausing after an entry whose hit bit is clear until
 that block is consumed. It crosses into the next log line only if that line
 was readable when four entries of the current one remained. A streamed answer
 ends a block as consumed, an InvalidateI at the core's pins ends it as
@@ -247,8 +248,9 @@ the model sees the block only at the pins, the checks use this tolerance:
   L1-D was granted it in E or M, or it was read from the fabric, between 64
   cycles before the issue and the fetch. These are judged at the end of the
   test, after the last invalidation has arrived. A fetch sent less than 40
-  cycles after the issue overtook the prefetch, and the model keeps the
-  block, which then waits valid in the SVB.
+  cycles after the issue overtook the prefetch, and the model ends the block
+  without a pause on it, because the engine skips a line among the core's
+  recent fetches.
 * The model crosses into the next log line when that line filled no later
   than 128 cycles after the model asked for it, because the engine asks later
   when its requests wait.

@@ -323,6 +323,9 @@ package pb_stream_tb_pkg;
     pb_ending_t expected_ends[$];
     pb_ending_t seen_ends[$];
     longint present_until[pb_line_addr_t];
+    // Lines of the last lookups, which the engine skips, and when each left that window
+    pb_line_addr_t recent_lookups[$];
+    longint recent_until[pb_line_addr_t];
 
     // Stream state
     pb_stream_occ occ_by_stream[STREAMS];
@@ -453,6 +456,8 @@ package pb_stream_tb_pkg;
       expected_ends.delete();
       seen_ends.delete();
       present_until.delete();
+      recent_lookups.delete();
+      recent_until.delete();
       for (int s = 0; s < STREAMS; s++) begin
         if (occ_by_stream[s] != null) leftover(occ_by_stream[s]);
         occ_by_stream[s] = null;
@@ -511,7 +516,17 @@ package pb_stream_tb_pkg;
     // The line was in the SVB at some time since the cycle given
     function bit skippable(pb_line_addr_t addr, longint since);
       if (line_present(addr)) return 1;
+      foreach (recent_lookups[i]) if (recent_lookups[i] == addr) return 1;
+      if (recent_until.exists(addr) && recent_until[addr] >= since - 1) return 1;
       return present_until.exists(addr) && present_until[addr] >= since - 1;
+    endfunction
+
+    // Keep the lines of the last lookups as the engine's filter of recent fetches does
+    function void note_lookup(pb_line_addr_t addr);
+      recent_lookups.push_back(addr);
+      if (recent_lookups.size() > pb_stream_pkg::RECENT_FETCHES) begin
+        recent_until[recent_lookups.pop_front()] = pb_stream_report::cycle;
+      end
     endfunction
 
     function void note_presence();
@@ -670,6 +685,7 @@ package pb_stream_tb_pkg;
       alloc_same_line = c.alloc_valid && c.alloc_ready && c.alloc_addr == c.lookup_addr;
       lookup_entry = -1;
       if (c.lookup_valid) begin
+        note_lookup(c.lookup_addr);
         lookup_entry = find_entry(c.lookup_addr);
         allowed.delete();
         if (lookup_entry < 0) begin

@@ -162,6 +162,8 @@ class pb_top_core;
   // Results
   int errors;
   int fetches_sent;
+  // Lines of the last fetches sent, newest last, as the stream engine's filter keeps them
+  pb_line_addr_t recent_fetches[$];
   int data_sent;
   int demand_misses;
   int streamed_responses;
@@ -216,6 +218,7 @@ class pb_top_core;
     fetch_q.delete();
     fetch_out.delete();
     fetch_by_addr.delete();
+    recent_fetches.delete();
     data_q.delete();
     data_out.delete();
     data_beat1_pending = 0;
@@ -875,6 +878,8 @@ class pb_top_core;
         fetch_req.next_line = ask.next_line;
         fetch_credits--;
         fetches_sent++;
+        recent_fetches.push_back(ask.addr);
+        if (recent_fetches.size() > pb_stream_pkg::RECENT_FETCHES) void'(recent_fetches.pop_front());
         if (first_fetch_sent < 0) first_fetch_sent = now + 1;
       end
     end

@@ -504,8 +504,10 @@ class pb_top_stream_ref;
     block = find_block(core, addr);
     if (block == null) return;
     if (block.issued + issue_settle > t0) begin
-      // The fetch ran ahead of the prefetch, whose block then waits in the SVB
+      // The fetch ran ahead of the prefetch, so the engine skips the line it finds among the
+      // core's recent fetches. A block it had already issued then waits in the SVB.
       blocks_late++;
+      end_block(block, now, "skipped");
       return;
     end
     if (block.strict && block.track.strict && strict_checks) begin
@@ -544,8 +546,8 @@ class pb_top_stream_ref;
     if (how == "consumed") begin
       track.consumed++;
       touch_slot(track, now);
-      if (track.paused_on == block) track.paused_on = null;
     end
+    if (how inside {"consumed", "skipped"} && track.paused_on == block) track.paused_on = null;
     advance(track, now);
   endfunction
 
@@ -728,8 +730,9 @@ class pb_top_stream_ref;
       end
       track.next_seq++;
 
-      // An entry already in the SVB is skipped
-      if (find_block(track.core, epoch.addr[seq]) != null) continue;
+      // An entry already in the SVB or among the core's recent fetches is skipped
+      if (find_block(track.core, epoch.addr[seq]) != null || recently_fetched(track.core, epoch.addr[seq]))
+        continue;
       strict = track.strict && !owned_elsewhere(epoch.addr[seq]);
       make_room(track.core, now);
       block = new(epoch.addr[seq], seq, now, strict, track);
@@ -739,6 +742,14 @@ class pb_top_stream_ref;
       track.ahead++;
       if (!epoch.hit[seq]) track.paused_on = block;
     end
+  endfunction
+
+  function bit recently_fetched(int core, pb_line_addr_t addr);
+    if (ref_model.cores[core] == null) return 0;
+    foreach (ref_model.cores[core].recent_fetches[i]) begin
+      if (ref_model.cores[core].recent_fetches[i] == addr) return 1;
+    end
+    return 0;
   endfunction
 
   // A prefetch of a line that an L1-D owns is dropped

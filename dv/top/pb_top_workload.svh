@@ -254,8 +254,8 @@ class pb_top_workload;
       int core;
       core = cores[i];
       misses += longint'(env.ref_model.misses[core].size());
-      repeating += longint'(classes[core][pb_top_classify::CLASS_HEAD] +
-                            classes[core][pb_top_classify::CLASS_OPPORTUNITY]);
+      repeating += longint'(classes[core][pb_top_classify::CLASS_HEAD]) +
+          longint'(classes[core][pb_top_classify::CLASS_OPPORTUNITY]);
       opportunities += longint'(classes[core][pb_top_classify::CLASS_OPPORTUNITY]);
       foreach (stream_lengths[core][j]) lengths.push_back(stream_lengths[core][j]);
     end

@@ -12,6 +12,7 @@ package pb_stream_pkg;
   localparam int LOG_WAY_LINES = NUM_BANKS * SETS_PER_BANK;
   localparam int REFILL_LEVEL = 4;
   localparam int LOG_LINE_USED_W = LOG_LAP_BIT + 1;
+  localparam int RECENT_FETCHES = 16;
 
   typedef logic [STREAM_PTR_W-1:0] pb_stream_ptr_t;
   typedef logic [STREAM_COUNT_W-1:0] pb_stream_count_t;
