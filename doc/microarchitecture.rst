@@ -106,8 +106,9 @@ of ``pb_xbar_pick`` and ``pb_xbar_lane``, and the registers of
 ``pb_regs_errlog``. ``pb_bank_pkg``, ``pb_port_pkg`` and ``pb_fabric_pkg``
 hold the types internal to the bank, the core port and the fabric interface.
 The SVB keeps its data in ``pb_svb_data``, the stream engine runs four
-``pb_stream`` instances with the log line check ``pb_stream_check`` and the
-share lookup ``pb_stream_lookup``, and ``pb_low_arb`` shares a core's low
+``pb_stream`` instances with the log line check ``pb_stream_check``, the
+share lookup ``pb_stream_lookup`` and the filter of recent fetch lines
+``pb_stream_recent``, and ``pb_low_arb`` shares a core's low
 channel between its log writer and its stream engine. ``pb_stream_pkg`` and
 ``pb_log_pkg`` hold their internal types.
 
@@ -690,7 +691,14 @@ there is none or if the line is not yet readable. Shares must not overlap. If
 they do, the share of the lowest-numbered core is used. Each log line after the
 first must have ``log_bad`` clear, the share's core number and the expected
 lap bit, or the stream ends. An entry whose line is already in the SVB in any
-state but killed is skipped without being issued.
+state but killed, or among the core's recent fetch lines, is skipped without
+being issued, and the stream does not pause on it. The recent fetch lines are
+the last ``RECENT_FETCHES`` = 16 lines that the port looked up in the SVB,
+demand and next-line fetches alike, kept in ``pb_stream_recent`` and compared
+with the probed line in the same cycle as the SVB probe. They catch a line
+that the core fetched while the stream was starting, which the L1-I would
+otherwise hold when its block arrives. The L1-I presence bits cannot serve,
+because L1-I evictions are silent.
 
 Replacing a stream increments its generation and clears its count of blocks
 ahead. Prefetch and log read IDs (``pb_prefetch_id_t``) carry the stream,

@@ -109,6 +109,8 @@ module tb_pb_stream #(
       .i_fetch_ptr_valid(fetch_ptr_valid),
       .i_fetch_ptr_addr (fetch_ptr_addr),
       .i_fetch_ptr      (fetch_ptr),
+      .i_lookup_valid   (lookup_valid),
+      .i_lookup_addr    (lookup_addr),
       .i_pf_valid       (pf_valid),
       .i_pf_beat        (pf_beat),
       .o_low_valid      (low_valid),

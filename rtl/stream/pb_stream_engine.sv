@@ -20,6 +20,10 @@ module pb_stream_engine
     input pb_line_addr_t i_fetch_ptr_addr,
     input pb_idx_ptr_t   i_fetch_ptr,
 
+    // Every fetch looked up in the SVB
+    input logic          i_lookup_valid,
+    input pb_line_addr_t i_lookup_addr,
+
     // Prefetch lane
     input logic          i_pf_valid,
     input pb_lane_beat_t i_pf_beat,
@@ -106,6 +110,7 @@ module pb_stream_engine
   pb_stream_gen_t                                           probe_gen_now;
   logic                                                     probe_stale;
   logic                                                     probe_dup;
+  logic                                                     probe_recent;
   logic                                                     probe_skip;
   logic                                                     probe_move;
   logic                                                     probe_free;
@@ -305,6 +310,18 @@ module pb_stream_engine
       .o_any      (issue_any)
   );
 
+  // Keep the core's recent fetch lines, which the probe skips as used
+  pb_stream_recent #(
+      .DEPTH(RECENT_FETCHES)
+  ) u_recent (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_fetch_valid(i_lookup_valid),
+      .i_fetch_addr (i_lookup_addr),
+      .i_probe_addr (probe_entry_r.addr),
+      .o_probe_hit  (probe_recent)
+  );
+
   // Probe the SVB with the entry taken last cycle. An entry of a replaced or
   // ended stream is dropped without a count. An entry whose line sits in the
   // allocation stage is not skipped but waits behind it, because that
@@ -315,7 +332,7 @@ module pb_stream_engine
   assign probe_live = views[probe_stream_r].live;
   assign probe_gen_now = views[probe_stream_r].gen;
   assign probe_stale = !(probe_live && (probe_gen_now == probe_gen_r));
-  assign probe_dup = i_probe_hit;
+  assign probe_dup = i_probe_hit || probe_recent;
   assign probe_skip = probe_valid_r && !probe_stale && probe_dup;
   assign probe_move = probe_valid_r && !probe_stale && !probe_dup && i_stream_en && alloc_free;
   assign probe_free = !probe_valid_r || probe_stale || probe_skip || probe_move;

@@ -1,6 +1,7 @@
 // Streaming units
 rtl/stream/pb_stream_pkg.sv
 rtl/stream/pb_stream_lookup.sv
+rtl/stream/pb_stream_recent.sv
 rtl/stream/pb_stream_check.sv
 rtl/stream/pb_stream.sv
 rtl/stream/pb_stream_engine.sv
