@@ -324,7 +324,8 @@ Faults found in the streaming units
 -----------------------------------
 
 ST-1 was found while the SVB was built, by reasoning about the generation
-numbers, and ST-2 while the log writer was built.
+numbers, and ST-2 while the log writer was built. ST-3 came from the discards
+by cause that the coverage tests print.
 
 .. list-table::
    :header-rows: 1
@@ -358,6 +359,18 @@ numbers, and ST-2 while the log writer was built.
      - ``tc_stale_pointer_resize`` (top), ``tc_stream_wrap`` (stream unit
        bench)
      - Pass
+   * - ST-3
+     - A stream starts about 40 cycles after its demand miss. In that time
+       the core fetches the next lines of the sequence itself, through
+       demand and next-line fetches, and the stream then prefetches them
+       anyway. The blocks are never used and are discarded, which keeps the
+       call-graph traces above the discard limit.
+     - Medium
+     - The stream engine keeps the last 16 lines the core looked up in the
+       SVB and skips a logged line among them as used, without a pause.
+     - ``tc_stream_coverage_callgraph`` (top), ``rt_stream_1`` to ``_5``
+       (stream unit bench)
+     - Known issue
 
 Rules that complete the review
 ------------------------------
