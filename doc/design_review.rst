@@ -370,7 +370,7 @@ by cause that the coverage tests print.
        SVB and skips a logged line among them as used, without a pause.
      - ``tc_stream_coverage_callgraph`` (top), ``rt_stream_1`` to ``_5``
        (stream unit bench)
-     - Known issue
+     - Pass
 
 Rules that complete the review
 ------------------------------

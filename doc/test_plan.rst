@@ -869,12 +869,12 @@ Measured targets
 
 The unloaded latency target is met, and ``tc_unloaded_latency`` and
 ``tc_unloaded_latency_svb`` pass. On the call-graph traces the coverage target
-is met in the second simulator, where ``tc_stream_coverage_callgraph`` passes
-with 83.6 % of opportunity misses served and discards at 29.2 % of fetch
-misses. It has not yet been run in Verilator, so the test stays marked
-``known-issue``. The loaded latency target and the coverage target on the
-RISC-V traces are missed, and *Known issues* gives the figures measured.
-Their tests stay marked ``known-issue`` in ``dv/top/tests.txt``.
+is met, and ``tc_stream_coverage_callgraph`` passes in both simulators, with
+83.6 % of opportunity misses served and discards at 29.2 % of fetch misses in
+the second simulator, and 83.0 % and 29.8 % in Verilator. The loaded latency
+target and the coverage target on the RISC-V traces are missed, and *Known
+issues* gives the figures measured. Their tests stay marked ``known-issue``
+in ``dv/top/tests.txt``.
 ``tc_log_traffic`` meets the log traffic target and passes.
 
 .. list-table::
