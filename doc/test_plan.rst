@@ -200,7 +200,8 @@ it, and a stream is followed only if the entry there is readable, equals the
 miss address and lies in no line with an injected error. The model then
 issues what the engine must issue: the entries that follow in log order, at
 most ``BLOCKS_AHEAD`` blocks not yet ended, skipping a line it already holds
-for that core's SVB, and pausing after an entry whose hit bit is clear until
+for that core's SVB or that is among the last 16 lines the core model sent,
+and pausing after an entry whose hit bit is clear until
 that block is consumed. It crosses into the next log line only if that line
 was readable when four entries of the current one remained. A streamed answer
 ends a block as consumed, an InvalidateI at the core's pins ends it as
@@ -248,8 +249,9 @@ the model sees the block only at the pins, the checks use this tolerance:
   L1-D was granted it in E or M, or it was read from the fabric, between 64
   cycles before the issue and the fetch. These are judged at the end of the
   test, after the last invalidation has arrived. A fetch sent less than 40
-  cycles after the issue overtook the prefetch, and the model keeps the
-  block, which then waits valid in the SVB.
+  cycles after the issue overtook the prefetch, and the model ends the block
+  without a pause on it, because the engine skips a line among the core's
+  recent fetches.
 * The model crosses into the next log line when that line filled no later
   than 128 cycles after the model asked for it, because the engine asks later
   when its requests wait.
@@ -906,10 +908,14 @@ Measured targets
 ----------------
 
 The unloaded latency target is met, and ``tc_unloaded_latency`` and
-``tc_unloaded_latency_svb`` pass. The loaded latency and coverage targets are
-missed, and *Known issues* gives the figures measured. Their tests stay
-marked ``known-issue`` in ``dv/top/tests.txt``. ``tc_log_traffic`` meets the
-log traffic target and passes.
+``tc_unloaded_latency_svb`` pass. On the call-graph traces the coverage target
+is met, and ``tc_stream_coverage_callgraph`` passes in both simulators, with
+83.6 % of opportunity misses served and discards at 29.2 % of fetch misses in
+the second simulator, and 83.0 % and 29.8 % in Verilator. The loaded latency
+target and the coverage target on the RISC-V traces are missed, and *Known
+issues* gives the figures measured. Their tests stay marked ``known-issue``
+in ``dv/top/tests.txt``.
+``tc_log_traffic`` meets the log traffic target and passes.
 
 .. list-table::
    :header-rows: 1
@@ -963,6 +969,40 @@ the mean wait of each cause in the queue, and bounds the percentile that each
 arbitration change could reach by removing the waits it addresses. These
 lines are diagnostics and are not checked. The test passes or fails on the
 99th percentile alone.
+
+To read the coverage figures, the coverage tests follow every streamed block
+inside the block (``pb_top_stream_probe``, through ``pb_l2_stream_if``) and
+print the discards by cause, taking the first that applies:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Cause
+     - The discarded block
+   * - Fetched
+     - arrived while the core model's L1-I held the line or had a fetch of
+       it in flight, through a demand or a next-line fetch
+   * - Paused
+     - belonged to a stream that was replaced while paused
+   * - Past the end
+     - was not fetched by the core within 2,000 cycles after the discard, so
+       the stream ran past the end of the recurring sequence
+   * - Other
+     - was fetched again within 2,000 cycles after the discard
+
+For the fetched cause they print how long before the block arrived the core
+last fetched the line. They also print the share of each stream's first to
+eighth blocks that were used, and the median and 90th percentile of the
+cycles from the demand miss that started a stream to its pointer, its first
+SVB entry and its first block at the SVB, beside the cycles from one demand
+miss to the next. The workload tests print for each trace the recurrence as
+"Temporal Instruction Fetch Streaming" measures it in section 4.2: the share
+of misses that repeat an earlier stream (head and opportunity) and the median
+length of those streams in misses. The study finds 94 % of misses in
+recurring streams. A trace under two thirds of that share, or with a median
+stream shorter than ``BLOCKS_AHEAD`` misses, is marked as recurring far less
+than the study's workloads.
 
 Prefetch aging is checked alongside the loaded latency. Each bank asserts that
 a low or walker queue head joins the demand round robin once it has waited 64
