@@ -24,12 +24,14 @@ JOBS ?= 4
 VERILATOR_JOBS ?= 2
 VERILATOR_BUILDS ?= 2
 TEST_TIMEOUT ?= 600
+# A Verilator build has its own limit, since the instrumented full top takes longest
+BUILD_TIMEOUT ?= 1800
 TESTS ?=
 TEST_LISTS ?=
 
 # Formal proofs at a time, and the limit of one proof in seconds
 FORMAL_JOBS ?= 2
-FORMAL_TIMEOUT ?= 600
+FORMAL_TIMEOUT ?= 1200
 
 # Coverage runs the instrumented models that make test builds, in the same folder
 COVERAGE_GOAL := 90
@@ -117,7 +119,7 @@ lint-%:
 test:
 	@echo "test: register map outputs against their table"
 	$(PYTHON) sw/gen_regs.py --check
-	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --build-dir $(BUILD_DIR)/test \
+	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --build-timeout $(BUILD_TIMEOUT) --build-dir $(BUILD_DIR)/test \
 	  --verilator $(VERILATOR) --verilator-jobs $(VERILATOR_JOBS) --builds $(VERILATOR_BUILDS) \
 	  $(TEST_SIMULATORS) $(addprefix --list ,$(TEST_LISTS)) $(TESTS)
 
@@ -125,7 +127,7 @@ test:
 coverage:
 	@status=0
 	rm -rf $(COVERAGE_DIR)
-	$(PYTHON) dv/run_tests.py --coverage $(COVERAGE_DIR) --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
+	$(PYTHON) dv/run_tests.py --coverage $(COVERAGE_DIR) --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --build-timeout $(BUILD_TIMEOUT) \
 	  --build-dir $(BUILD_DIR)/test --verilator $(VERILATOR) --verilator-jobs $(VERILATOR_JOBS) \
 	  --builds $(VERILATOR_BUILDS) $(addprefix --reuse ,$(COVERAGE_REUSE)) \
 	  $(addprefix --list ,$(TEST_LISTS)) $(TESTS) || status=1

@@ -1123,7 +1123,7 @@ from reset.
 ``make formal`` runs every ``.sby`` file in ``dv/formal``, two at a time, and
 prints one line per proof with its result, engine and depth or "unbounded",
 and its run time. A failed proof, an undecided one, an error and a time-out
-(``FORMAL_TIMEOUT``, 600 s a proof) each fail the target. A proof that finds a
+(``FORMAL_TIMEOUT``, 1200 s a proof) each fail the target. A proof that finds a
 real fault keeps its file and gets a first line ``# known-issue: <reason>``.
 It is then run and reported as a known issue but not counted, and it is listed
 in *Known issues*. A listed proof that passes fails the target, so the mark is

@@ -122,7 +122,7 @@ the second simulator. A test that runs past 600 seconds in one simulator fails.
 
 Verilator builds one model for each top module and file list, and every test of that pair runs
 the same binary. The tests of the largest testbenches start first, because their builds take
-longest. A build has its own limit of 1200 seconds. `VERILATOR_JOBS` sets the compile jobs of one
+longest. A build has its own limit of 1800 seconds (`BUILD_TIMEOUT`). `VERILATOR_JOBS` sets the compile jobs of one
 build (the default is 2) and `VERILATOR_BUILDS` how many builds run at once (the default is 2).
 The generated C++ is kept in many small files, so the compile jobs share the work evenly.
 
