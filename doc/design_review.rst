@@ -286,8 +286,7 @@ failed on them before the fix.
        core requests, victims and walker flushes stay off that line and way.
      - ``rt_bank_mixed_1`` and ``rt_bank_mixed_2`` (bank).
        ``tc_same_line_after_fill`` (top)
-     - Bank tests pass. Top test is a known issue, because the block still
-       sends a second request on the line in that case
+     - Pass
    * - BT-3
      - A CboInval of a modified line wrote the data back before MakeInvalid,
        where the specification discards it.

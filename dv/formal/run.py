@@ -6,6 +6,7 @@ import concurrent.futures
 import glob
 import os
 import re
+import signal
 import subprocess
 import sys
 import time
@@ -66,10 +67,17 @@ def run_proof(path, arguments):
     start = time.monotonic()
     status = "ERROR"
     try:
+        # Run each proof in a group of its own, so that a time-out also ends its solvers
         with open(log_path, "w", encoding="utf-8") as log:
-            result = subprocess.run([arguments.sby, "-f", "-d", work, path], stdout=log,
-                                    stderr=subprocess.STDOUT, timeout=arguments.timeout,
-                                    check=False)
+            process = subprocess.Popen([arguments.sby, "-f", "-d", work, path], stdout=log,
+                                       stderr=subprocess.STDOUT, start_new_session=True)
+            try:
+                process.wait(timeout=arguments.timeout)
+            except subprocess.TimeoutExpired:
+                os.killpg(process.pid, signal.SIGKILL)
+                process.wait()
+                raise
+            result = process
         with open(log_path, encoding="utf-8", errors="replace") as log:
             done = re.findall(r"DONE \((\w+), rc=(\d+)\)", log.read())
         if done:
