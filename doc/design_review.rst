@@ -384,6 +384,101 @@ by cause that the coverage tests print.
        (stream unit bench)
      - Pass
 
+Review of the issue register and the filter of recent fetch lines
+------------------------------------------------------------------
+
+The registered issue decision of the bank and the filter of each core's last
+16 fetch lines were reviewed from the requirements, *Interface* and
+*Microarchitecture* alone. RV-1, RV-2 and the wording of RV-5 were checked
+against the RTL and the documents were corrected. The other findings have not yet
+been settled and are listed in *Known issues*.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 28 7 26 20 13
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - Status
+   * - RV-1
+     - An operation held in A1 behind a stall in T1 decides on the row read
+       before the hold, so a T3 write to its set during the hold is lost.
+     - High as written
+     - None needed in the RTL. During a stall the tag RAM reads the held T1
+       set again, and the A1 operation reads its row in the cycle the stall
+       ends. *Microarchitecture* now says so.
+     - ``rt_bank_mixed_1`` and ``rt_bank_mixed_2`` (bank), with stalls on
+       one set
+     - Document fixed
+   * - RV-2
+     - Two prefetches allocate the fourth and fifth prefetch MSHR in T3 of
+       consecutive data slots, because the limit adds last cycle's count to
+       the allocation in T3 only.
+     - Medium as written
+     - None needed in the RTL. The count of last cycle already includes the
+       allocation made in that cycle, and *Microarchitecture* now says so.
+     - The MSHR assertions on the prefetch and maintenance limits, in every
+       bank test
+     - Document fixed
+   * - RV-3
+     - The issue register adds a cycle to every bank access, so the loaded
+       latency and the aging windows of the reference model grow by one.
+     - Medium
+     - The windows use six cycles a pick, 280 cycles in all, and the loaded
+       latency is listed at 24 cycles.
+     - ``tc_loaded_latency``, ``rt_top_streaming_1`` to ``_3``
+     - Windows fixed, target missed
+   * - RV-4
+     - A prefetch MSHR offer that waits for lane room keeps a newly ready
+       demand MSHR from being offered.
+     - Low
+     - A ready demand MSHR replaces a non-demand offer that was not taken.
+     - None yet
+     - Open
+   * - RV-5
+     - The documents read as if A picked nothing whenever I is full, and leave
+       out the operation held in T1 from the row select.
+     - Low
+     - *Microarchitecture* corrected for both. Whether the pick after a take
+       excludes the taken MSHR request is not yet written down.
+     - ``tb_pb_bank_arb``, ``tb_pb_mshr``
+     - Partly fixed
+   * - RV-6
+     - A logged line with a clear hit bit that another stream already holds
+       in the SVB is skipped, so the stream does not pause there although the
+       core may turn away at that line.
+     - Medium
+     - Pause on a skipped entry with a clear hit bit unless the line is among
+       the recent fetch lines.
+     - None yet
+     - Open
+   * - RV-7
+     - A line in the filter is invalidated in the L1-I by a store of another
+       core, and a stream then skips it, so the core misses it again.
+     - Low
+     - Remove a line from the filter when an InvalidateI for it enters the
+       ordered queue.
+     - None yet
+     - Open
+   * - RV-8
+     - A stream probes a line before the core looks it up, waits for an SVB
+       entry, and allocates the line after the core has fetched it.
+     - Low
+     - Compare each lookup with the waiting allocation and withdraw a match.
+     - None yet
+     - Open
+   * - RV-9
+     - *Interface* and *Microarchitecture* word the skip rule differently
+       (what "counts as used" means, repeated lookups, pending and claimed
+       entries, and the reset of the filter).
+     - Low
+     - One wording in *Interface*, with the counters named.
+     - None yet
+     - Open
+
 Rules that complete the review
 ------------------------------
 

@@ -319,8 +319,11 @@ read-modify-write of its set row.
        applied in the MSHRs, trackers and queues
 
 When the operation in T1 works on the same set as the one in T2, it is held
-together with A1 and I, and A picks nothing while I is full, so back-to-back
-operations on one set cost a one-cycle bubble. It is held one cycle more when
+together with A1 and I, and A picks nothing while a stall holds the operation
+in I, so back-to-back operations on one set cost a one-cycle bubble. While a
+stall holds the operation in T1, the tag RAM reads the set of that operation
+again, and the operation in A1 reads its own row in the cycle the stall ends,
+so its row holds every write made during the hold. It is held one cycle more when
 the operation on its set in T3
 allocates, merges into or completes an MSHR or tracker. Log reads and writes
 and the completion of a maintenance request read no tag row and are never
@@ -328,7 +331,8 @@ held. An operation in T1 whose set is
 being written in T3, or was written in the cycle before, takes that row in
 place of the RAM row, and this forwarding is the only bypass. Whether the T1
 operation takes such a row is found a cycle ahead, from the set of the
-operation that enters T1 and the decision in T2, and registered.
+operation that will be in T1 (the one held there during a stall) and the
+decision in T2, and registered.
 
 The MSHR and tracker match of the line is made in T1 against registered state
 and registered for T2. A decision reaches the MSHRs, trackers and queues from
@@ -339,8 +343,9 @@ allocate, and a prefetch behind a write sees the write's tracker. T2 takes the f
 cycle. The MSHRs count the allocation in T3 as made, and a tracker being
 allocated in T3 counts as busy, so the operation in T2 retries if it needs
 that tracker. The limits on prefetch and maintenance MSHRs are judged from
-the counts of the cycle before plus the allocation in T3, so an MSHR freed in
-that cycle still counts for one more cycle.
+the counts of the cycle before, which include the allocation made in T3 in
+that cycle, plus the allocation in T3 now. An MSHR freed in that cycle still
+counts for one more cycle.
 
 The data RAMs start one line access every two cycles (the data slot), beat 0
 half in the first cycle and beat 1 half in the second. An operation that needs

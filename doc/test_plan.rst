@@ -259,7 +259,8 @@ the model sees the block only at the pins, the checks use this tolerance:
   tests) a log read or prefetch can wait behind a full low queue whose every
   head ages for ``AGING_LIMIT`` cycles, so the 40, 128 and 32-cycle windows
   above and the settling of the newest pointer all become
-  ``LOW_QUEUE_DEPTH`` x (``AGING_LIMIT`` + 5) = 276 cycles.
+  ``LOW_QUEUE_DEPTH`` x (``AGING_LIMIT`` + 6) = 280 cycles, where six is the
+  number of cycles from a pick in A to the decision in T3.
 * At the end of each streaming test, the whole cache is flushed, which ends
   every streamed block, and the counters of each core are read until
   ``PREFETCH_ISSUED`` equals the sum of ``BLOCK_CONSUMED``,

@@ -182,7 +182,7 @@ class pb_top_stream_ref;
   localparam longint PREFETCH_SETTLE = 40;
   // The same under load, where a log read or prefetch can wait behind a full low queue whose
   // every head ages before it joins the demand class and then issues once every five cycles
-  localparam longint LOADED_SETTLE = longint'(LOW_QUEUE_DEPTH) * (longint'(AGING_LIMIT) + 5);
+  localparam longint LOADED_SETTLE = longint'(LOW_QUEUE_DEPTH) * (longint'(AGING_LIMIT) + 6);
   localparam int WINDOW_SLACK = 8;
   // Cycles in which a block the model issued may still wait in the engine for its log line, the
   // SVB or the low channel, so that replacing its stream can withdraw it
