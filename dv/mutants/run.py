@@ -36,7 +36,7 @@ NO_VERDICT_REASONS = [r"^build ", r"^simulation timed out", r"^file list ", r"^r
                       r"^command not found", r"^cannot execute"]
 BARE_EXIT = r"^simulation exit code \d+, last line "
 KILL_REASONS = [r"^simulation exit code", r"^log line", r"^no line 'PASS"]
-RESULT_LINE = re.compile(r"^\[\d+/\d+\] (PASS|FAIL) (\S+) in (\S+) \([\d.]+ s\)(?:: (.*))?$")
+RESULT_LINE = re.compile(r"^\[\d+/\d+\] (PASS|FAIL) (\S+) in (\S+) \([\d.]+ s(?:, [\d.]+ s CPU)?\)(?:: (.*))?$")
 
 
 @dataclasses.dataclass
