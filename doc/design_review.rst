@@ -68,8 +68,8 @@ Review findings
        once, and a kill or drop sends the fetch to the bank.
      - ``tc_svb_claim``, ``tc_svb_claim_drop`` and ``rt_stream_1`` to ``_4``
        (stream unit bench). ``tc_claimed_entry_accounting`` (top)
-     - Stream unit tests pass. Top test passes in the second simulator,
-       not yet run in Verilator
+     - Stream unit tests pass. Top test is a known issue: in Verilator the
+       first lines of its training pass are not streamed
    * - DR-5
      - A stream reads a log line of another share before the write of that
        line and replays the previous lap.
@@ -79,8 +79,7 @@ Review findings
        checks.
      - ``tc_stream_check_fail`` and ``tc_stream_wrap`` (stream unit bench).
        ``tc_log_read_behind_writer`` (top)
-     - Stream unit tests pass. Top test passes in the second simulator,
-       not yet run in Verilator
+     - Pass
    * - DR-6
      - A prefetched line with an uncorrectable granule is returned as good on
        an SVB hit.
@@ -104,8 +103,7 @@ Review findings
      - The way is marked pending-log first, which removes it from all
        allocation including the fallback.
      - ``tc_log_grow_bank`` (bank). ``tc_log_grow_masked_core`` (top)
-     - Bank test passes. Top test passes in the second simulator, not yet
-       run in Verilator
+     - Pass
    * - DR-9
      - After a reset the fabric returns data for an ID whose MSHR is free or
        reused, so the line hangs at the home or is installed as the wrong
@@ -125,8 +123,7 @@ Review findings
        invalidated, dropped).
      - ``tc_stream_generation`` and ``rt_stream_1`` to ``_4`` (stream unit
        bench), and an assertion on the count. ``tc_stream_allowance`` (top)
-     - Stream unit tests pass. Top test passes in the second simulator,
-       not yet run in Verilator
+     - Pass
    * - DR-11
      - A one-port SVB RAM spends two write and two read cycles per served
        block, halving the streaming rate, and a fill beat during a hit read
@@ -135,8 +132,7 @@ Review findings
      - The SVB data store has one read and one write port.
      - ``tc_svb_fill_and_hit`` (stream unit bench). ``tc_svb_full_rate``
        (top)
-     - Stream unit test passes. Top test passes in the second simulator,
-       not yet run in Verilator
+     - Pass
    * - DR-12
      - Fetches that hit a block whose prefetch is still queued are sent to
        the bank as demand, doubling bank and lane traffic.
@@ -147,8 +143,7 @@ Review findings
        promotion), ``tc_svb_claim`` (stream unit bench),
        ``tc_prefetch_promote`` and ``tc_late_prefetch_claim`` (top)
      - Bank, stream unit and ``tc_prefetch_promote`` pass.
-       ``tc_late_prefetch_claim`` passes in the second simulator, not yet
-       run in Verilator
+       ``tc_late_prefetch_claim`` passes
    * - DR-13
      - Fetch data, SVB fills, log data and drops on one lane per core exceed
        a beat per cycle, and demand data waits past 20 cycles.
@@ -167,8 +162,7 @@ Review findings
      - ``tc_index_drop_bank`` and ``tc_aging`` (bank). ``tc_index_drop``
        and ``tc_loaded_latency`` (top), the latter with the index update
        drop count
-     - Bank tests pass. ``tc_index_drop`` passes in the second simulator,
-       not yet run in Verilator. ``tc_loaded_latency`` is a known issue
+     - Bank tests pass. ``tc_index_drop`` passes. ``tc_loaded_latency`` is a known issue
        (target missed)
    * - DR-15
      - Sixteen writeback lines held about 54 cycles each allow 8.5 GB/s, so a
@@ -220,8 +214,7 @@ Review findings
        itself issued into that SVB entry (ST-1).
      - ``tc_stream_generation`` and ``tc_stream_gen_alias`` (stream unit
        bench). ``tc_stream_replacement_generation`` (top)
-     - Stream unit tests pass. Top test passes in the second simulator,
-       not yet run in Verilator
+     - Pass
 
 Protocol model finding
 ----------------------

@@ -81,7 +81,7 @@ list passed at its listed seed in both simulators.
      - Passes
    * - ``dv/top/tests.txt``
      - Tests of the top-level testbench, listed below
-     - Passes, except the 13 tests marked ``known-issue``, which *Known
+     - Passes, except the 4 tests marked ``known-issue``, which *Known
        issues* lists with their reasons
 
 Tests named in this plan but in no list are planned and not written yet.
@@ -341,7 +341,7 @@ under measured targets, and DR-14 by that test and ``tc_index_drop``.
        a claim, or is written during the pass. In every round the blocks
        counted as consumed equal the streamed answers, some claims end other
        than by data, and at the end every issued block has ended once
-     - Passes in the second simulator, not yet run in Verilator
+     - Known issue. In Verilator the first lines of its training pass are not streamed
    * - ``tc_log_read_behind_writer``
      - top
      - DR-5. Core 0 streams from the pointers of core 1, which logs into a
@@ -349,7 +349,7 @@ under measured targets, and DR-14 by that test and ``tc_index_drop``.
        lines not yet written, and no line of the overwritten lap reaches the
        SVB of core 0, which writes of those lines check through the
        InvalidateI snoops that core 0 must not get
-     - Passes in the second simulator, not yet run in Verilator
+     - Passes
    * - ``tc_svb_poison``
      - stream
      - DR-6. Streamed lines with poisoned granules, returned through hits and
@@ -371,7 +371,7 @@ under measured targets, and DR-14 by that test and ``tc_index_drop``.
        added, stores into the sets where core 0's share then moves into the
        new way. Every line reads its newest value afterwards, memory holds it
        after a flush, and no error other than ``WAY_MASK`` is reported
-     - Passes in the second simulator, not yet run in Verilator
+     - Passes
    * - ``tc_log_grow_live``
      - top
      - Logs grown from one way to two with GROW_LOG while every core logs and
@@ -397,14 +397,14 @@ under measured targets, and DR-14 by that test and ``tc_index_drop``.
        prefetches are dropped. The stream issues one block for each
        invalidated one, and the four blocks after the dropped ones are SVB
        hits
-     - Passes in the second simulator, not yet run in Verilator
+     - Passes
    * - ``tc_svb_full_rate``
      - top
      - DR-11. Sixteen blocks of four streams fetched back to back while the
        streams fill the next ones, twice. Every fetch is an SVB hit, and the
        k-th answer's first beat comes at most 4 + 2k cycles after the first
        fetch, with 2 cycles of slack
-     - Passes in the second simulator, not yet run in Verilator
+     - Passes
    * - ``tc_late_prefetch_claim``
      - top
      - DR-12. Lines ahead of a streaming core are only in memory and three
@@ -412,7 +412,7 @@ under measured targets, and DR-14 by that test and ``tc_index_drop``.
        that are still queued. Claims are answered streamed, and each line is
        read from the fabric once in a pass (duplicate reads counted,
        expected zero)
-     - Passes in the second simulator, not yet run in Verilator
+     - Passes
    * - ``tc_writeback_throughput``
      - top
      - DR-15. Copy loop with modified victims, fabric utilization reported
@@ -465,7 +465,7 @@ under measured targets, and DR-14 by that test and ``tc_index_drop``.
        in the SVB. Those blocks then end, two by another core's writes and
        two by fetches, and no prefetch is issued for them. The new streams
        still serve their own loops
-     - Passes in the second simulator, not yet run in Verilator
+     - Passes
    * - ``tc_one_core``
      - top
      - One core, fetch and data traffic end to end
@@ -667,7 +667,7 @@ under measured targets, and DR-14 by that test and ``tc_index_drop``.
        of the L2, a written pointer starts one stream over the entries
        reported after it, no stream starts where the update was dropped, and
        streaming goes on after the drops
-     - Passes in the second simulator, not yet run in Verilator
+     - Passes
    * - ``tc_mshr_full_exact``
      - top
      - Eight demand misses to one bank while the fabric holds their reads
@@ -675,7 +675,7 @@ under measured targets, and DR-14 by that test and ``tc_index_drop``.
        exactly the cycles between two reads with eight live, and totals the
        cycles from the eighth read to the first CompAck at the pins plus at
        most 24. A ninth miss reads the fabric only after a CompAck
-     - Passes in the second simulator, not yet run in Verilator
+     - Passes
    * - ``tc_tag_errors``
      - bank
      - Single and double-bit tag errors, records and interrupt
