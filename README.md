@@ -52,38 +52,49 @@ SystemVerilog for ASAP7 at 450 MHz with one clock and one synchronous active-low
 | Maintenance engine (initialization walk, set/way flush, log resizing) | Built | Unit test passes; Cbo races, flushes and log resizing under streaming tested at the top |
 | Fabric interface and 32-line writeback buffer | Built | Unit test passes |
 | Core ports and crossbar | Built | Unit tests pass |
-| Bank: arbiter, tag pipeline, data pipeline, MSHRs, coherence engine, response lanes | Built, misses 450 MHz alone by 10.5 ps | Unit tests and the bank testbench pass |
-| Streaming: SVB, stream engine and log writer of each core | Built and wired at the top | The unit testbench of the SVB and stream engine passes; top-level streaming tests listed below |
+| Bank: arbiter with a registered issue stage, tag pipeline, data pipeline, MSHRs, coherence engine, response lanes | Built, meets 450 MHz alone | Unit tests and the bank testbench pass |
+| Streaming: SVB, stream engine with its filter of recent fetch lines, and log writer of each core | Built and wired at the top | The unit testbenches of the SVB, stream engine and low channel arbiter pass; top-level streaming tests listed below |
 | Top level `pb_l2_top` | Built | Top-level testbench in `make test`, in both simulators |
-| Proofs at small sizes: lane and FIFO order, SVB block endings, arbiter aging | Written | `make formal` passes |
+| Proofs at small sizes: lane and FIFO order, SVB block endings, arbiter aging, MSHR waiters and lines, single L1-D owner, victim under a tracker | Written | `make formal` passes but for the arbiter aging proof, which runs past its time limit since the issue register |
 
 Temporal streaming runs end to end: a core's retired misses are logged into its share of the log
 ways, index updates set each line's pointer, a later demand miss starts a stream from the pointer,
-the stream checks the log line and prefetches the following blocks four ahead, and the next
-fetches hit the SVB. [doc/known_issues.rst](doc/known_issues.rst) lists every missing feature,
-failing test and missed target. The protocol models (`make model`) pass: the message model in two
-scopes and the tag pipeline model, each with its planted faults found.
+the stream checks the log line and prefetches the following blocks four ahead, skipping lines the
+core has just fetched, and the next fetches hit the SVB. Data granules carry a nine-bit Hsiao code,
+so poison survives one further flipped bit. [doc/known_issues.rst](doc/known_issues.rst) lists
+every check that has not run, failing test and missed target. The protocol models (`make model`)
+pass: the message model in two scopes and the tag pipeline model, each with its planted faults
+found.
+
+This is not a release. A release passes `make pnr`, and the two-bank build has not yet been laid
+out.
 
 ## Measured results
 
 The latency and streaming figures come from the top-level tests at seed 1 in the second
-simulator, which print them as `FIGURE` lines.
+simulator, which print them as `FIGURE` lines, in the last `.ci/run`.
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
 | SVB-hit fetch, request to first beat at the core pins, unloaded | 4 cycles | 4 cycles | `make test` (`tc_unloaded_latency_svb`) |
-| L2-hit fetch, request to first beat at the core pins, unloaded | 10 cycles | 14 cycles | `make test` (`tc_unloaded_latency`) |
-| L2-hit fetch, bank fetch queue to first beat on the bank's lane | 7 cycles | part of the 14-cycle budget above | `make test` (`tc_bank_hit_latency`) |
+| SVB hits fetched back to back, cycles per line at the core pins | 2.00 | one line every two cycles | `make test` (`tc_svb_full_rate`) |
+| L2-hit fetch, request to first beat at the core pins, unloaded | 11 cycles | 14 cycles | `make test` (`tc_unloaded_latency`) |
+| L2-hit fetch, bank fetch queue to first beat on the bank's lane | 8 cycles | part of the 14-cycle budget above | `make test` (`tc_bank_hit_latency`) |
 | 99th-percentile demand fetch hit latency, four cores streaming with data traffic | 23 cycles (missed) | at most 20 cycles | `make test` (`tc_loaded_latency`) |
-| Opportunity misses served by the SVBs, call-graph traces | 81.4 % | at least 80 % | `make test` (`tc_stream_coverage_callgraph`) |
-| Discards, call-graph traces | 31.0 % of fetch misses (missed) | under 30 % | `make test` (`tc_stream_coverage_callgraph`) |
-| Opportunity misses served by the SVBs, RISC-V traces | 64.7 % (missed) | at least 80 % | `make test` (`tc_stream_coverage_riscv`) |
-| Discards, RISC-V traces | 56.1 % of fetch misses (missed) | under 30 % | `make test` (`tc_stream_coverage_riscv`) |
-| Log reads and writes against fetch traffic | 3.6 % (call graph), 12.1 % (RISC-V) | under 25 % | `make test` (`tc_stream_coverage_callgraph`, `tc_stream_coverage_riscv`) |
-| One full-size bank, worst setup slack at the slow corner, 450 MHz | -10.5 ps (missed; the layout estimate gives +57 ps) | 0 ps or more | `make synth-bank` |
-| Full-size top, worst setup slack at the slow corner, 450 MHz | -230.5 ps (missed; the layout estimate gives +57 ps) | 0 ps or more | `make synth` |
-| Line and branch coverage of the RTL, every model but the full-size top | 98.1 % of lines, 96.8 % of branches | 90 % | `make coverage` |
-| Cover points of the test plan | 110 of 120 written points hit, the other 10 listed with their reasons, 7 not written | every point | `make coverage` |
+| Opportunity misses served by the SVBs, call-graph traces | 82.8 % | at least 80 % | `make test` (`tc_stream_coverage_callgraph`) |
+| Discards, call-graph traces | 29.7 % of fetch misses (29.4 % in Verilator) | under 30 % | `make test` (`tc_stream_coverage_callgraph`) |
+| Opportunity misses served by the SVBs, RISC-V traces | 75.9 % (missed) | at least 80 % | `make test` (`tc_stream_coverage_riscv`) |
+| Discards, RISC-V traces | 46.2 % of fetch misses (missed) | under 30 % | `make test` (`tc_stream_coverage_riscv`) |
+| Log reads and writes against fetch traffic | 3.5 % (call graph), 10.7 % (RISC-V) | under 25 % | `make test` (`tc_stream_coverage_callgraph`, `tc_stream_coverage_riscv`) |
+| One full-size bank, worst setup slack at the slow corner, 450 MHz | +52.6 ps, no negative slack (the layout estimate gives +19 ps) | 0 ps or more | `make synth-bank` |
+| Full-size top, worst setup slack at the slow corner, 450 MHz | -256.2 ps (missed; the layout estimate gives -10 ps) | 0 ps or more | `make synth` |
+| Two-bank build, routed, setup and hold slack at both corners | not run to the end (see known issues) | 0 ps or more, all nets routed, no DRC | `make pnr` |
+| One unit (`pb_fabric_if`) of the two-bank build, routed | setup +49.8 / +257.3 ps, hold +75.8 / +37.8 ps (slow / fast), no negative slack, all nets routed, 0 DRC | as above | `make pnr PNR_UNIT=pb_fabric_if` |
+| Netlists equal to the RTL | `pb_fabric_if` synthesized and routed: equal. Two-bank synthesized: undecided (fails) | equal | `make equiv` |
+| Gate-level netlist leaves reset with every control output known | `tc_reset_alone` passes; other tests not completed | every listed test | `make gatesim` |
+| Line and branch coverage of the RTL, every model, the full top included | 99.3 % of lines, 98.4 % of branches | 90 % | `make coverage` |
+| Cover points of the test plan | 123 of 131 hit, the other 8 listed with their reasons | every point | `make coverage` |
+| Mutants killed | 83 of 84 killed, M11 proved equivalent, none waived | every row, at most two waived | `make mutants` |
 
 The traces come from two sources kept in `dv/cases`: a call-graph generator with hammocks, traps
 and detours, and three C programs (a query loop, a request dispatcher and an interpreter) built
@@ -91,6 +102,9 @@ with gcc-riscv64-unknown-elf and run in QEMU's user-mode riscv64 emulator, whose
 turned into fetch-line traces. The requirements name Spike for this step, but Debian does not
 package it, so the nearest packaged simulator with a log of executed instructions is used. The
 tests read the committed traces, and `dv/cases/README.rst` gives the commands that remake them.
+The RISC-V traces recur far less than the workloads of "Temporal Instruction Fetch Streaming"
+(section 4.2): 54 to 63 % of their misses repeat an earlier stream, against 94 %, and the tests
+print this beside their figures.
 
 ## Running the tests
 
@@ -104,8 +118,9 @@ bash .ci/run
 It installs the Debian packages it needs, checks every tool with `make check-tools`, runs
 `make lint`, `make test`, `make coverage`, `make elab`, `make formal` and `make mutants`, and ends
 with one line that counts the tests plus lint, coverage, elab, formal and mutants as one check
-each. It sizes the parallel runs to the machine, with `JOBS` and `VERILATOR_JOBS` set to the number
-of cores. `make ci` runs lint, test, coverage, elab and formal without the install step. You can also run each target alone. `make test` runs every test listed
+each. It sizes the parallel runs to the machine, with `JOBS`, `VERILATOR_JOBS` and `FORMAL_JOBS`
+set to the number of cores. `make ci` runs lint, test, coverage, elab and formal without the
+install step. You can also run each target alone. `make test` runs every test listed
 in `dv/**/tests.txt`, the top-level tests included, in both simulators. Set `TESTS` to run only
 some of them and `JOBS` to change how many run at once (the default is 4):
 
@@ -122,9 +137,12 @@ the second simulator. A test that runs past 600 seconds in one simulator fails.
 
 Verilator builds one model for each top module and file list, and every test of that pair runs
 the same binary. The tests of the largest testbenches start first, because their builds take
-longest. A build has its own limit of 1800 seconds (`BUILD_TIMEOUT`). `VERILATOR_JOBS` sets the compile jobs of one
-build (the default is 2) and `VERILATOR_BUILDS` how many builds run at once (the default is 2).
-The generated C++ is kept in many small files, so the compile jobs share the work evenly.
+longest. A build has its own limit of 1800 seconds (`BUILD_TIMEOUT`). `VERILATOR_JOBS` sets the
+compile jobs of one build (the default is 2) and `VERILATOR_BUILDS` how many builds run at once
+(the default is 2). Every build and run stays in the runner's session, and the simulation runs
+have a lower priority than the builds. The Verilator runs of a newly built model start ahead of
+the second simulator's queued runs. Only Verilator's runtime library goes through the compiler
+cache.
 
 Both simulators get the plusargs `+pb_ram_seed=<seed>` and `+pb_test=<test name>`, so one
 testbench top can serve several tests. Both start the design from a random state drawn from the
@@ -132,15 +150,18 @@ seed. In Verilator every variable starts from a random value, and the second sim
 each design module that the testbench top instantiates from random two-state values.
 
 `make coverage` merges the line, branch and cover point coverage of every test of an
-instrumented model (every Verilator model but the full-size top) and fails below 90 % or on a
+instrumented model (every Verilator model is instrumented, the full-size top included) and fails below 90 % or on a
 cover point that no run hits and that `dv/coverage/exclusions.txt` does not list. Set
 `COVERAGE_REUSE=build/test` after `make test` to take the coverage files of its passing runs
 instead of running them again, as CI does. `make formal` runs the proofs in `dv/formal`, each
 also checked as a concurrent assertion in its unit's testbench (see *Test plan*, section Formal
 proofs). `make mutants` runs each mutant's test in the second simulator, which builds a testbench
 in seconds. `make model` runs the protocol models and `make synth` synthesizes and times the full
-build at the slow corner, both outside CI. `make pnr` is not wired yet (see
-[syn/README.rst](syn/README.rst)).
+build at the slow corner, both outside CI. Also outside CI, `make pnr` synthesizes the two-bank
+build and lays it out under the stock OpenROAD flow (`PNR_UNIT=<module>` lays out one unit of it
+from the same configuration and constraints), `make equiv` proves the synthesized and routed
+netlists equal to the RTL, and `make gatesim` runs the synthesized netlist from unknown values
+through reset and a few top-level tests. [syn/README.rst](syn/README.rst) describes them.
 
 ## Tools
 
