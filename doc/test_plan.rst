@@ -1212,15 +1212,11 @@ instead of one tracked entry.
      - 88 s
      - ``tb_pb_bank``
 
-Run times are those of one ``make formal`` with two proofs at a time, which
-took 3 min 48 s in all, for the first four proofs. The last three were run
-on a machine shared with other jobs (load above 60 on eight cores), so the
-table gives the processor time of their tools. Their wall times there, each
-run alone, were 4, 16 and 17 minutes, mostly spent waiting for a processor.
-One ``make formal`` on that machine passed the FIFO, MSHR, victim and SVB
-proofs in 11, 540, 445 and 516 s and stopped the lane, aging and owner proofs
-at the 600 s limit, so whether the owner proof stays within
-``FORMAL_TIMEOUT`` on the CI machine has not been measured. The SVB proof is bounded because the reachability
+Run times are those of the ``make formal`` of the last ``.ci/run``, with
+every proof started at once on eight cores: the FIFO, victim, SVB, MSHR,
+owner and lane proofs passed in 1, 42, 44, 50, 51 and 66 s, and the aging
+proof ran out of ``FORMAL_TIMEOUT`` (1,200 s), as *Known issues*
+lists. The SVB proof is bounded because the reachability
 engine does not close on 32 entries within the time limit. Fourteen cycles
 cover an allocation, a prefetch's two data beats, a hit or a claim, a kill and
 a replacement of the same entry. The aging proof is bounded because a head
