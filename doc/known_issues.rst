@@ -214,7 +214,7 @@ CI
 
    * - Issue
      - Reason
-   * - The last ``.ci/run`` took about 80 minutes on an eight-core machine,
+   * - The last ``.ci/run`` took 75 minutes on an eight-core machine,
        against an aim of half an hour
      - The test step took about 50 minutes. Most of its processor time goes
        to the top-level tests in the second simulator, and the full top's
