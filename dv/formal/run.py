@@ -67,10 +67,11 @@ def run_proof(path, arguments):
     start = time.monotonic()
     status = "ERROR"
     try:
-        # Run each proof in a group of its own, so that a time-out also ends its solvers
+        # Run each proof in a process group of its own, so that a time-out also ends its
+        # solvers. The group stays in the runner's session, as the test runner's do.
         with open(log_path, "w", encoding="utf-8") as log:
             process = subprocess.Popen([arguments.sby, "-f", "-d", work, path], stdout=log,
-                                       stderr=subprocess.STDOUT, start_new_session=True)
+                                       stderr=subprocess.STDOUT, process_group=0)
             try:
                 process.wait(timeout=arguments.timeout)
             except subprocess.TimeoutExpired:
