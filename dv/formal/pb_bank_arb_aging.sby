@@ -1,13 +1,18 @@
 [options]
-mode bmc
-depth 80
+mode prove
+depth 2
 
 [engines]
-abc bmc3
+smtbmc yices
 
 [script]
 read_slang -DSYNTHESIS pb_pkg.sv pb_secded_pkg.sv pb_bank_pkg.sv pb_rr_arb.sv pb_bank_park.sv pb_bank_queue.sv pb_bank_req_queue.sv pb_bank_arb.sv pb_bank_arb_formal.sv --top pb_bank_arb_formal
 prep -top pb_bank_arb_formal
+# Fold the queue entries into the requests the harness pushes. An entry is read only after
+# a push has written it, so its undefined start value may take that same constant.
+flatten
+memory_map
+opt
 
 [files]
 rtl/pb_pkg.sv

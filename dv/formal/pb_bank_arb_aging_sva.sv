@@ -26,6 +26,7 @@ module pb_bank_arb_aging_sva
 
   logic              other_demand;
   logic              waiting      [NUM_CORES];
+  logic              ready        [NUM_CORES];
   logic              issued       [NUM_CORES];
   logic              done         [NUM_CORES];
   logic [PASS_W-1:0] passed_r     [NUM_CORES];
@@ -37,17 +38,21 @@ module pb_bank_arb_aging_sva
 
   always_comb begin
     for (int core = 0; core < NUM_CORES; core++) begin
-      waiting[core] = i_head_aged[2*NUM_CORES+core] && i_cand_ready[2*NUM_CORES+core];
+      waiting[core] = i_head_aged[2*NUM_CORES+core] && i_head_valid[2*NUM_CORES+core];
+      ready[core] = i_cand_ready[2*NUM_CORES+core];
       issued[core] = i_issue_onehot[2*NUM_CORES+core];
       done[core] = i_fb_valid && !i_fb.retry && (i_fb.src.kind == SRC_LOW) &&
           (i_fb.src.core == pb_core_t'(core));
     end
   end
 
-  // Count other demand issues while an aged head is ready, and how long each head has waited
+  // Count other demand issues while an aged head waits, and how long each head has waited.
+  // Restart the count when another op passes the head while it cannot go, for lack of lane
+  // room or of the data slot, because the round robin may then move past it. A cycle in which
+  // the slot is busy and no demand op goes keeps the count.
   always_ff @(posedge i_clk) begin
     for (int core = 0; core < NUM_CORES; core++) begin
-      if (!i_rst_n || !waiting[core] || issued[core]) begin
+      if (!i_rst_n || !waiting[core] || issued[core] || (other_demand && !ready[core])) begin
         passed_r[core] <= '0;
       end else if (other_demand) begin
         passed_r[core] <= passed_r[core] + 1'b1;
@@ -72,7 +77,8 @@ module pb_bank_arb_aging_sva
   for (genvar core = 0; core < NUM_CORES; core++) begin : g_core
     a_aged_served :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
-        waiting[core] && other_demand && !issued[core] |-> int'(passed_r[core]) < DEMAND_N - 1)
+        waiting[core] && ready[core] && other_demand && !issued[core] |->
+        int'(passed_r[core]) < DEMAND_N - 1)
     else
       $error(
           "pb_bank_arb_aging_sva: aged low head of core %0d passed over %0d times",

@@ -21,12 +21,14 @@ module pb_bank_arb_formal
     input pb_core_t                 i_track_core
 );
 
-  // Demand round robin: three queues per core and the walker, and the queues that compete here
+  // Demand round robin: the fetch and data queues of every core, the low queues and the walker.
+  // Only the fetch and data queues compete with the tracked low queue here.
   localparam int DEMAND_N = 3 * NUM_CORES + 1;
   localparam int DEMAND_PEERS = 2 * NUM_CORES;
   localparam int AGE_W = $clog2(AGING_LIMIT + 1);
   localparam int COUNT_W = $clog2(LOW_QUEUE_DEPTH + 1);
-  localparam int PASS_W = $clog2(DEMAND_N + 1);
+  localparam int PASS_W = $clog2(DEMAND_PEERS + 2);
+  localparam int PEER_W = $clog2(DEMAND_PEERS + 1);
 
   logic                           fetch_valid     [NUM_CORES];
   logic                           fetch_ready     [NUM_CORES];
@@ -56,25 +58,29 @@ module pb_bank_arb_formal
   pb_line_t                       issue_line;
   pb_bank_events_t                events;
 
-  // Feedback of the op issued last cycle
+  // Feedback of the op accepted last cycle
   logic                           started_r;
   pb_core_t                       track_r;
   logic                           fb_valid_r;
   pb_bk_src_t                     fb_src_r;
   pb_bk_fb_t                      fb;
 
-  // Mirror of the tracked low queue
+  // Mirror of the tracked low queue and the wait of its head
   logic             [COUNT_W-1:0] count_r;
   logic             [  AGE_W-1:0] age_r;
-  logic                           in_flight_r;
-  logic             [ PASS_W-1:0] passed_r;
   logic                           push;
   logic                           accepted;
-  logic                           tracked_issue;
+  logic                           issue_tracked;
+  logic                           issue_passes;
+  logic                           issue_foreign;
+  logic                           fb_tracked;
+  logic                           fb_foreign;
   logic                           tracked_done;
-  logic                           tracked_waiting;
-  logic                           waiting_r;
-  logic                           other_demand;
+  logic                           tracked_busy;
+  logic                           due;
+  logic                           due_r;
+  logic                           pending;
+  logic             [ PASS_W-1:0] passed_r;
 
   // Drive one request kind per queue, with full lanes and a free data slot
   always_comb begin
@@ -103,7 +109,7 @@ module pb_bank_arb_formal
     coh_req = '0;
     fb = '0;
     fb.src = fb_src_r;
-    fb.retry = i_retry && !((fb_src_r.kind == SRC_LOW) && (fb_src_r.core == track_r));
+    fb.retry = i_retry && !fb_tracked;
   end
 
   pb_bank_arb #(
@@ -158,7 +164,7 @@ module pb_bank_arb_formal
     if (started_r) assume (i_track_core == track_r);
   end
 
-  // Answer every issued op in the next cycle
+  // Answer every accepted op in the next cycle
   always_ff @(posedge i_clk) begin
     started_r <= 1'b1;
     track_r   <= i_track_core;
@@ -173,24 +179,27 @@ module pb_bank_arb_formal
 
   initial started_r = 1'b0;
 
-  // Follow the tracked low queue: its count, its head's age and its op in flight
-  assign push = i_rst_n && low_valid[track_r] && low_ready[track_r];
-  // An issued op leaves the issue register when no stall holds it
+  // Classify the op in the issue register and the one in feedback.
+  // Every pick enters the issue register and is accepted once, when no stall holds it.
   assign accepted = issue_valid && !i_stall;
-  assign tracked_issue = accepted && (issue.src.kind == SRC_LOW) && (issue.src.core == track_r);
-  assign tracked_done = fb_valid_r && !fb.retry && (fb_src_r.kind == SRC_LOW) &&
-      (fb_src_r.core == track_r);
-  assign tracked_waiting = (count_r != '0) && !in_flight_r && (int'(age_r) >= AGING_LIMIT);
-  assign other_demand = accepted && !tracked_issue &&
-      !(issue.src.kind inside {SRC_MSHR, SRC_COH, SRC_SNOOP, SRC_INDEX});
+  assign issue_tracked = (issue.src.kind == SRC_LOW) && (issue.src.core == track_r);
+  assign issue_passes = issue.src.kind inside {SRC_FETCH, SRC_DATA};
+  assign issue_foreign = (issue.src.kind == SRC_WALK) ||
+      ((issue.src.kind == SRC_LOW) && (issue.src.core != track_r));
+  assign fb_tracked = (fb_src_r.kind == SRC_LOW) && (fb_src_r.core == track_r);
+  assign fb_foreign = (fb_src_r.kind == SRC_WALK) ||
+      ((fb_src_r.kind == SRC_LOW) && (fb_src_r.core != track_r));
+
+  // Follow the tracked queue: its count and how long its head has waited
+  assign push = i_rst_n && low_valid[track_r] && low_ready[track_r];
+  assign tracked_done = fb_valid_r && !fb.retry && fb_tracked;
+  assign tracked_busy = (issue_valid && issue_tracked) || (fb_valid_r && fb_tracked);
+  assign due = (count_r != '0) && !tracked_busy && (int'(age_r) >= AGING_LIMIT);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       count_r <= '0;
-      age_r <= '0;
-      in_flight_r <= 1'b0;
-      waiting_r <= 1'b0;
-      passed_r <= '0;
+      age_r   <= '0;
     end else begin
       count_r <= count_r + COUNT_W'(push) - COUNT_W'(tracked_done);
       if (tracked_done || (count_r == '0)) begin
@@ -198,26 +207,92 @@ module pb_bank_arb_formal
       end else if (int'(age_r) < AGING_LIMIT) begin
         age_r <= age_r + 1'b1;
       end
-      in_flight_r <= tracked_issue;
+    end
+  end
+
+  // Keep the wait at the pick of the op in the issue register, and count the fetch and
+  // data ops picked while the aged head waited
+  assign pending = issue_valid && due_r && issue_passes;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      due_r    <= 1'b0;
+      passed_r <= '0;
+    end else begin
       if (!(issue_valid && i_stall)) begin
-        waiting_r <= tracked_waiting;
+        due_r <= due;
       end
-      if (!waiting_r || tracked_issue) begin
+      if (accepted && issue_tracked) begin
         passed_r <= '0;
-      end else if (other_demand) begin
+      end else if (accepted && pending) begin
         passed_r <= passed_r + 1'b1;
       end
     end
   end
 
-  // An aged head is served in the demand class within one turn of the round robin, which
-  // holds the fetch and data queues of every core while the other low queues are idle. The
-  // issue register holds a pick until no stall holds it, so each issue is judged against the
-  // wait of the cycle in which it was picked.
-  a_aged_served :
-  assert property (@(posedge i_clk) !i_rst_n || (int'(passed_r) <= DEMAND_PEERS));
+  // An aged head is taken in the demand class, ahead of all but one turn of the fetch and
+  // data queues
+  always_comb begin
+    if (i_rst_n) begin
+      a_aged_served : assert (int'(passed_r) <= DEMAND_PEERS);
+      a_aged_hurry : assert (!(issue_valid && issue_tracked && due_r) || issue.hurry);
+    end
+  end
 
-  a_aged_hurry :
-  assert property (@(posedge i_clk) !i_rst_n || !(tracked_issue && waiting_r) || issue.hurry);
+  // Fetch and data queues the demand round robin still serves ahead of the tracked queue
+  logic [DEMAND_N-1:0] demand_mask;
+  logic [PEER_W-1:0] peers_ahead;
+  logic tracked_masked;
+
+  assign demand_mask = u_arb.u_demand_arb.priority_mask_r;
+
+  always_comb begin
+    peers_ahead = '0;
+    tracked_masked = 1'b0;
+    for (int position = 0; position < DEMAND_N; position++) begin
+      if (position < DEMAND_PEERS && demand_mask[position]) begin
+        peers_ahead = peers_ahead + 1'b1;
+      end
+      if (position == DEMAND_PEERS + int'(track_r)) begin
+        tracked_masked = demand_mask[position];
+      end
+    end
+    if (!tracked_masked) begin
+      peers_ahead = PEER_W'(DEMAND_PEERS);
+    end
+  end
+
+  // Invariants that make the property inductive
+  for (genvar core = 0; core < NUM_CORES; core++) begin : g_low_inv
+    always_comb begin
+      if (i_rst_n && started_r) begin
+        if (pb_core_t'(core) == track_r) begin
+          a_count_mirror : assert (u_arb.g_queue[2*NUM_CORES+core].u_queue.count_r == count_r);
+          a_age_mirror : assert (u_arb.g_queue[2*NUM_CORES+core].u_queue.age_r == age_r);
+          a_park_mirror :
+          assert (u_arb.g_queue[2*NUM_CORES+core].u_queue.u_park.in_flight_r == tracked_busy);
+          a_never_held : assert (!u_arb.g_queue[2*NUM_CORES+core].u_queue.u_park.waiting_r);
+        end else begin
+          a_other_idle : assert (u_arb.g_queue[2*NUM_CORES+core].u_queue.count_r == '0);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (i_rst_n && started_r) begin
+      a_walk_idle : assert (u_arb.u_walk_queue.count_r == '0);
+      a_count_bound : assert (int'(count_r) <= LOW_QUEUE_DEPTH);
+      a_busy_queued : assert (!tracked_busy || (count_r != '0));
+      a_one_in_flight : assert (!(issue_valid && issue_tracked && fb_valid_r && fb_tracked));
+      a_no_foreign : assert (!(issue_valid && issue_foreign) && !(fb_valid_r && fb_foreign));
+      a_mask_shape : assert ((demand_mask & (demand_mask << 1)) == (demand_mask << 1));
+      a_turn_left : assert (!due || int'(passed_r) + int'(pending) + int'(peers_ahead) <=
+          DEMAND_PEERS);
+      a_none_pending : assert (due || !pending);
+      a_count_cleared :
+      assert (due || (issue_valid && issue_tracked && due_r) || (passed_r == '0));
+    end
+  end
 
 endmodule
