@@ -1118,7 +1118,8 @@ at small sizes, constrains its inputs with assumptions as the unit's protocol
 requires, keeps the auxiliary state that the property needs (shadow counts, one
 tracked entry chosen freely by the solver), and asserts one expression a
 cycle. A proof is unbounded where the property-directed reachability engine
-closes it, and otherwise bounded to the depth in its file, counted in cycles
+closes it, or where k-induction closes it with the invariants that the harness
+also asserts, and otherwise bounded to the depth in its file, counted in cycles
 from reset.
 
 ``make formal`` runs every ``.sby`` file in ``dv/formal``, two at a time, and
@@ -1176,12 +1177,12 @@ instead of one tracked entry.
        demand class, with its hurry bit, after at most one other issue from
        each of the eight fetch and data queues
      - ``pb_bank_arb``, full lanes, no data operation held in A1, feedback
-       one cycle after issue and never a retry for the tracked queue, one low
-       queue active, walker idle. The issue register holds a pick until no
-       stall holds it, so each issue is judged against the wait of the cycle
-       of its pick
-     - 80 cycles
-     - Over 600 s, see below
+       one cycle after acceptance and never a retry for the tracked queue,
+       one low queue active, walker idle, one request kind per queue. The
+       issue register holds a pick until no stall holds it, so each issue is
+       judged against the wait of the cycle of its pick
+     - Unbounded (k-induction, k = 2)
+     - 25 s, see below
      - ``tb_pb_bank_arb``
    * - ``pb_mshr_waiters``
      - Every waiter given to an MSHR entry (a merge, or a first requester
@@ -1214,24 +1215,59 @@ instead of one tracked entry.
 
 Run times are those of the ``make formal`` of the last ``.ci/run``, with
 every proof started at once on eight cores: the FIFO, victim, SVB, MSHR,
-owner and lane proofs passed in 1, 42, 44, 50, 51 and 66 s, and the aging
-proof ran out of ``FORMAL_TIMEOUT`` (1,200 s), as *Known issues*
-lists. The SVB proof is bounded because the reachability
+owner and lane proofs passed in 1, 42, 44, 50, 51 and 66 s. The aging proof's
+time is from a later ``make formal FORMAL_JOBS=4`` on a machine shared at a
+load of 35 to 57. The SVB proof is bounded because the reachability
 engine does not close on 32 entries within the time limit. Fourteen cycles
 cover an allocation, a prefetch's two data beats, a hit or a claim, a kill and
-a replacement of the same entry. The aging proof is bounded because a head
-needs 64 cycles to age. Eighty cycles cover a head that ages at the earliest
-and then waits behind all eight fetch and data queues. With the bound lowered
-to seven other issues, the same job finds a counterexample at cycle 75. That
-run time and counterexample predate the issue register. With the register, a
-run on a machine shared at a load of 30 to 90 reached depth 76 without a
-counterexample after 968 s of solver time, which is past the 600 s limit of
-``make formal``, and did not finish depth 77 in the next six minutes.
+a replacement of the same entry.
+
+The aging proof is unbounded. A head needs 64 cycles to age, so a bounded
+proof needs over 80 cycles, and with the issue register that depth no longer
+finishes within the time limit. The harness instead keeps its own count of
+the tracked queue's requests and of its head's wait (the specification's
+counter), and records whether the head was due, aged and not in flight, at the
+pick of the op in the issue register. It counts the fetch and data ops
+accepted from picks made while the head was due, and it asserts these
+invariants, which k-induction proves together with the property:
+
+* the tracked queue's count, head age and park state equal the harness's
+  count, wait and ops in the issue register and in feedback, and the queue is
+  never held after a retry
+* the other low queues and the walker queue are empty, and neither the issue
+  register nor the feedback holds one of their ops
+* the demand round robin's priority mask is contiguous from its pointer up
+* while the head is due, the ops counted, plus one for a counted op still in
+  the issue register, plus the fetch and data queues that the round robin
+  still serves ahead of the tracked queue, are at most eight
+* while the head is not due, the count is zero unless the issue register holds
+  the head's own due pick
+
+The queue entries are folded into the one request kind that the harness
+pushes into each queue. This is sound because an entry is read only after a
+push has written it. The invariants name the RTL's tracked queue count, head
+age, park registers, the walker queue's count and the demand arbiter's
+priority mask.
+
+To check that the proof can fail, three faults were planted in copies of the
+RTL outside the repository: an aged head that stays out of the demand class,
+a head age that does not stop at ``AGING_LIMIT``, and a demand round robin
+whose pointer never moves. Each makes the induction fail, on the turn
+invariant or on the age invariant. A bounded run finds a trace from reset in
+which the first fault issues the aged head without its hurry bit at cycle 67.
+With ``AGING_LIMIT`` set to 8 in a copy of the package, the unchanged RTL
+still passes the proof, and a bounded run of the harness without its
+invariants finds a trace for each fault, at cycles 11, 19 and 28, on the
+hurry bit, the hurry bit and the count of other issues.
 
 The aging checker in the unit testbench runs without the proof's limits. It
-allows an aged, ready low head at most one turn of the 13-way demand round
-robin, and also checks that every low head that has waited ``AGING_LIMIT``
-cycles is marked aged.
+allows an aged low head at most one turn of the 13-way demand round robin,
+counting the demand issues made while the head is ready. The count restarts
+when the head is issued or stops waiting, and when another demand op goes
+while the head lacks lane room or the data slot, because the round robin may
+then move past it. A cycle in which the data slot is busy and no demand op
+goes keeps the count. The checker also checks that every low head that has
+waited ``AGING_LIMIT`` cycles is marked aged.
 
 The MSHR proof drives ``pb_mshr`` through its own ports as the decision
 stage does. A read that finds a live entry of its line merges when the entry
