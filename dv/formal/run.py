@@ -9,9 +9,11 @@ import re
 import signal
 import subprocess
 import sys
+import threading
 import time
 
 KNOWN_ISSUE = re.compile(r"^#\s*known-issue:\s*(.+)$", re.MULTILINE)
+PRINT_LOCK = threading.Lock()
 
 
 def parse_arguments():
@@ -61,7 +63,9 @@ def describe(options, engines):
 def run_proof(path, arguments):
     name = os.path.splitext(os.path.basename(path))[0]
     options, engines, known = read_setup(path)
-    print(f"formal: {name} started ({describe(options, engines)})", flush=True)
+    # Print whole lines, as the proofs start from several threads
+    with PRINT_LOCK:
+        print(f"formal: {name} started ({describe(options, engines)})", flush=True)
     work = os.path.join(arguments.build_dir, name)
     log_path = os.path.join(arguments.build_dir, f"{name}.log")
     start = time.monotonic()
@@ -131,7 +135,8 @@ def main():
             else:
                 failed += 1
                 verdict = f"FAIL ({status}, see {log_path})"
-            print(f"formal: {name}: {verdict} [{setup}, {seconds:.0f} s]", flush=True)
+            with PRINT_LOCK:
+                print(f"formal: {name}: {verdict} [{setup}, {seconds:.0f} s]", flush=True)
 
     print(f"{passed} passed, {failed} failed, {known_failed} known issues")
     return 1 if failed else 0
