@@ -1252,8 +1252,8 @@ priority mask.
 To check that the proof can fail, three faults were planted in copies of the
 RTL outside the repository: an aged head that stays out of the demand class,
 a head age that does not stop at ``AGING_LIMIT``, and a demand round robin
-whose pointer never moves. Each makes the induction fail, on the turn
-invariant or on the age invariant. A bounded run finds a trace from reset in
+whose pointer never moves. Each makes the induction fail, on the hurry bit,
+the age invariant and the turn invariant in that order. A bounded run finds a trace from reset in
 which the first fault issues the aged head without its hurry bit at cycle 67.
 With ``AGING_LIMIT`` set to 8 in a copy of the package, the unchanged RTL
 still passes the proof, and a bounded run of the harness without its

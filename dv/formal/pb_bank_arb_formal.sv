@@ -239,59 +239,68 @@ module pb_bank_arb_formal
     end
   end
 
-  // Fetch and data queues the demand round robin still serves ahead of the tracked queue
-  logic [DEMAND_N-1:0] demand_mask;
-  logic [PEER_W-1:0] peers_ahead;
-  logic tracked_masked;
+  // RTL state that the invariants read
+  localparam int WALK_COUNT_W = $clog2(WALK_QUEUE_DEPTH + 1);
+  localparam int LOW_POSITION = 2 * NUM_CORES;
 
+  logic [     COUNT_W-1:0] low_count    [NUM_CORES];
+  logic [       AGE_W-1:0] low_age      [NUM_CORES];
+  logic                    low_in_flight[NUM_CORES];
+  logic                    low_held     [NUM_CORES];
+  logic [WALK_COUNT_W-1:0] walk_count;
+  logic [    DEMAND_N-1:0] demand_mask;
+
+  for (genvar core = 0; core < NUM_CORES; core++) begin : g_low_state
+    assign low_count[core] = u_arb.g_queue[LOW_POSITION+core].u_queue.count_r;
+    assign low_age[core] = u_arb.g_queue[LOW_POSITION+core].u_queue.age_r;
+    assign low_in_flight[core] = u_arb.g_queue[LOW_POSITION+core].u_queue.u_park.in_flight_r;
+    assign low_held[core] = u_arb.g_queue[LOW_POSITION+core].u_queue.u_park.waiting_r;
+  end
+
+  assign walk_count  = u_arb.u_walk_queue.count_r;
   assign demand_mask = u_arb.u_demand_arb.priority_mask_r;
+
+  // Count the fetch and data queues that the demand round robin still serves ahead of the
+  // tracked queue, all of them once its pointer has passed the tracked queue
+  logic [PEER_W-1:0] peers_ahead;
 
   always_comb begin
     peers_ahead = '0;
-    tracked_masked = 1'b0;
-    for (int position = 0; position < DEMAND_N; position++) begin
-      if (position < DEMAND_PEERS && demand_mask[position]) begin
+    for (int position = 0; position < DEMAND_PEERS; position++) begin
+      if (demand_mask[position]) begin
         peers_ahead = peers_ahead + 1'b1;
       end
-      if (position == DEMAND_PEERS + int'(track_r)) begin
-        tracked_masked = demand_mask[position];
-      end
     end
-    if (!tracked_masked) begin
+    if (!demand_mask[LOW_POSITION+int'(track_r)]) begin
       peers_ahead = PEER_W'(DEMAND_PEERS);
     end
   end
 
   // Invariants that make the property inductive
-  for (genvar core = 0; core < NUM_CORES; core++) begin : g_low_inv
-    always_comb begin
-      if (i_rst_n && started_r) begin
-        if (pb_core_t'(core) == track_r) begin
-          a_count_mirror : assert (u_arb.g_queue[2*NUM_CORES+core].u_queue.count_r == count_r);
-          a_age_mirror : assert (u_arb.g_queue[2*NUM_CORES+core].u_queue.age_r == age_r);
-          a_park_mirror :
-          assert (u_arb.g_queue[2*NUM_CORES+core].u_queue.u_park.in_flight_r == tracked_busy);
-          a_never_held : assert (!u_arb.g_queue[2*NUM_CORES+core].u_queue.u_park.waiting_r);
-        end else begin
-          a_other_idle : assert (u_arb.g_queue[2*NUM_CORES+core].u_queue.count_r == '0);
-        end
-      end
-    end
-  end
-
   always_comb begin
     if (i_rst_n && started_r) begin
-      a_walk_idle : assert (u_arb.u_walk_queue.count_r == '0);
+      a_count_mirror : assert (low_count[track_r] == count_r);
+      a_age_mirror : assert (low_age[track_r] == age_r);
+      a_park_mirror : assert (low_in_flight[track_r] == tracked_busy);
+      a_never_held : assert (!low_held[track_r]);
       a_count_bound : assert (int'(count_r) <= LOW_QUEUE_DEPTH);
       a_busy_queued : assert (!tracked_busy || (count_r != '0));
       a_one_in_flight : assert (!(issue_valid && issue_tracked && fb_valid_r && fb_tracked));
       a_no_foreign : assert (!(issue_valid && issue_foreign) && !(fb_valid_r && fb_foreign));
+      a_walk_idle : assert (walk_count == '0);
       a_mask_shape : assert ((demand_mask & (demand_mask << 1)) == (demand_mask << 1));
-      a_turn_left : assert (!due || int'(passed_r) + int'(pending) + int'(peers_ahead) <=
-          DEMAND_PEERS);
+      a_turn_left :
+      assert (!due || int'(passed_r) + int'(pending) + int'(peers_ahead) <= DEMAND_PEERS);
       a_none_pending : assert (due || !pending);
-      a_count_cleared :
-      assert (due || (issue_valid && issue_tracked && due_r) || (passed_r == '0));
+      a_count_cleared : assert (due || (issue_valid && issue_tracked && due_r) || (passed_r == '0));
+    end
+  end
+
+  for (genvar core = 0; core < NUM_CORES; core++) begin : g_other_idle
+    always_comb begin
+      if (i_rst_n && started_r && (pb_core_t'(core) != track_r)) begin
+        a_other_idle : assert (low_count[core] == '0);
+      end
     end
   end
 
