@@ -1175,10 +1175,14 @@ instead of one tracked entry.
    * - ``pb_bank_arb_aging``
      - A low queue head that has waited ``AGING_LIMIT`` cycles issues in the
        demand class, with its hurry bit, after at most one other issue from
-       each of the eight fetch and data queues
+       each of the eight fetch and data queues. No index update and no low
+       queue op without its hurry bit is picked while a fetch or data queue
+       has a head ready
      - ``pb_bank_arb``, full lanes, no data operation held in A1, feedback
        one cycle after acceptance and never a retry for the tracked queue,
        one low queue active, walker idle, one request kind per queue. The
+       priority is checked on one fetch or data queue chosen by the solver,
+       which is then never retried. The
        issue register holds a pick until no stall holds it, so each issue is
        judged against the wait of the cycle of its pick
      - Unbounded (k-induction, k = 2)
@@ -1228,12 +1232,16 @@ finishes within the time limit. The harness instead keeps its own count of
 the tracked queue's requests and of its head's wait (the specification's
 counter), and records whether the head was due, aged and not in flight, at the
 pick of the op in the issue register. It counts the fetch and data ops
-accepted from picks made while the head was due, and it asserts these
-invariants, which k-induction proves together with the property:
+accepted from picks made while the head was due. For the priority it follows
+one watched fetch or data queue in the same way and records whether that
+queue's head was ready at the pick. It asserts these invariants, which
+k-induction proves together with the property:
 
 * the tracked queue's count, head age and park state equal the harness's
   count, wait and ops in the issue register and in feedback, and the queue is
   never held after a retry
+* the watched queue's count and park state equal the harness's count and its
+  ops in the issue register and in feedback, and the queue is never held
 * the other low queues and the walker queue are empty, and neither the issue
   register nor the feedback holds one of their ops
 * the demand round robin's priority mask is contiguous from its pointer up
@@ -1245,20 +1253,21 @@ invariants, which k-induction proves together with the property:
 
 The queue entries are folded into the one request kind that the harness
 pushes into each queue. This is sound because an entry is read only after a
-push has written it. The invariants name the RTL's tracked queue count, head
-age, park registers, the walker queue's count and the demand arbiter's
-priority mask.
+push has written it. The invariants name the count and park registers of the
+tracked and the watched queue, the tracked queue's head age, the walker
+queue's count and the demand arbiter's priority mask.
 
-To check that the proof can fail, three faults were planted in copies of the
+To check that the proof can fail, four faults were planted in copies of the
 RTL outside the repository: an aged head that stays out of the demand class,
-a head age that does not stop at ``AGING_LIMIT``, and a demand round robin
-whose pointer never moves. Each makes the induction fail, on the hurry bit,
-the age invariant and the turn invariant in that order. A bounded run finds a trace from reset in
-which the first fault issues the aged head without its hurry bit at cycle 67.
+a head age that does not stop at ``AGING_LIMIT``, a demand round robin whose
+pointer never moves, and a low class picked ahead of a ready demand op. Each
+makes the induction fail. A bounded run finds a trace from reset in which the
+first fault issues the aged head without its hurry bit at cycle 67, and one in
+which the fourth fault picks a prefetch ahead of a ready fetch at cycle 3.
 With ``AGING_LIMIT`` set to 8 in a copy of the package, the unchanged RTL
 still passes the proof, and a bounded run of the harness without its
-invariants finds a trace for each fault, at cycles 11, 19 and 28, on the
-hurry bit, the hurry bit and the count of other issues.
+invariants finds a trace for each of the first three faults, at cycles 11, 19
+and 28, on the hurry bit, the hurry bit and the count of other issues.
 
 The aging checker in the unit testbench runs without the proof's limits. It
 allows an aged low head at most one turn of the 13-way demand round robin,

@@ -4,7 +4,8 @@ module pb_bank_arb_formal
   import pb_pkg::*;
   import pb_bank_pkg::*;
 #(
-    parameter int WAIT_CYCLES = 2
+    parameter  int WAIT_CYCLES = 2,
+    localparam int WITNESS_W   = $clog2(2 * NUM_CORES)
 ) (
     input logic                     i_clk,
     input logic                     i_rst_n,
@@ -18,7 +19,9 @@ module pb_bank_arb_formal
     input logic                     i_stall,
     input logic                     i_retry,
     input logic                     i_wake,
-    input pb_core_t                 i_track_core
+    input pb_core_t                 i_track_core,
+    input logic                     i_witness_on,
+    input logic     [WITNESS_W-1:0] i_witness
 );
 
   // Demand round robin: the fetch and data queues of every core, the low queues and the walker.
@@ -29,58 +32,72 @@ module pb_bank_arb_formal
   localparam int COUNT_W = $clog2(LOW_QUEUE_DEPTH + 1);
   localparam int PASS_W = $clog2(DEMAND_PEERS + 2);
   localparam int PEER_W = $clog2(DEMAND_PEERS + 1);
+  localparam int WITNESS_COUNT_W = $clog2(FETCH_QUEUE_DEPTH + DATA_QUEUE_DEPTH + 1);
 
-  logic                           fetch_valid     [NUM_CORES];
-  logic                           fetch_ready     [NUM_CORES];
-  pb_bank_req_t                   fetch_req       [NUM_CORES];
-  logic                           data_valid      [NUM_CORES];
-  logic                           data_ready      [NUM_CORES];
-  pb_bank_req_t                   data_req        [NUM_CORES];
-  pb_line_t                       data_line       [NUM_CORES];
-  logic                           low_valid       [NUM_CORES];
-  logic                           low_ready       [NUM_CORES];
-  pb_bank_req_t                   low_req         [NUM_CORES];
-  pb_line_t                       low_line        [NUM_CORES];
-  pb_lane_room_t                  lane_room       [NUM_CORES] [NUM_LANES];
-  pb_bank_req_t                   index_req;
-  pb_walk_req_t                   walk;
-  pb_fab_snoop_t                  ext_snoop;
-  pb_bk_mshr_req_t                mshr_req;
-  pb_bk_coh_req_t                 coh_req;
-  logic                           walk_ready;
-  logic                           ext_snoop_ready;
-  logic                           mshr_req_take;
-  logic                           coh_req_take;
-  logic                           resv_valid;
-  pb_bk_lane_resv_t               resv;
-  logic                           issue_valid;
-  pb_bk_op_t                      issue;
-  pb_line_t                       issue_line;
-  pb_bank_events_t                events;
+  logic                                   fetch_valid     [NUM_CORES];
+  logic                                   fetch_ready     [NUM_CORES];
+  pb_bank_req_t                           fetch_req       [NUM_CORES];
+  logic                                   data_valid      [NUM_CORES];
+  logic                                   data_ready      [NUM_CORES];
+  pb_bank_req_t                           data_req        [NUM_CORES];
+  pb_line_t                               data_line       [NUM_CORES];
+  logic                                   low_valid       [NUM_CORES];
+  logic                                   low_ready       [NUM_CORES];
+  pb_bank_req_t                           low_req         [NUM_CORES];
+  pb_line_t                               low_line        [NUM_CORES];
+  pb_lane_room_t                          lane_room       [NUM_CORES] [NUM_LANES];
+  pb_bank_req_t                           index_req;
+  pb_walk_req_t                           walk;
+  pb_fab_snoop_t                          ext_snoop;
+  pb_bk_mshr_req_t                        mshr_req;
+  pb_bk_coh_req_t                         coh_req;
+  logic                                   walk_ready;
+  logic                                   ext_snoop_ready;
+  logic                                   mshr_req_take;
+  logic                                   coh_req_take;
+  logic                                   resv_valid;
+  pb_bk_lane_resv_t                       resv;
+  logic                                   issue_valid;
+  pb_bk_op_t                              issue;
+  pb_line_t                               issue_line;
+  pb_bank_events_t                        events;
 
   // Feedback of the op accepted last cycle
-  logic                           started_r;
-  pb_core_t                       track_r;
-  logic                           fb_valid_r;
-  pb_bk_src_t                     fb_src_r;
-  pb_bk_fb_t                      fb;
+  logic                                   started_r;
+  pb_core_t                               track_r;
+  logic                                   fb_valid_r;
+  pb_bk_src_t                             fb_src_r;
+  pb_bk_fb_t                              fb;
 
   // Mirror of the tracked low queue and the wait of its head
-  logic             [COUNT_W-1:0] count_r;
-  logic             [  AGE_W-1:0] age_r;
-  logic                           push;
-  logic                           accepted;
-  logic                           issue_tracked;
-  logic                           issue_passes;
-  logic                           issue_foreign;
-  logic                           fb_tracked;
-  logic                           fb_foreign;
-  logic                           tracked_done;
-  logic                           tracked_busy;
-  logic                           due;
-  logic                           due_r;
-  logic                           pending;
-  logic             [ PASS_W-1:0] passed_r;
+  logic             [        COUNT_W-1:0] count_r;
+  logic             [          AGE_W-1:0] age_r;
+  logic                                   push;
+  logic                                   accepted;
+  logic                                   issue_tracked;
+  logic                                   issue_passes;
+  logic                                   issue_foreign;
+  logic                                   fb_tracked;
+  logic                                   fb_foreign;
+  logic                                   tracked_done;
+  logic                                   tracked_busy;
+  logic                                   due;
+  logic                                   due_r;
+  logic                                   pending;
+  logic             [         PASS_W-1:0] passed_r;
+
+  // Mirror of the witness fetch or data queue
+  logic                                   witness_on_r;
+  logic             [      WITNESS_W-1:0] witness_r;
+  pb_bk_src_t                             witness_src;
+  logic             [WITNESS_COUNT_W-1:0] witness_count_r;
+  logic                                   witness_push;
+  logic                                   witness_done;
+  logic                                   witness_busy;
+  logic                                   issue_witness;
+  logic                                   fb_witness;
+  logic                                   witness_ready;
+  logic                                   witness_ready_r;
 
   // Drive one request kind per queue, with full lanes and a free data slot
   always_comb begin
@@ -109,7 +126,7 @@ module pb_bank_arb_formal
     coh_req = '0;
     fb = '0;
     fb.src = fb_src_r;
-    fb.retry = i_retry && !fb_tracked;
+    fb.retry = i_retry && !fb_tracked && !(witness_on_r && fb_witness);
   end
 
   pb_bank_arb #(
@@ -158,16 +175,19 @@ module pb_bank_arb_formal
       .o_events         (events)
   );
 
-  // Start from a reset and keep the tracked core
+  // Start from a reset and keep the tracked core and the witness
   always_comb begin
     if (!started_r) assume (!i_rst_n);
     if (started_r) assume (i_track_core == track_r);
+    if (started_r) assume ((i_witness_on == witness_on_r) && (i_witness == witness_r));
   end
 
   // Answer every accepted op in the next cycle
   always_ff @(posedge i_clk) begin
     started_r <= 1'b1;
-    track_r   <= i_track_core;
+    track_r <= i_track_core;
+    witness_on_r <= i_witness_on;
+    witness_r <= i_witness;
     if (!i_rst_n) begin
       fb_valid_r <= 1'b0;
       fb_src_r   <= '0;
@@ -239,15 +259,59 @@ module pb_bank_arb_formal
     end
   end
 
+  // Follow the witness queue, which is never retried while it is watched
+  always_comb begin
+    witness_src.kind = (int'(witness_r) < NUM_CORES) ? SRC_FETCH : SRC_DATA;
+    witness_src.core = pb_core_t'(int'(witness_r) % NUM_CORES);
+    if (int'(witness_r) < NUM_CORES) begin
+      witness_push = i_rst_n && fetch_valid[witness_src.core] && fetch_ready[witness_src.core];
+    end else begin
+      witness_push = i_rst_n && data_valid[witness_src.core] && data_ready[witness_src.core];
+    end
+  end
+
+  assign issue_witness = (issue.src == witness_src);
+  assign fb_witness = (fb_src_r == witness_src);
+  assign witness_done = fb_valid_r && !fb.retry && fb_witness;
+  assign witness_busy = (issue_valid && issue_witness) || (fb_valid_r && fb_witness);
+  // A slot op in the issue register keeps every demand op out of the next pick
+  assign witness_ready = witness_on_r && (witness_count_r != '0) && !witness_busy &&
+      !(issue_valid && issue.data_slot);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      witness_count_r <= '0;
+      witness_ready_r <= 1'b0;
+    end else begin
+      witness_count_r <= witness_count_r + WITNESS_COUNT_W'(witness_push) -
+          WITNESS_COUNT_W'(witness_done);
+      if (!(issue_valid && i_stall)) begin
+        witness_ready_r <= witness_ready;
+      end
+    end
+  end
+
+  // Demand goes ahead of the low and index classes
+  always_comb begin
+    if (i_rst_n) begin
+      a_demand_first :
+      assert (!(issue_valid && witness_ready_r && ((issue.src.kind == SRC_INDEX) ||
+          ((issue.src.kind == SRC_LOW) && !issue.hurry))));
+    end
+  end
+
   // RTL state that the invariants read
   localparam int WALK_COUNT_W = $clog2(WALK_QUEUE_DEPTH + 1);
   localparam int LOW_POSITION = 2 * NUM_CORES;
 
-  logic [     COUNT_W-1:0] low_count    [NUM_CORES];
-  logic [       AGE_W-1:0] low_age      [NUM_CORES];
-  logic                    low_in_flight[NUM_CORES];
-  logic                    low_held     [NUM_CORES];
+  logic [     COUNT_W-1:0] low_count       [   NUM_CORES];
+  logic [       AGE_W-1:0] low_age         [   NUM_CORES];
+  logic                    low_in_flight   [   NUM_CORES];
+  logic                    low_held        [   NUM_CORES];
   logic [WALK_COUNT_W-1:0] walk_count;
+  int                      demand_count    [DEMAND_PEERS];
+  logic                    demand_in_flight[DEMAND_PEERS];
+  logic                    demand_held     [DEMAND_PEERS];
   logic [    DEMAND_N-1:0] demand_mask;
 
   for (genvar core = 0; core < NUM_CORES; core++) begin : g_low_state
@@ -255,6 +319,12 @@ module pb_bank_arb_formal
     assign low_age[core] = u_arb.g_queue[LOW_POSITION+core].u_queue.age_r;
     assign low_in_flight[core] = u_arb.g_queue[LOW_POSITION+core].u_queue.u_park.in_flight_r;
     assign low_held[core] = u_arb.g_queue[LOW_POSITION+core].u_queue.u_park.waiting_r;
+  end
+
+  for (genvar queue = 0; queue < DEMAND_PEERS; queue++) begin : g_demand_state
+    assign demand_count[queue] = int'(u_arb.g_queue[queue].u_queue.count_r);
+    assign demand_in_flight[queue] = u_arb.g_queue[queue].u_queue.u_park.in_flight_r;
+    assign demand_held[queue] = u_arb.g_queue[queue].u_queue.u_park.waiting_r;
   end
 
   assign walk_count  = u_arb.u_walk_queue.count_r;
@@ -293,6 +363,14 @@ module pb_bank_arb_formal
       assert (!due || int'(passed_r) + int'(pending) + int'(peers_ahead) <= DEMAND_PEERS);
       a_none_pending : assert (due || !pending);
       a_count_cleared : assert (due || (issue_valid && issue_tracked && due_r) || (passed_r == '0));
+      a_witness_count : assert (demand_count[witness_r] == int'(witness_count_r));
+      a_witness_park : assert (demand_in_flight[witness_r] == witness_busy);
+      a_witness_held : assert (!witness_on_r || !demand_held[witness_r]);
+      a_witness_bound :
+      assert (int'(witness_count_r) <= ((witness_src.kind == SRC_FETCH) ?
+          FETCH_QUEUE_DEPTH : DATA_QUEUE_DEPTH));
+      a_witness_queued : assert (!witness_busy || (witness_count_r != '0));
+      a_witness_once : assert (!(issue_valid && issue_witness && fb_valid_r && fb_witness));
     end
   end
 
