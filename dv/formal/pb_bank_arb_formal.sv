@@ -86,7 +86,7 @@ module pb_bank_arb_formal
   logic                                   pending;
   logic             [         PASS_W-1:0] passed_r;
 
-  // Mirror of the witness fetch or data queue
+  // Mirror of the watched fetch or data queue, the witness
   logic                                   witness_on_r;
   logic             [      WITNESS_W-1:0] witness_r;
   pb_bk_src_t                             witness_src;
