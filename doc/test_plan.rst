@@ -1186,7 +1186,7 @@ instead of one tracked entry.
        issue register holds a pick until no stall holds it, so each issue is
        judged against the wait of the cycle of its pick
      - Unbounded (k-induction, k = 2)
-     - 25 s, see below
+     - 31 s, see below
      - ``tb_pb_bank_arb``
    * - ``pb_mshr_waiters``
      - Every waiter given to an MSHR entry (a merge, or a first requester
@@ -1221,7 +1221,7 @@ Run times are those of the ``make formal`` of the last ``.ci/run``, with
 every proof started at once on eight cores: the FIFO, victim, SVB, MSHR,
 owner and lane proofs passed in 1, 42, 44, 50, 51 and 66 s. The aging proof's
 time is from a later ``make formal FORMAL_JOBS=4`` on a machine shared at a
-load of 35 to 57. The SVB proof is bounded because the reachability
+load of about 47, where every proof passed and the target took 334 s. The SVB proof is bounded because the reachability
 engine does not close on 32 entries within the time limit. Fourteen cycles
 cover an allocation, a prefetch's two data beats, a hit or a claim, a kill and
 a replacement of the same entry.
