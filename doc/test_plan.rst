@@ -936,9 +936,10 @@ in ``dv/top/tests.txt``.
        hit)
    * - Loaded latency
      - 99th-percentile demand fetch hit latency at most 20 cycles
-     - Four cores fetching and streaming at full rate with data traffic. Each
-       demand fetch answered without a fabric read is timed from request to
-       first beat after warm-up, and the 99th percentile is reported
+     - Four cores fetching and streaming at full rate with data traffic
+       through the whole window. Each demand fetch requested in the window
+       and answered without a fabric read is timed from request to first
+       beat, and the 99th percentile is reported
      - ``tc_loaded_latency``
    * - Coverage
      - SVB serves at least 80% of opportunity misses, discards under 30% of
@@ -958,7 +959,18 @@ Each of these tests prints its figures on lines that begin with ``FIGURE``.
 The workload tests replay every line of their traces within the runner's
 time limit, in about two minutes each in the second simulator.
 
-``tc_loaded_latency`` also prints what its figure is measured against. A
+``tc_loaded_latency`` runs a 5000-cycle warm-up and then a 25000-cycle
+window. Every core replays the call-graph trace ``callgraph_s1`` with no
+think time and, in every cycle that has room for it, starts a data operation
+with probability 0.3 on a pool of 64 lines. Each core is given 20 passes of
+the trace and 20,000 data operations, more than the 30,000 cycles can take,
+and the test fails if any core runs out of either before the window ends.
+Only demand fetches requested inside the window are timed. The test used to
+give each core four passes and 4,000 operations, so its data traffic stopped
+10,815 cycles into the window and the rest of the window carried fetch and
+streaming traffic alone.
+
+The test also prints what its figure is measured against. A
 passive monitor on each bank (``dv/top/pb_l2_bank_monitor.sv``) watches the
 bank's fetch queue inputs, the arbiter's queue heads, candidates, issued
 operation and T2 feedback, the lane pushes and the lane outputs. The test

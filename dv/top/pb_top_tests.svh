@@ -13,6 +13,9 @@ class pb_top_tests;
   localparam int L2_HIT_TARGET = 14;
   localparam int SVB_HIT_TARGET = 4;
   localparam int LOADED_P99_TARGET = 20;
+  // Loaded latency traffic, more than 30000 cycles can take at a data rate of 300 in 1000
+  localparam int LOADED_PASSES = 20;
+  localparam int LOADED_DATA_OPS = 20000;
   localparam int DEMAND_BOUND = 1000;
 
   pb_top_env env;
@@ -1195,6 +1198,7 @@ class pb_top_tests;
     pb_line_addr_t pool[$];
     int hits[$];
     longint warm;
+    longint close;
     boot();
     if (!pb_top_read_trace(TRACE_FILE, trace) || trace.size() == 0) begin
       fail($sformatf("cannot read the trace %s", TRACE_FILE));
@@ -1204,21 +1208,35 @@ class pb_top_tests;
     env.ref_model.streams.loaded();
     cfg.fetch_think_max = 0;
     for (int i = 0; i < 64; i++) pool.push_back(pb_top_addr(data_base, i));
+
+    // Start more fetches and data operations than the window can take
     foreach (env.cores[core]) begin
-      env.cores[core].start_trace(trace, 4 * trace.size());
-      env.cores[core].start_data(pool, 4000, 300);
+      env.cores[core].start_trace(trace, LOADED_PASSES * trace.size());
+      env.cores[core].start_data(pool, LOADED_DATA_OPS, 300);
     end
     warm = env.cycle + 5000;
     run_for(5000);
     bank_stats().open(env.cycle);
     run_for(25000);
-    bank_stats().close(env.cycle);
+    close = env.cycle;
+    bank_stats().close(close);
+
+    // Check that the load lasted the whole window
+    foreach (env.cores[core]) begin
+      $display("[test] core %0d at the window's end: %0d fetches and %0d data operations still to come",
+               core, env.cores[core].trace_left, env.cores[core].data_left);
+      if (env.cores[core].trace_left <= 0 || env.cores[core].data_left <= 0)
+        fail($sformatf("core %0d ran out of traffic before the window ended", core));
+    end
     drain(1000000);
+
+    // Take the demand fetch hits requested inside the window
     foreach (env.cores[core]) begin
       foreach (env.cores[core].latencies[i]) begin
         if (env.cores[core].latencies[i].next_line || env.cores[core].latencies[i].fabric_read)
           continue;
-        if (env.cores[core].latencies[i].t0 < warm) continue;
+        if (env.cores[core].latencies[i].t0 < warm || env.cores[core].latencies[i].t0 >= close)
+          continue;
         hits.push_back(env.cores[core].latencies[i].latency);
       end
     end
@@ -1233,7 +1251,7 @@ class pb_top_tests;
           hits.size(), hits[hits.size()/2], p99, hits[$], LOADED_P99_TARGET);
       $display("FIGURE loaded_p99_first_beat %0d cycles target %0d", p99, LOADED_P99_TARGET);
       report_bank_load();
-      report_fetch_split(warm, p99);
+      report_fetch_split(warm, close, p99);
       if (p99 > LOADED_P99_TARGET)
         fail($sformatf("99th percentile demand fetch hit latency %0d cycles", p99));
     end
@@ -1262,7 +1280,7 @@ class pb_top_tests;
   endfunction
 
   // Split the demand fetch hits at or above the p99 by where they waited
-  function void report_fetch_split(longint warm, int p99);
+  function void report_fetch_split(longint warm, longint close, int p99);
     pb_top_bank_stats stats;
     int tail;
     int unmatched;
@@ -1298,7 +1316,7 @@ class pb_top_tests;
         longint t_first;
         int index;
         record = env.cores[core].latencies[i];
-        if (record.next_line || record.fabric_read || record.t0 < warm) continue;
+        if (record.next_line || record.fabric_read || record.t0 < warm || record.t0 >= close) continue;
         t_first = record.t0 + longint'(record.latency);
         index = stats.find(core, record.addr, record.t0, t_first);
         latencies.push_back(record.latency);
