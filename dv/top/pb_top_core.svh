@@ -6,6 +6,8 @@ class pb_top_core;
   localparam int IDS = 32;
   localparam int NEXT_LINES = 2;
   localparam int FETCH_QUEUE_MAX = 8;
+  // Lines the stream engine's filter keeps, from Interface rather than the RTL package
+  localparam int RECENT_FETCHES = 16;
 
   typedef struct {
     pb_line_addr_t addr;
@@ -879,7 +881,7 @@ class pb_top_core;
         fetch_credits--;
         fetches_sent++;
         recent_fetches.push_back(ask.addr);
-        if (recent_fetches.size() > pb_stream_pkg::RECENT_FETCHES) void'(recent_fetches.pop_front());
+        if (recent_fetches.size() > RECENT_FETCHES) void'(recent_fetches.pop_front());
         if (first_fetch_sent < 0) first_fetch_sent = now + 1;
       end
     end
