@@ -429,8 +429,10 @@ been settled and are listed in *Known issues*.
        demand MSHR from being offered.
      - Low
      - A ready demand MSHR replaces a non-demand offer that was not taken.
-     - None yet
-     - Open
+     - ``tc_demand_offer_first`` (top)
+     - Open. ``tc_demand_offer_first`` passes in the second simulator. It
+       sees only the pins, so it cannot show that a prefetch offer waited
+       for lane room when a demand fill came, and the finding stands
    * - RV-5
      - The documents read as if A picked nothing whenever I is full, and leave
        out the operation held in T1 from the row select.
@@ -454,23 +456,29 @@ been settled and are listed in *Known issues*.
      - Low
      - Remove a line from the filter when an InvalidateI for it enters the
        ordered queue.
-     - None yet
-     - Open
+     - ``tc_filter_invalidated_line`` (top)
+     - Open. ``tc_filter_invalidated_line`` fails in the second simulator:
+       the stream skips the line and its fetch is not streamed. *Interface*,
+       section Streams, as written allows the skip, so the fix changes it
    * - RV-8
      - A stream probes a line before the core looks it up, waits for an SVB
        entry, and allocates the line after the core has fetched it.
      - Low
      - Compare each lookup with the waiting allocation and withdraw a match.
-     - None yet
-     - Open
+     - ``tc_stream_wait_lookup`` (top)
+     - Open. ``tc_stream_wait_lookup`` fails in the second simulator: the
+       waiting stream allocates the line 3,356 cycles after the core asked
+       for it
    * - RV-9
      - *Interface* and *Microarchitecture* word the skip rule differently
        (what "counts as used" means, repeated lookups, pending and claimed
        entries, and the reset of the filter).
      - Low
      - One wording in *Interface*, with the counters named.
-     - None yet
-     - Open
+     - ``tc_skip_rule`` (top), on the cases that *Interface* settles
+     - Open. ``tc_skip_rule`` passes in the second simulator. Repeated
+       lookups of one line, claimed entries and the reset of the filter are
+       not settled by *Interface* and are not tested
 
 Rules that complete the review
 ------------------------------

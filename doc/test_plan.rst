@@ -676,6 +676,44 @@ under measured targets, and DR-14 by that test and ``tc_index_drop``.
        cycles from the eighth read to the first CompAck at the pins plus at
        most 24. A ninth miss reads the fabric only after a CompAck
      - Passes
+   * - ``tc_skip_rule``
+     - top
+     - RV-9. The skip rule of *Interface*, section Streams, judged on the SVB
+       allocations of core 0. Sequences are logged through retire reports
+       driven at the pins. A line asked for by a next-line fetch and followed
+       by 14 other fetches and the head is the 16th newest and is skipped,
+       and with 15 other fetches it is the 17th and is prefetched. A
+       skipped entry counts as used, also with a clear hit bit, so the stream
+       keeps four blocks ahead. An issued entry with a clear hit bit pauses
+       the stream until its block is fetched. A line pending in the SVB for
+       one stream is skipped by another. No allocation in the test is for a
+       line among the core's last 16 fetches
+     - Passes in the second simulator
+   * - ``tc_filter_invalidated_line``
+     - top
+     - RV-7. Core 0 fetches a line, core 1 writes it and writes it back, and
+       a stream from the head of its sequence then reaches it while it is
+       among core 0's recent fetches. The line is expected to be prefetched
+       and streamed, as the fix of RV-7 proposes, although *Interface* as
+       written lets the stream skip it
+     - Fails, RV-7 stands. Known issue
+   * - ``tc_stream_wait_lookup``
+     - top
+     - RV-8. Eight streams leave 32 prefetches from memory pending for 6,000
+       cycles, so that a ninth stream finds no free SVB entry and waits. Core
+       0 asks for that stream's next line meanwhile, and the line must not be
+       allocated once the entries are filled
+     - Fails, RV-8 stands. Known issue
+   * - ``tc_demand_offer_first``
+     - top
+     - RV-4. Core 0 streams four sequences in bursts of SVB hits, two of them
+       in one bank with every third line read from memory, while core 1's
+       demand fetches miss in that bank. Each demand fill must reach core 1
+       within six cycles of its latency on an idle bank, and at least one
+       must arrive while core 0's prefetch lane intake is saturated, or the
+       case was not reached
+     - Passes in the second simulator, without showing that a prefetch
+       offer waited for lane room
    * - ``tc_tag_errors``
      - bank
      - Single and double-bit tag errors, records and interrupt

@@ -158,6 +158,7 @@ class pb_top_tests;
   `include "pb_top_error_tests.svh"
   `include "pb_top_snoop_tests.svh"
   `include "pb_top_review_tests.svh"
+  `include "pb_top_rv_tests.svh"
 
   // Dispatch on the test name
   task run();
@@ -204,6 +205,7 @@ class pb_top_tests;
         else if (error_test(name)) run_error_test();
         else if (snoop_test(name)) run_snoop_test();
         else if (review_test(name)) run_review_test();
+        else if (rv_test(name)) run_rv_test();
         else fail($sformatf("no test named %s", name));
       end
     endcase
