@@ -430,9 +430,10 @@ been settled and are listed in *Known issues*.
      - Low
      - A ready demand MSHR replaces a non-demand offer that was not taken.
      - ``tc_demand_offer_first`` (top)
-     - Open. ``tc_demand_offer_first`` passes in the second simulator. It
-       sees only the pins, so it cannot show that a prefetch offer waited
-       for lane room when a demand fill came, and the finding stands
+     - Open. ``tc_demand_offer_first`` passes in both simulators, with no
+       demand fill more than one cycle later than on an idle bank. It sees
+       only the pins, so it cannot show that a prefetch offer waited for
+       lane room when a demand fill came, and the finding stands
    * - RV-5
      - The documents read as if A picked nothing whenever I is full, and leave
        out the operation held in T1 from the row select.
@@ -457,8 +458,8 @@ been settled and are listed in *Known issues*.
      - Remove a line from the filter when an InvalidateI for it enters the
        ordered queue.
      - ``tc_filter_invalidated_line`` (top)
-     - Open. ``tc_filter_invalidated_line`` fails in the second simulator:
-       the stream skips the line and its fetch is not streamed. *Interface*,
+     - Open. ``tc_filter_invalidated_line`` fails in both simulators: the
+       stream skips the line and its fetch is not streamed. *Interface*,
        section Streams, as written allows the skip, so the fix changes it
    * - RV-8
      - A stream probes a line before the core looks it up, waits for an SVB
@@ -466,9 +467,9 @@ been settled and are listed in *Known issues*.
      - Low
      - Compare each lookup with the waiting allocation and withdraw a match.
      - ``tc_stream_wait_lookup`` (top)
-     - Open. ``tc_stream_wait_lookup`` fails in the second simulator: the
-       waiting stream allocates the line 3,356 cycles after the core asked
-       for it
+     - Open. ``tc_stream_wait_lookup`` fails in both simulators: the
+       waiting stream allocates the line more than 3,000 cycles after the
+       core asked for it
    * - RV-9
      - *Interface* and *Microarchitecture* word the skip rule differently
        (what "counts as used" means, repeated lookups, pending and claimed
@@ -476,7 +477,7 @@ been settled and are listed in *Known issues*.
      - Low
      - One wording in *Interface*, with the counters named.
      - ``tc_skip_rule`` (top), on the cases that *Interface* settles
-     - Open. ``tc_skip_rule`` passes in the second simulator. Repeated
+     - Open. ``tc_skip_rule`` passes in both simulators. Repeated
        lookups of one line, claimed entries and the reset of the filter are
        not settled by *Interface* and are not tested
 

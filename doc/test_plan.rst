@@ -688,7 +688,7 @@ under measured targets, and DR-14 by that test and ``tc_index_drop``.
        the stream until its block is fetched. A line pending in the SVB for
        one stream is skipped by another. No allocation in the test is for a
        line among the core's last 16 fetches
-     - Passes in the second simulator
+     - Passes
    * - ``tc_filter_invalidated_line``
      - top
      - RV-7. Core 0 fetches a line, core 1 writes it and writes it back, and
@@ -696,14 +696,16 @@ under measured targets, and DR-14 by that test and ``tc_index_drop``.
        among core 0's recent fetches. The line is expected to be prefetched
        and streamed, as the fix of RV-7 proposes, although *Interface* as
        written lets the stream skip it
-     - Fails, RV-7 stands. Known issue
+     - Fails in both simulators, RV-7 stands. Known issue
    * - ``tc_stream_wait_lookup``
      - top
      - RV-8. Eight streams leave 32 prefetches from memory pending for 6,000
        cycles, so that a ninth stream finds no free SVB entry and waits. Core
        0 asks for that stream's next line meanwhile, and the line must not be
-       allocated once the entries are filled
-     - Fails, RV-8 stands. Known issue
+       allocated once the entries are filled. The stream model takes an SVB
+       entry as free whenever a stream issues, so the test does not judge
+       the blocks it predicts
+     - Fails in both simulators, RV-8 stands. Known issue
    * - ``tc_demand_offer_first``
      - top
      - RV-4. Core 0 streams four sequences in bursts of SVB hits, two of them
@@ -712,8 +714,7 @@ under measured targets, and DR-14 by that test and ``tc_index_drop``.
        within six cycles of its latency on an idle bank, and at least one
        must arrive while core 0's prefetch lane intake is saturated, or the
        case was not reached
-     - Passes in the second simulator, without showing that a prefetch
-       offer waited for lane room
+     - Passes, without showing that a prefetch offer waited for lane room
    * - ``tc_tag_errors``
      - bank
      - Single and double-bit tag errors, records and interrupt
