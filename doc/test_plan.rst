@@ -676,6 +676,45 @@ under measured targets, and DR-14 by that test and ``tc_index_drop``.
        cycles from the eighth read to the first CompAck at the pins plus at
        most 24. A ninth miss reads the fabric only after a CompAck
      - Passes
+   * - ``tc_skip_rule``
+     - top
+     - RV-9. The skip rule of *Interface*, section Streams, judged on the SVB
+       allocations of core 0. Sequences are logged through retire reports
+       driven at the pins. A line asked for by a next-line fetch and followed
+       by 14 other fetches and the head is the 16th newest and is skipped,
+       and with 15 other fetches it is the 17th and is prefetched. A
+       skipped entry counts as used, also with a clear hit bit, so the stream
+       keeps four blocks ahead. An issued entry with a clear hit bit pauses
+       the stream until its block is fetched. A line pending in the SVB for
+       one stream is skipped by another. No allocation in the test is for a
+       line among the core's last 16 fetches
+     - Passes
+   * - ``tc_filter_invalidated_line``
+     - top
+     - RV-7. Core 0 fetches a line, core 1 writes it and writes it back, and
+       a stream from the head of its sequence then reaches it while it is
+       among core 0's recent fetches. The line is expected to be prefetched
+       and streamed, as the fix of RV-7 proposes, although *Interface* as
+       written lets the stream skip it
+     - Fails in both simulators, RV-7 stands. Known issue
+   * - ``tc_stream_wait_lookup``
+     - top
+     - RV-8. Eight streams leave 32 prefetches from memory pending for 6,000
+       cycles, so that a ninth stream finds no free SVB entry and waits. Core
+       0 asks for that stream's next line meanwhile, and the line must not be
+       allocated once the entries are filled. The stream model takes an SVB
+       entry as free whenever a stream issues, so the test does not judge
+       the blocks it predicts
+     - Fails in both simulators, RV-8 stands. Known issue
+   * - ``tc_demand_offer_first``
+     - top
+     - RV-4. Core 0 streams four sequences in bursts of SVB hits, two of them
+       in one bank with every third line read from memory, while core 1's
+       demand fetches miss in that bank. Each demand fill must reach core 1
+       within six cycles of its latency on an idle bank, and at least one
+       must arrive while core 0's prefetch lane intake is saturated, or the
+       case was not reached
+     - Passes, without showing that a prefetch offer waited for lane room
    * - ``tc_tag_errors``
      - bank
      - Single and double-bit tag errors, records and interrupt
@@ -936,9 +975,10 @@ in ``dv/top/tests.txt``.
        hit)
    * - Loaded latency
      - 99th-percentile demand fetch hit latency at most 20 cycles
-     - Four cores fetching and streaming at full rate with data traffic. Each
-       demand fetch answered without a fabric read is timed from request to
-       first beat after warm-up, and the 99th percentile is reported
+     - Four cores fetching and streaming at full rate with data traffic
+       through the whole window. Each demand fetch requested in the window
+       and answered without a fabric read is timed from request to first
+       beat, and the 99th percentile is reported
      - ``tc_loaded_latency``
    * - Coverage
      - SVB serves at least 80% of opportunity misses, discards under 30% of
@@ -958,7 +998,18 @@ Each of these tests prints its figures on lines that begin with ``FIGURE``.
 The workload tests replay every line of their traces within the runner's
 time limit, in about two minutes each in the second simulator.
 
-``tc_loaded_latency`` also prints what its figure is measured against. A
+``tc_loaded_latency`` runs a 5000-cycle warm-up and then a 25000-cycle
+window. Every core replays the call-graph trace ``callgraph_s1`` with no
+think time and, in every cycle that has room for it, starts a data operation
+with probability 0.3 on a pool of 64 lines. Each core is given 20 passes of
+the trace and 20,000 data operations, more than the 30,000 cycles can take,
+and the test fails if any core runs out of either before the window ends.
+Only demand fetches requested inside the window are timed. The test used to
+give each core four passes and 4,000 operations, so its data traffic stopped
+10,815 cycles into the window and the rest of the window carried fetch and
+streaming traffic alone.
+
+The test also prints what its figure is measured against. A
 passive monitor on each bank (``dv/top/pb_l2_bank_monitor.sv``) watches the
 bank's fetch queue inputs, the arbiter's queue heads, candidates, issued
 operation and T2 feedback, the lane pushes and the lane outputs. The test
