@@ -125,6 +125,13 @@ module pb_mshr
   logic alloc_prefetch;
   logic alloc_maint;
   entry_vec_t taken;
+  entry_vec_t spare;
+  entry_vec_t spare_rest;
+  logic spare_first_valid_r;
+  logic spare_second_valid_r;
+  pb_mshr_t spare_first_r;
+  pb_mshr_t spare_second_r;
+  logic spare_first_lost;
 
   // Requests into the arbiter
   entry_vec_t req_ready;
@@ -316,6 +323,31 @@ module pb_mshr
     end
   end
 
+  // Register the two lowest entries that are neither live nor being
+  // allocated, for the next decision. An entry live now stays taken next
+  // cycle unless it frees, so both are free then, and the allocation made in
+  // T3 next cycle takes at most one of them. An entry freed this cycle shows
+  // as free a cycle late.
+  assign spare = ~taken;
+  assign spare_rest = spare & (spare - 1'b1);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      spare_first_valid_r  <= 1'b1;
+      spare_second_valid_r <= 1'b1;
+      spare_first_r        <= pb_mshr_t'(0);
+      spare_second_r       <= pb_mshr_t'(1);
+    end else begin
+      spare_first_valid_r  <= |spare;
+      spare_second_valid_r <= |spare_rest;
+      spare_first_r        <= first_entry(spare);
+      spare_second_r       <= first_entry(spare_rest);
+    end
+  end
+
+  // Pass over the first spare entry when T3 allocates it now
+  assign spare_first_lost = i_alloc_valid && (i_alloc.idx == spare_first_r);
+
   // Answer the lookup. A writeback match names its own entry, because an
   // external snoop needs that entry's writeback ID.
   always_comb begin
@@ -334,8 +366,8 @@ module pb_mshr
         o_look.ack_ways[entry_way[entry]] = 1'b1;
       end
     end
-    o_look.free = !(&taken);
-    o_look.free_idx = first_entry(~taken);
+    o_look.free = (spare_first_valid_r && !spare_first_lost) || spare_second_valid_r;
+    o_look.free_idx = (spare_first_valid_r && !spare_first_lost) ? spare_first_r : spare_second_r;
     o_look.prefetch_ok = prefetch_room_r[alloc_prefetch];
     o_look.maint_ok = maint_room_r[alloc_maint];
     o_look.ack_wait = |(ack_match & ~skip);
@@ -598,6 +630,18 @@ module pb_mshr
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
       i_alloc_valid |-> !entry_valid[i_alloc.idx])
   else $error("pb_mshr: allocation of live entry %0d", i_alloc.idx);
+
+  // The free entry chosen a cycle ahead is neither live nor allocated in T3
+  a_free_choice :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+      o_look.free |-> !entry_valid[o_look.free_idx] && !alloc_sel[o_look.free_idx])
+  else $error("pb_mshr: free entry %0d offered while taken", o_look.free_idx);
+
+  // No free entry is missed except one freed in the cycle before
+  a_free_found :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+      !o_look.free |-> &($past(taken) | alloc_sel))
+  else $error("pb_mshr: no free entry offered while one was free");
 
   a_prefetch_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)

@@ -126,6 +126,9 @@ module tb_pb_mshr;
   pb_line_t check_fill_line;
   bit fab_shown;
   int cycle;
+
+  // Cycle in which the model freed each entry, which the lookup offers a cycle later
+  int freed_cycle[ENTRIES] = '{default: -8};
   int errors;
   bit traffic_on;
   bit [ENTRIES-1:0] prev_asking;
@@ -422,7 +425,7 @@ module tb_pb_mshr;
       if (model[entry].valid && model[entry].reserve && model[entry].set == set) begin
         ways[model[entry].way] = 1'b1;
       end
-      if (!model[entry].valid) free_count++;
+      if (!model[entry].valid && freed_cycle[entry] + 1 < cycle) free_count++;
     end
     can_merge = on_read && !on_wb && model[read_entry].fill && !model[read_entry].fill_done &&
         (model[read_entry].kind inside {MK_DEMAND, MK_PREFETCH}) &&
@@ -917,6 +920,7 @@ module tb_pb_mshr;
       if (model[entry].valid && !model[entry].read_live && !model[entry].wb_live &&
           !model[entry].ack_pending) begin
         model[entry].valid = 1'b0;
+        freed_cycle[entry] = cycle;
       end
       if (prior[entry].valid && ((prior[entry].read_live && !model[entry].read_live) ||
                                   (prior[entry].wb_live && !model[entry].wb_live) ||
