@@ -272,6 +272,7 @@ module pb_tag_decide
     pb_snoop_kind_e snoop_kind;
     logic snoop_room;
     logic miss_alloc;
+    logic alloc_blocked;
     pb_bk_mshr_kind_e miss_kind;
     pb_fab_req_op_e miss_op;
     pb_tag_entry_t new_entry;
@@ -287,6 +288,7 @@ module pb_tag_decide
     inv_i = '0;
     snoop_kind = SNP_INVALIDATE_D;
     miss_alloc = 1'b0;
+    alloc_blocked = 1'b0;
     miss_kind = MK_DEMAND;
     miss_op = FREQ_READ_SHARED;
     new_entry = entry;
@@ -367,9 +369,13 @@ module pb_tag_decide
       o_mshr_alloc.fill = 1'b1;
       o_mshr_alloc.reserve = 1'b1;
       o_mshr_alloc.has_waiter = 1'b1;
-      if (!i_mshr.free || (miss_kind == MK_PREFETCH && !i_mshr.prefetch_ok)) begin
+      // The victim's changes are made even when no entry is free, because the
+      // retry then drops them. That keeps the free entry off the row.
+      alloc_blocked = !i_mshr.free || (miss_kind == MK_PREFETCH && !i_mshr.prefetch_ok);
+      if (alloc_blocked) begin
         retry = 1'b1;
-      end else if (o_mshr_alloc.answer && !i_victim_valid) begin
+      end
+      if (o_mshr_alloc.answer && !i_victim_valid) begin
         retry = 1'b1;
       end else begin
         o_mshr_alloc_valid = 1'b1;
@@ -401,7 +407,7 @@ module pb_tag_decide
             o_dcmd.wb.addr = victim_addr;
             o_row[i_victim_way] = pb_bk_cleared(victim.rrip);
             o_events.writeback = (victim.state == TS_M);
-            retry = !i_wb_ok;
+            retry = alloc_blocked || !i_wb_ok;
           end
         end
       end
@@ -474,9 +480,9 @@ module pb_tag_decide
     // Count the access of a core request
     o_events.access = pb_bk_is_core_op(i_op.op) && !i_op.replay;
 
-    // Undo everything but the row of a retried op, which comes back later
+    // Undo everything of a retried op, which comes back later. Its row is
+    // put back in T3, which keeps the retry off the row.
     if (retry) begin
-      o_row = i_row;
       o_mshr_alloc_valid = 1'b0;
       o_mshr_merge_valid = 1'b0;
       o_wb_done_valid = 1'b0;

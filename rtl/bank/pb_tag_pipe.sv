@@ -84,6 +84,9 @@ module pb_tag_pipe
   logic t3_write_r;
   pb_set_t t3_set_r;
   pb_tag_row_t t3_row_r;
+  pb_tag_row_t t3_old_row_r;
+  logic t3_retry_r;
+  pb_tag_row_t t3_row;
   logic t3_fixed_r;
   pb_line_t t3_line_r;
   logic t3_lane_push_valid_r;
@@ -154,6 +157,16 @@ module pb_tag_pipe
   pb_way_t redo_victim_way;
   logic [RRIP_W-1:0] redo_victim_rrip[NUM_WAYS];
   logic interlock;
+  logic stall_r;
+  logic stall_nxt;
+  logic redo_nxt;
+  logic interlock_nxt;
+  logic touch_nxt;
+  logic t1_next_valid;
+  pb_bk_op_e t1_next_op;
+  logic t2_next_valid;
+  pb_bk_op_e t2_next_op;
+  pb_set_t t2_next_set;
   logic decide;
   pb_way_mask_t fixed_hit;
   pb_tag_row_t t2_row_eff;
@@ -199,16 +212,42 @@ module pb_tag_pipe
   // Stall A1 and T1 for a tag error in T2, a same-set op in T2, or a same-set op in
   // T3 that changes an MSHR or tracker. The decision of T2 reaches the MSHRs,
   // trackers and queues from T3, so a lookup in T1 sees it only once that op
-  // has left T3.
+  // has left T3. The stall drives the arbiter and the RAM's address
+  // registers, so it is found a cycle ahead from the ops that will be in T1,
+  // T2 and T3, and registered.
   assign redo = t2_valid_r && t2_redo_r;
   assign ecc_fix = redo && t2_single_r;
-  assign interlock = t1_valid_r && !pb_bk_tagless(
-      t1_op_r.op
-  ) && ((t2_valid_r && !pb_bk_tagless(
-      t2_op_r.op
-  ) && (t1_op_r.set == t2_op_r.set)) || (t3_touch_r && (t1_op_r.set == t3_set_r)));
-  assign o_stall = redo || interlock;
+  assign interlock = stall_r && !redo;
+  assign o_stall = stall_r;
   assign o_slot_busy = a1_valid_r && a1_op_r.data_slot;
+
+  // Find the ops of the next cycle
+  assign t1_next_valid = o_stall ? t1_valid_r : a1_valid_r;
+  assign t1_next_op = o_stall ? t1_op_r.op : a1_op_r.op;
+  assign t2_next_valid = redo || (t1_valid_r && !interlock);
+  assign t2_next_op = redo ? t2_op_r.op : t1_op_r.op;
+  assign t2_next_set = redo ? t2_op_r.set : t1_op_r.set;
+  assign touch_nxt = decide && !pb_bk_tagless(
+      t2_op_r.op
+  ) && (dec_mshr_alloc_valid || dec_mshr_merge_valid || dec_wb_done_valid || dec_trk_alloc_valid
+        || (dec_fb_valid && !dec_fb.retry && (dec_fb.src.kind inside {SRC_MSHR, SRC_COH})));
+
+  // Stall the next cycle on its own tag error or interlock
+  assign redo_nxt = !redo && t1_valid_r && !interlock && ((t1_single | t1_double) != '0);
+  assign interlock_nxt = t1_next_valid && !pb_bk_tagless(
+      t1_next_op
+  ) && ((t2_next_valid && !pb_bk_tagless(
+      t2_next_op
+  ) && (t1_next_set == t2_next_set)) || (touch_nxt && (t1_next_set == t2_op_r.set)));
+  assign stall_nxt = redo_nxt || interlock_nxt;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stall_r <= 1'b0;
+    end else begin
+      stall_r <= stall_nxt;
+    end
+  end
   assign decide = t2_valid_r && !redo;
 
   // Read the row of the op in A1, or again for a held op in T1
@@ -219,11 +258,11 @@ module pb_tag_pipe
     pb_secded_enc #(
         .DATA_W(TAG_ENTRY_W)
     ) u_enc (
-        .i_data  (t3_row_r[way]),
+        .i_data  (t3_row[way]),
         .i_poison(1'b0),
         .o_check (ram_wr_row[way].check)
     );
-    assign ram_wr_row[way].entry = t3_row_r[way];
+    assign ram_wr_row[way].entry = t3_row[way];
   end
 
   // The RAM keeps its own copies of the A1, T1 and T3 sets
@@ -271,7 +310,7 @@ module pb_tag_pipe
     // Take the pending row over the RAM when one is waiting
     always_comb begin
       if (!t1_from_ram) begin
-        t1_raw[way] = t1_on_t3_r ? t3_row_r[way] : last_row_r[way];
+        t1_raw[way] = t1_on_t3_r ? t3_row[way] : last_row_r[way];
         t1_fixed[way] = t1_raw[way];
         t1_single[way] = 1'b0;
         t1_double[way] = 1'b0;
@@ -533,10 +572,7 @@ module pb_tag_pipe
       t3_trk_alloc_valid_r <= 1'b0;
       t3_touch_r <= 1'b0;
     end else begin
-      t3_touch_r <= decide && !pb_bk_tagless(
-          t2_op_r.op
-      ) && (dec_mshr_alloc_valid || dec_mshr_merge_valid || dec_wb_done_valid || dec_trk_alloc_valid
-            || (dec_fb_valid && !dec_fb.retry && (dec_fb.src.kind inside {SRC_MSHR, SRC_COH})));
+      t3_touch_r <= touch_nxt;
       t3_fb_valid_r <= dec_fb_valid;
       t3_mshr_alloc_valid_r <= dec_mshr_alloc_valid;
       t3_mshr_merge_valid_r <= dec_mshr_merge_valid;
@@ -556,6 +592,8 @@ module pb_tag_pipe
     if (decide) begin
       t3_set_r <= t2_op_r.set;
       t3_row_r <= t2_row_new;
+      t3_old_row_r <= t2_row_eff;
+      t3_retry_r <= dec_fb.retry;
       t3_line_r <= t2_line_r;
       t3_lane_push_r <= dec_lane_push;
       t3_snoop_push_r <= dec_snoop_push;
@@ -572,6 +610,9 @@ module pb_tag_pipe
     end
   end
 
+  // Write back the row as it was read when the op retries
+  assign t3_row = t3_retry_r ? t3_old_row_r : t3_row_r;
+
   // Keep the row written this cycle for the read that missed it
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -584,7 +625,7 @@ module pb_tag_pipe
   always_ff @(posedge i_clk) begin
     if (t3_valid_r && t3_write_r) begin
       last_set_r <= t3_set_r;
-      last_row_r <= t3_row_r;
+      last_row_r <= t3_row;
     end
   end
 
@@ -678,6 +719,19 @@ module pb_tag_pipe
 
   always_ff @(posedge i_clk) check_en_r <= i_rst_n;
 
+  // The stall found a cycle ahead is the stall of the ops now in T1, T2 and T3
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+      o_stall == (redo || (t1_valid_r && !pb_bk_tagless(
+      t1_op_r.op
+  ) && ((t2_valid_r && !pb_bk_tagless(
+      t2_op_r.op
+  ) && (t1_op_r.set == t2_op_r.set)) || (t3_touch_r && (t1_op_r.set == t3_set_r))))))
+  else $error("pb_tag_pipe: registered stall differs from the stall of the ops in T1 to T3");
+
+  // A tag error in T2 always holds the pipeline
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) redo |-> o_stall)
+  else $error("pb_tag_pipe: correction cycle without a stall");
+
   // The pending rows found a cycle ahead are those of the T1 op
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
       t1_valid_r |-> t1_on_t3_r == (t3_valid_r && t3_write_r && t3_set_r == t1_op_r.set) &&
@@ -706,8 +760,8 @@ module pb_tag_pipe
   // One L1-D owner at most in every row written
   for (genvar way = 0; way < NUM_WAYS; way++) begin : g_owner_check
     assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
-        t3_valid_r && t3_write_r && t3_row_r[way].owner |-> $onehot(
-        t3_row_r[way].sharers
+        t3_valid_r && t3_write_r && t3_row[way].owner |-> $onehot(
+        t3_row[way].sharers
     ))
     else $error("pb_tag_pipe: owner flag without exactly one sharer");
   end
