@@ -327,7 +327,9 @@ so its row holds every write made during the hold. It is held one cycle more whe
 the operation on its set in T3
 allocates, merges into or completes an MSHR or tracker. Log reads and writes
 and the completion of a maintenance request read no tag row and are never
-held. An operation in T1 whose set is
+held. The stall is found a cycle ahead, from the operations that will be in
+T1, T2 and T3 and the decision in T2, and registered, so the arbiter and the
+tag RAM's address registers take it from a register. An operation in T1 whose set is
 being written in T3, or was written in the cycle before, takes that row in
 place of the RAM row, and this forwarding is the only bypass. Whether the T1
 operation takes such a row is found a cycle ahead, from the set of the
@@ -339,13 +341,22 @@ and registered for T2. A decision reaches the MSHRs, trackers and queues from
 T3, and no operation on its set leaves T1 before a change of an MSHR or
 tracker has been applied, so the match that T2 uses includes every allocation
 made by the operations ahead. Two operations on one line therefore never both
-allocate, and a prefetch behind a write sees the write's tracker. T2 takes the free MSHRs and trackers as they are in its own
-cycle. The MSHRs count the allocation in T3 as made, and a tracker being
-allocated in T3 counts as busy, so the operation in T2 retries if it needs
-that tracker. The limits on prefetch and maintenance MSHRs are judged from
-the counts of the cycle before, which include the allocation made in T3 in
-that cycle, plus the allocation in T3 now. An MSHR freed in that cycle still
-counts for one more cycle.
+allocate, and a prefetch behind a write sees the write's tracker. The free MSHR
+that T2 takes is chosen a cycle ahead. The MSHRs register the two lowest
+entries that are neither live nor being allocated in T3, and T2 takes the
+first unless T3 allocates it in the same cycle, else the second. An MSHR
+freed in a cycle is therefore offered one cycle later. T2 takes the free
+trackers as they are in its own cycle, and a tracker being allocated in T3
+counts as busy, so the operation in T2 retries if it needs that tracker. The
+limits on prefetch and maintenance MSHRs are judged from the counts of the
+cycle before, which include the allocation made in T3 in that cycle, plus the
+allocation in T3 now. An MSHR freed in that cycle still counts for one more
+cycle.
+
+An operation that retries writes its row back as it was read. T3 registers
+both the new row and the row as read, and selects between them with the
+registered retry, so the retry, which depends on every resource the decision
+checks, does not drive the row in T2.
 
 The data RAMs start one line access every two cycles (the data slot), beat 0
 half in the first cycle and beat 1 half in the second. An operation that needs
