@@ -169,10 +169,6 @@ module pb_svb
   pb_svb_end_t                        end_r           [SVB_END_KINDS];
   entry_t                             discard_idx;
   entry_t                             kill_idx;
-  logic            [    STREAM_W-1:0] hit_stream;
-  logic            [STREAM_GEN_W-1:0] hit_gen;
-  logic            [    STREAM_W-1:0] kill_stream;
-  logic            [STREAM_GEN_W-1:0] kill_gen;
   logic                               hit_r;
   logic                               claim_r;
 
@@ -492,25 +488,6 @@ module pb_svb
   assign discard_idx = victim_idx;
   assign kill_idx = entry_encode(kill_match);
 
-  // Select the stream of a hit and of a kill straight from their match
-  // vectors, which hold one entry at most, to keep the encoder off the path
-  always_comb begin
-    hit_stream  = '0;
-    hit_gen     = '0;
-    kill_stream = '0;
-    kill_gen    = '0;
-    for (int e = 0; e < SVB_BLOCKS; e++) begin
-      if (hit_vec[e]) begin
-        hit_stream = hit_stream | stream_r[e];
-        hit_gen    = hit_gen | gen_r[e];
-      end
-      if (kill_match[e]) begin
-        kill_stream = kill_stream | stream_r[e];
-        kill_gen    = kill_gen | gen_r[e];
-      end
-    end
-  end
-
   always_comb begin
     for (int kind = 0; kind < SVB_END_KINDS; kind++) begin
       end_nxt[kind] = '0;
@@ -518,8 +495,8 @@ module pb_svb
 
     end_nxt[END_CONSUMED].valid = reserve_valid;
     end_nxt[END_CONSUMED].entry = reserve_entry;
-    end_nxt[END_CONSUMED].stream = o_hit ? hit_stream : stream_r[deliver_idx];
-    end_nxt[END_CONSUMED].gen = o_hit ? hit_gen : gen_r[deliver_idx];
+    end_nxt[END_CONSUMED].stream = stream_r[reserve_entry];
+    end_nxt[END_CONSUMED].gen = gen_r[reserve_entry];
 
     end_nxt[END_DISCARDED].valid = alloc_fire && ((victim & valid_r & ~kill_match & ~hit_vec) != '0);
     end_nxt[END_DISCARDED].entry = discard_idx;
@@ -528,8 +505,8 @@ module pb_svb
 
     end_nxt[END_INVALIDATED].valid = (kill_match != '0);
     end_nxt[END_INVALIDATED].entry = kill_idx;
-    end_nxt[END_INVALIDATED].stream = kill_stream;
-    end_nxt[END_INVALIDATED].gen = kill_gen;
+    end_nxt[END_INVALIDATED].stream = stream_r[kill_idx];
+    end_nxt[END_INVALIDATED].gen = gen_r[kill_idx];
 
     end_nxt[END_DROPPED].valid = pf_drop &&
         ((pf_entry_vec & (pending_r | claimed_r) & ~kill_match) != '0);
@@ -720,17 +697,6 @@ module pb_svb
       o_retry
   ))
   else $error("pb_svb %0d: retry dropped or changed before it was taken", CORE_ID);
-
-  // An ending names the stream of its own entry
-  a_end_stream :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
-    (!end_nxt[END_CONSUMED].valid ||
-     (end_nxt[END_CONSUMED].stream == stream_r[reserve_entry] &&
-      end_nxt[END_CONSUMED].gen == gen_r[reserve_entry])) &&
-    (!end_nxt[END_INVALIDATED].valid ||
-     (end_nxt[END_INVALIDATED].stream == stream_r[kill_idx] &&
-      end_nxt[END_INVALIDATED].gen == gen_r[kill_idx])))
-  else $error("pb_svb %0d: block ending with the stream of another entry", CORE_ID);
 `endif
 
 endmodule
