@@ -21,6 +21,10 @@ DEFAULT_LISTS = "dv/**/tests.txt"
 KNOWN_ISSUE = "known-issue"
 FAIL_PATTERNS = [r"^\s*FAIL\b", r"%Error", r"%Fatal", r"Assertion failed"]
 
+# Result line of one run, which the mutant runner reads as well
+RESULT_LINE = re.compile(r"^\[(\d+)/(\d+)\] (PASS|FAIL) (\S+) in (\S+) "
+                         r"\(([\d.]+) s, ([\d.]+) s CPU\)(?:: (.*))?$")
+
 # Verilator's C++ output: statements per file and per function. Every file loads the model's
 # precompiled header, about 1.4 s of compiler time for the full top, so the files are kept
 # large and few, and the functions short.
@@ -67,6 +71,22 @@ class Outcome:
     reason: str
     seconds: float
     cpu: float
+
+
+def format_result(done, total, outcome):
+    verdict = "PASS" if outcome.passed else "FAIL"
+    line = f"[{done}/{total}] {verdict} {outcome.test} in {outcome.simulator} " \
+           f"({outcome.seconds:.1f} s, {outcome.cpu:.1f} s CPU)"
+    return line if outcome.passed else f"{line}: {outcome.reason}"
+
+
+def parse_result(line):
+    # Read a line of format_result back, or give None for any other line
+    match = RESULT_LINE.match(line.strip())
+    if not match:
+        return None
+    return Outcome(match.group(4), match.group(5), match.group(3) == "PASS", match.group(8) or "",
+                   float(match.group(6)), float(match.group(7)))
 
 
 def parse_arguments():
@@ -232,6 +252,7 @@ class Runner:
         self.processes = set()
         self.lock = threading.Lock()
         self.cpu = threading.local()
+        self.stopping = False
 
     def call(self, command, log_path, deadline, limit=None, nice=False):
         # Run one command in its own process group so a time-out can end all of it. The group
@@ -247,15 +268,19 @@ class Runner:
         with open(log_path, "w", encoding="utf-8") as log:
             log.write("$ " + shlex.join(command) + "\n")
             log.flush()
-            try:
-                process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT,
-                                           stdin=subprocess.DEVNULL, process_group=0)
-            except FileNotFoundError:
-                log.write(f"command not found: {command[0]}\n")
-                return f"command not found: {command[0]}"
-            except PermissionError:
-                return f"cannot execute {command[0]}"
+
+            # Start nothing once the runner is stopping, so that no run outlives it
             with self.lock:
+                if self.stopping:
+                    return "runner error: stopped before the start"
+                try:
+                    process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT,
+                                               stdin=subprocess.DEVNULL, process_group=0)
+                except FileNotFoundError:
+                    log.write(f"command not found: {command[0]}\n")
+                    return f"command not found: {command[0]}"
+                except PermissionError:
+                    return f"cannot execute {command[0]}"
                 self.processes.add(process)
             try:
                 return self.wait(process, remaining)
@@ -290,6 +315,7 @@ class Runner:
 
     def stop_all(self):
         with self.lock:
+            self.stopping = True
             for process in self.processes:
                 try:
                     os.killpg(process.pid, signal.SIGKILL)
@@ -508,6 +534,14 @@ def main():
     os.environ.setdefault("CCACHE_DIR", os.path.abspath(os.path.join(arguments.build_dir, "ccache")))
 
     runner = Runner(arguments, patterns)
+
+    # End every build and run on a termination signal too, since their groups would outlive
+    # the runner
+    def terminate(number, frame):
+        runner.stop_all()
+        raise KeyboardInterrupt
+
+    signal.signal(signal.SIGTERM, terminate)
     print(f"running {len(tests)} tests in {len(simulators)} simulators, "
           f"{arguments.jobs} at a time", flush=True)
     results = {test.name: [] for test in tests}
@@ -573,12 +607,7 @@ def main():
                 results[outcome.test].append(outcome)
                 run_cpu[outcome.simulator] = run_cpu.get(outcome.simulator, 0.0) + outcome.cpu
                 done += 1
-                verdict = "PASS" if outcome.passed else "FAIL"
-                line = f"[{done}/{total}] {verdict} {outcome.test} in {outcome.simulator} " \
-                       f"({outcome.seconds:.1f} s, {outcome.cpu:.1f} s CPU)"
-                if not outcome.passed:
-                    line += f": {outcome.reason}"
-                print(line, flush=True)
+                print(format_result(done, total, outcome), flush=True)
     except KeyboardInterrupt:
         runner.stop_all()
         pool.shutdown(wait=False, cancel_futures=True)

@@ -14,6 +14,9 @@ import sys
 import threading
 import time
 
+sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+import run_tests  # noqa: E402
+
 TABLE = "dv/mutants/mutants.tsv"
 COLUMNS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "test", "status",
            "reason"]
@@ -36,7 +39,9 @@ NO_VERDICT_REASONS = [r"^build ", r"^simulation timed out", r"^file list ", r"^r
                       r"^command not found", r"^cannot execute"]
 BARE_EXIT = r"^simulation exit code \d+, last line "
 KILL_REASONS = [r"^simulation exit code", r"^log line", r"^no line 'PASS"]
-RESULT_LINE = re.compile(r"^\[\d+/\d+\] (PASS|FAIL) (\S+) in (\S+) \([\d.]+ s(?:, [\d.]+ s CPU)?\)(?:: (.*))?$")
+
+# Time the test runner has to end its own runs when it is told to stop
+STOP_GRACE = 10.0
 
 
 @dataclasses.dataclass
@@ -154,12 +159,12 @@ def apply(row, work):
 def judge(output, test):
     # Turn the test runner's result line into a verdict
     for line in output.splitlines():
-        match = RESULT_LINE.match(line.strip())
-        if not match or match.group(2) != test:
+        outcome = run_tests.parse_result(line)
+        if not outcome or outcome.test != test:
             continue
-        if match.group(1) == "PASS":
-            return SURVIVED, f"the test passed in {match.group(3)}"
-        reason = match.group(4) or ""
+        if outcome.passed:
+            return SURVIVED, f"the test passed in {outcome.simulator}"
+        reason = outcome.reason
         if any(re.search(pattern, reason) for pattern in NO_VERDICT_REASONS):
             return NO_VERDICT, reason
 
@@ -180,6 +185,7 @@ class Runner:
         self.tests = tests
         self.lock = threading.Lock()
         self.processes = set()
+        self.stopping = False
 
     def run(self, row):
         start = time.monotonic()
@@ -247,20 +253,24 @@ class Runner:
         return SURVIVED, f"the test passed, and {proof} did not pass (exit {status}), see {log_path}"
 
     def call(self, command, folder, timeout):
-        # Run one command in its own process group, ended at the time-out
-        try:
-            process = subprocess.Popen(command, cwd=folder, stdout=subprocess.PIPE,
-                                       stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
-                                       text=True, start_new_session=True)
-        except OSError as error:
-            return "not run", f"cannot run {command[0]}: {error}\n"
+        # Run one command in its own process group, ended at the time-out. The group stays in
+        # the runner's session, as the test runner's do, because a kernel that groups the
+        # scheduling of each session would give every mutant an equal share of the CPU.
+        # Start nothing once the runner is stopping, so that no run outlives it
         with self.lock:
+            if self.stopping:
+                return "not run", "the mutant runner was interrupted\n"
+            try:
+                process = subprocess.Popen(command, cwd=folder, stdout=subprocess.PIPE,
+                                           stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
+                                           text=True, process_group=0)
+            except OSError as error:
+                return "not run", f"cannot run {command[0]}: {error}\n"
             self.processes.add(process)
         try:
             output, _ = process.communicate(timeout=timeout)
         except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            output, _ = process.communicate()
+            output = self.stop(process)
             output += f"\nkilled after {timeout:.0f} s\n"
             return "timeout", output
         finally:
@@ -295,13 +305,36 @@ class Runner:
         folder = os.path.relpath(work)
         return verdict, detail.replace(" see build/", f" see {folder}/build/")
 
+    def stop(self, process):
+        # Terminate the group first, because the test runner then ends the simulator and build
+        # groups of its own, which a kill of its group would leave running
+        signal_group(process, signal.SIGTERM)
+        try:
+            output, _ = process.communicate(timeout=STOP_GRACE)
+        except subprocess.TimeoutExpired:
+            signal_group(process, signal.SIGKILL)
+            output, _ = process.communicate()
+        return output or ""
+
     def stop_all(self):
         with self.lock:
-            for process in self.processes:
-                try:
-                    os.killpg(process.pid, signal.SIGKILL)
-                except ProcessLookupError:
-                    pass
+            self.stopping = True
+            processes = list(self.processes)
+        for process in processes:
+            signal_group(process, signal.SIGTERM)
+        end = time.monotonic() + STOP_GRACE
+        while time.monotonic() < end and any(process.poll() is None for process in processes):
+            time.sleep(0.2)
+        for process in processes:
+            if process.poll() is None:
+                signal_group(process, signal.SIGKILL)
+
+
+def signal_group(process, number):
+    try:
+        os.killpg(process.pid, number)
+    except ProcessLookupError:
+        pass
 
 
 def main():
@@ -338,6 +371,12 @@ def main():
     os.environ["PB_MUTANT_VERILATOR"] = arguments.verilator
     tests = test_lines()
     runner = Runner(arguments, tests)
+
+    # Stop on a termination signal as on an interrupt, ending every test runner first
+    def terminate(number, frame):
+        raise KeyboardInterrupt
+
+    signal.signal(signal.SIGTERM, terminate)
     names = sorted({row["test"] for row in runs})
     results = [Result(row, WAIVED, row["reason"], 0.0) for row in waived]
     baselines = {}
