@@ -121,6 +121,7 @@ test:
 	$(PYTHON) sw/gen_regs.py --check
 	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --build-timeout $(BUILD_TIMEOUT) --build-dir $(BUILD_DIR)/test \
 	  --verilator $(VERILATOR) --verilator-jobs $(VERILATOR_JOBS) --builds $(VERILATOR_BUILDS) \
+	  --save-times $(BUILD_DIR)/test/times.txt \
 	  $(TEST_SIMULATORS) $(addprefix --list ,$(TEST_LISTS)) $(TESTS)
 
 # Run the tests of the instrumented models, then merge and judge their coverage
