@@ -378,6 +378,17 @@ def main():
 
     signal.signal(signal.SIGTERM, terminate)
     names = sorted({row["test"] for row in runs})
+
+    # Start the longest tests first, by their CPU time in make test, so that the last to end
+    # are short ones
+    label = arguments.simulator[0].partition("=")[0] if arguments.simulator else "verilator"
+    times = run_tests.read_times(run_tests.TIMES_FILE)
+
+    def expected(test):
+        return times.get(("run", test, label), 0.0)
+
+    names.sort(key=lambda name: -expected(name))
+    runs.sort(key=lambda row: -expected(row["test"]))
     results = [Result(row, WAIVED, row["reason"], 0.0) for row in waived]
     baselines = {}
     total = len(names) + len(runs)
