@@ -33,10 +33,12 @@ TIMES_HEADER = """\
 """
 BUILD_LINE = re.compile(r"^\[build\] (\S+) from (\S+) built \(([\d.]+) s, ([\d.]+) s CPU\)$")
 
-# Verilator's C++ output: statements per file and per function. Every file loads the model's
-# precompiled header, about 1.4 s of compiler time for the full top, so the files are kept
-# large and few, and the functions short.
-OUTPUT_SPLIT = 30000
+# Verilator's C++ output: statements per file and per function. Every file of the full top
+# costs several seconds of compiler time before its own code, to load the model's precompiled
+# header and compile the header code that it uses. Four files of 30,000 statements took 2.4
+# times the compiler time of the same code in one file, so the files are kept large and few,
+# and the functions short.
+OUTPUT_SPLIT = 120000
 OUTPUT_SPLIT_CFUNCS = 1000
 
 # Compiler optimization of the model code and of Verilator's runtime library. -O1 takes about
