@@ -255,8 +255,8 @@ class Runner:
     def call(self, command, folder, timeout):
         # Run one command in its own process group, ended at the time-out. The group stays in
         # the runner's session, as the test runner's do, because a kernel that groups the
-        # scheduling of each session would give every mutant an equal share of the CPU.
-        # Start nothing once the runner is stopping, so that no run outlives it
+        # scheduling of each session would give every mutant an equal share of the CPU. Nothing
+        # starts once the runner is stopping, so that no run outlives it.
         with self.lock:
             if self.stopping:
                 return "not run", "the mutant runner was interrupted\n"
