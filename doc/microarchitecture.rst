@@ -457,34 +457,93 @@ Fills, replays of merged requests and coherence completions come from the
 MSHRs and trackers and have no queue. The MSHRs offer one request at a time
 from a register, demand MSHRs first. While an offer waits, the next one is
 picked among the other MSHRs, so a take loads it at once, and the taken MSHR
-marks its request in flight in the next cycle. Priority, highest first:
+marks its request in flight in the next cycle.
 
-1. fills, replays, coherence completions and external snoops, round robin;
-2. demand, round robin over the fetch and data queues of all cores, joined by
-   any low or walker queue whose head has waited ``AGING_LIMIT`` = 64 cycles
-   and by a low queue that holds a promoted prefetch;
-3. low queues and the walker queue, round robin;
-4. index updates.
+Priority
+~~~~~~~~
 
-An aged head stays in the demand round robin until it is served, so it gets
-service without pre-empting demand. A promotion (``pb_promote_t``) for a
-prefetch still in a low queue marks it, and the queue joins the demand class
-until that prefetch issues. For a prefetch already in an MSHR, the MSHR is
-promoted instead.
+A picks one operation per cycle from five classes, highest first. Each class
+is a round robin, and the demand class has two tiers with a pointer each.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Class
+     - Members
+   * - Urgent
+     - Fills, replays and coherence completions that answer a core (they
+       reserve lane room), external snoops, and an offer that answers no core
+       once it has waited ``SILENT_AGE_LIMIT`` = 16 cycles
+   * - Demand, first tier
+     - The fetch queues, a data queue whose head has waited
+       ``DATA_AGE_LIMIT`` = 16 cycles, a low queue whose head has waited
+       ``AGING_LIMIT`` = 64 cycles or that holds a promoted prefetch, and the
+       walker queue once its head has waited ``AGING_LIMIT`` cycles
+   * - Demand, second tier
+     - The data queues whose heads have not yet aged
+   * - No answer
+     - Fills and coherence completions that answer no core (they reserve no
+       lane room), before they age
+   * - Low
+     - Low queues and the walker queue
+   * - Index
+     - Index updates
+
+A demand fetch therefore goes ahead of a demand data request, and a data head
+that has waited 16 cycles competes with the fetches as an equal, so data is
+delayed by at most the first tier's round robin beyond that. An aged low head
+stays in the first tier until it is served, so it is passed over at most
+twelve times by other demand picks and issues within ``AGING_LIMIT`` plus the
+pipeline depth. An offer that answers no core waits below demand, and after 16
+cycles it goes back among the urgent operations, so no MSHR or tracker
+starves, and the MSHR offer behind it is delayed by at most that bound.
+
+A promotion (``pb_promote_t``) for a prefetch still in a low queue marks it,
+and the queue joins the first tier until that prefetch issues. For a prefetch
+already in an MSHR, the MSHR is promoted instead.
+
+A low or walker operation that needs the data slot is not picked while a fetch
+queue offers a head that is held back only by its lane room or by a data
+request of its line, so the slot stays free for the fetch. The low operation
+loses nothing beyond its aging bound, because an aged head is in the demand
+class.
 
 An operation issues only if room is reserved in the lane FIFO that it will
 write and, for a data operation, only into a data slot. The room is reserved
 when A picks the operation, and the lanes take the reservation a cycle later.
-The room that the arbiter and the snoop
-check see already counts a reservation on its way. Each queue has at most one
-operation in the pipeline. Its head stays in the queue from issue until the
-decision reaches it from T3, so one queue issues at most once every six
-cycles, and other queues fill the cycles between. A request whose line is
-busy (an MSHR or tracker holds it as read line or victim line, including a
-writeback not yet completed, or an MSHR of the line still owes its CompAck)
-either joins the MSHR, for a read with fewer than four waiters, or goes back
-to wait at the head of its queue until the line is released or 16 cycles
-pass. A waiting head holds only the queue it heads.
+The room that the arbiter and the snoop check see already counts a
+reservation on its way.
+
+Queue heads
+~~~~~~~~~~~
+
+A head stays in its queue from issue until the decision reaches it from T3. A
+request whose line is busy (an MSHR or tracker holds it as read line or victim
+line, including a writeback not yet completed, or an MSHR of the line still
+owes its CompAck) either joins the MSHR, for a read with fewer than four
+waiters, or goes back to wait at the head of its queue until the line is
+released or 16 cycles pass. A waiting head holds only the queue it heads.
+
+The data, low, index, walker and snoop queues have at most one operation in
+the pipeline, so one of them issues at most once every six cycles, and other
+queues fill the cycles between.
+
+A fetch queue offers two heads. While its first entry is in the pipeline, the
+second entry is offered too, unless it is for the same line. The pipeline
+decides in issue order, so a queue's decisions still come back oldest first,
+and the first decision to return belongs to the first entry. When the first
+entry is sent back to wait and the second is then decided, the second is
+answered first. This is the only case in which a fetch is decided ahead of an
+older fetch of its queue. It needs two lines, and the fetch channel answers
+fetches in any order. A second entry that is sent back is not offered again
+until the first entry leaves or the line is released, and the first entry is
+not offered again while the second is in the pipeline. A second entry decided
+while the first waits leaves the queue together with the first.
+
+A fetch is never picked while the head of its own core's data queue holds the
+same line, so a fetch never overtakes a data request of its line. The data
+request issues in its own tier, and the fetch follows it.
 
 Measured load
 ~~~~~~~~~~~~~
