@@ -18,6 +18,8 @@ module pb_l2_bank_monitor
     input logic             [SOURCES-1:0] i_ready,
     input logic                           i_stall,
     input logic                           i_slot_busy,
+    input logic                           i_pick,
+    input pb_bk_op_t                      i_pick_op,
     input logic                           i_issue_valid,
     input pb_bk_op_t                      i_issue,
     input logic                           i_fb_valid,
@@ -30,7 +32,6 @@ module pb_l2_bank_monitor
 );
 
   longint cycle;
-  logic in_flight_r[NUM_CORES];
   pb_top_bank_stats::wait_e slot_owner_r;
 
   // Sort an issued operation into the load kinds
@@ -82,7 +83,6 @@ module pb_l2_bank_monitor
     cycle = cycle + 1;
 
     if (!i_rst_n) begin
-      for (int core = 0; core < NUM_CORES; core++) in_flight_r[core] <= 1'b0;
       slot_owner_r <= pb_top_bank_stats::WAIT_SLOT_URGENT;
     end else begin
       // Count the issued operation
@@ -93,18 +93,17 @@ module pb_l2_bank_monitor
                         i_issue.hurry, cycle);
       end
 
-      // Charge the cycle to every queued fetch
+      // Charge the cycle to every queued fetch. The arbiter picks in A and registers the op
+      // in I, so the reasons are taken from the pick, and the data slot from the op in I.
       for (int core = 0; core < NUM_CORES; core++) begin
         pb_top_bank_stats::wait_e reason;
-        logic issued_now;
-        issued_now = i_issue_valid && i_issue.src.kind == SRC_FETCH &&
-            i_issue.src.core == pb_core_t'(core);
+        logic picked_now;
+        picked_now = i_pick && i_pick_op.src.kind == SRC_FETCH &&
+            i_pick_op.src.core == pb_core_t'(core);
         reason = pb_top_bank_stats::WAIT_LINE;
-        if (in_flight_r[core] || issued_now) begin
-          reason = pb_top_bank_stats::WAIT_RETRIED;
-        end else if (!i_head_valid[core]) begin
+        if (!i_head_valid[core]) begin
           reason = pb_top_bank_stats::WAIT_LINE;
-        end else if (i_stall) begin
+        end else if (i_stall && i_issue_valid) begin
           reason = pb_top_bank_stats::WAIT_STALL;
         end else if (!i_ready[core]) begin
           if (!i_slot_busy) begin
@@ -112,11 +111,11 @@ module pb_l2_bank_monitor
           end else begin
             reason = slot_owner_r;
           end
-        end else if (i_issue_valid) begin
-          reason = lost_to(i_issue);
+        end else if (i_pick && !picked_now) begin
+          reason = lost_to(i_pick_op);
         end
-        stats.note_wait(BANK, core, reason, in_flight_r[core] || issued_now);
-        if (issued_now) stats.note_issue(BANK, core, cycle);
+        if (picked_now) stats.note_issue(BANK, core, int'(i_pick_op.id), cycle);
+        stats.note_wait(BANK, core, reason, i_head_valid[core]);
       end
 
       // Take the decision or retry of a fetch
@@ -144,16 +143,8 @@ module pb_l2_bank_monitor
         end
       end
 
-      // Track each fetch head in the pipeline and the owner of the data slot
-      for (int core = 0; core < NUM_CORES; core++) begin
-        if (i_fb_valid && i_fb.src.kind == SRC_FETCH && i_fb.src.core == pb_core_t'(core)) begin
-          in_flight_r[core] <= 1'b0;
-        end else if (i_issue_valid && i_issue.src.kind == SRC_FETCH &&
-                     i_issue.src.core == pb_core_t'(core)) begin
-          in_flight_r[core] <= 1'b1;
-        end
-      end
-      if (i_issue_valid) slot_owner_r <= slot_owner(i_issue);
+      // Track the owner of the data slot in I
+      if (i_pick) slot_owner_r <= slot_owner(i_pick_op);
     end
   end
 

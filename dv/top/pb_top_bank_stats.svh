@@ -47,6 +47,7 @@ class pb_top_bank_stats;
     longint t_decide;
     longint t_lane;
     int issues;
+    bit in_flight;
     int pending;
     int waits[WAIT_REASONS];
   } fetch_t;
@@ -64,6 +65,7 @@ class pb_top_bank_stats;
   // Fetches in a bank, in queue order, and finished ones by core and line
   fetch_t fetches[$];
   int in_queue[NUM_BANKS][NUM_CORES][$];
+  int in_flight[NUM_BANKS][NUM_CORES][$];
   int in_bank[longint];
   int finished[longint][$];
 
@@ -138,38 +140,64 @@ class pb_top_bank_stats;
     in_bank[key(core, longint'(id))] = fetches.size() - 1;
   endfunction
 
-  // Charge one cycle to every fetch queued in a bank for one core
-  function void note_wait(int bank, int core, wait_e head_reason, bit head_issued);
+  // Charge one cycle to every fetch queued in a bank for one core. The oldest fetch not in
+  // the pipeline takes the reason of the queue when the queue offers it, and otherwise
+  // waits behind the fetch in flight ahead of it. A fetch further back waits behind a head.
+  function void note_wait(int bank, int core, wait_e head_reason, bit offered_valid);
+    bit offered;
+    bit ahead_in_flight;
+    offered = 1'b0;
+    ahead_in_flight = 1'b0;
     foreach (in_queue[bank][core][position]) begin
       int index;
       index = in_queue[bank][core][position];
-      if (position > 0) begin
-        fetches[index].waits[head_issued ? WAIT_BEHIND_ISSUED : WAIT_BEHIND_WAITING]++;
-      end else if (head_issued) begin
+      if (fetches[index].in_flight) begin
         fetches[index].pending++;
+        ahead_in_flight = 1'b1;
+      end else if (!offered) begin
+        if (ahead_in_flight && !offered_valid) begin
+          fetches[index].waits[WAIT_BEHIND_ISSUED]++;
+        end else begin
+          fetches[index].waits[head_reason]++;
+        end
+        offered = 1'b1;
       end else begin
-        fetches[index].waits[head_reason]++;
+        fetches[index].waits[ahead_in_flight ? WAIT_BEHIND_ISSUED : WAIT_BEHIND_WAITING]++;
       end
     end
   endfunction
 
-  function void note_issue(int bank, int core, longint now);
-    int index;
-    if (in_queue[bank][core].size() == 0) return;
-    index = in_queue[bank][core][0];
-    fetches[index].t_issue = now;
-    fetches[index].issues++;
+  // Mark the picked fetch in flight, found by its id
+  function void note_issue(int bank, int core, int id, longint now);
+    foreach (in_queue[bank][core][position]) begin
+      int index;
+      index = in_queue[bank][core][position];
+      if (fetches[index].id == id && !fetches[index].in_flight) begin
+        fetches[index].t_issue = now;
+        fetches[index].issues++;
+        fetches[index].in_flight = 1'b1;
+        in_flight[bank][core].push_back(index);
+        return;
+      end
+    end
   endfunction
 
-  // Retry charges the cycles in the pipeline to the queue, and a decision leaves the queue
+  // The pipeline decides in issue order. A retry charges the cycles in the pipeline to the
+  // queue, and a decision takes the fetch out of the queue.
   function void note_feedback(int bank, int core, bit retry);
     int index;
-    if (in_queue[bank][core].size() == 0) return;
-    index = in_queue[bank][core][0];
+    if (in_flight[bank][core].size() == 0) return;
+    index = in_flight[bank][core].pop_front();
+    fetches[index].in_flight = 1'b0;
     if (retry) begin
       fetches[index].waits[WAIT_RETRIED] += fetches[index].pending;
     end else begin
-      void'(in_queue[bank][core].pop_front());
+      foreach (in_queue[bank][core][position]) begin
+        if (in_queue[bank][core][position] == index) begin
+          in_queue[bank][core].delete(position);
+          break;
+        end
+      end
     end
     fetches[index].pending = 0;
   endfunction
