@@ -12,7 +12,24 @@ module pb_bank_arb_cover
     input logic walk_aged,
     input logic pick,
     input logic urgent_any,
-    input logic demand_any
+    input logic demand_any,
+    input logic first_any,
+    input logic data_any,
+    input logic silent_any,
+    input logic head_valid   [3*NUM_CORES],
+    input logic head_second  [3*NUM_CORES],
+    input logic [3*NUM_CORES+4:0] pick_onehot,
+    input logic [NUM_CORES-1:0] fetch_blocked,
+    input logic fetch_held,
+    input logic [NUM_CORES:0] low_req,
+    input logic [3*NUM_CORES+4:0] cand_ready,
+    input logic low_hurry    [NUM_CORES],
+    input logic i_mshr_req_valid,
+    input logic i_coh_req_valid,
+    input logic mshr_silent,
+    input logic coh_silent,
+    input logic mshr_aged,
+    input logic coh_aged
 );
 
   logic low_aged;
@@ -35,6 +52,57 @@ module pb_bank_arb_cover
   cover property (@(posedge i_clk) disable iff (!i_rst_n) low_promoted);
   c_walk_aged :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) walk_aged);
+
+  // Choices of the demand tiers
+  logic second_picked;
+  logic blocked_fetch;
+  logic fetch_over_data;
+  logic aged_data_picked;
+
+  always_comb begin
+    second_picked = 1'b0;
+    blocked_fetch = 1'b0;
+    fetch_over_data = 1'b0;
+    aged_data_picked = 1'b0;
+    for (int core = 0; core < NUM_CORES; core++) begin
+      second_picked = second_picked || (pick_onehot[core] && head_second[core]);
+      blocked_fetch = blocked_fetch || (head_valid[core] && fetch_blocked[core]);
+      fetch_over_data = fetch_over_data || (pick_onehot[core] && data_any);
+      aged_data_picked = aged_data_picked || (pick_onehot[NUM_CORES+core] && first_any &&
+                                              head_aged[NUM_CORES+core]);
+    end
+  end
+
+  c_second_fetch_head :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) second_picked);
+  c_fetch_held_by_data_line :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) blocked_fetch);
+  c_fetch_over_data :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) fetch_over_data);
+  c_aged_data_first_tier :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) aged_data_picked);
+
+  // Offers that answer no core, below demand and after aging
+  c_no_answer_below_demand :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      pick && demand_any && silent_any);
+  c_no_answer_aged :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_mshr_req_valid && mshr_silent && mshr_aged) ||
+      (i_coh_req_valid && coh_silent && coh_aged));
+
+  // A low slot op held back for a fetch
+  logic low_kept;
+
+  always_comb begin
+    low_kept = 1'b0;
+    for (int core = 0; core < NUM_CORES; core++) begin
+      low_kept = low_kept || (cand_ready[2*NUM_CORES+core] && !low_hurry[core] && !low_req[core]);
+    end
+  end
+
+  c_slot_kept_for_fetch :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) low_kept && fetch_held);
 
   // A demand head waiting on class 1
   c_demand_waits_urgent :

@@ -4,7 +4,9 @@ module pb_bank_arb
   import pb_pkg::*;
   import pb_bank_pkg::*;
 #(
-    parameter int WAIT_CYCLES = 16
+    parameter int WAIT_CYCLES = 16,
+    parameter int DATA_AGE_LIMIT = 16,
+    parameter int SILENT_AGE_LIMIT = 16
 ) (
     input  logic             i_clk,
     input  logic             i_rst_n,
@@ -61,6 +63,9 @@ module pb_bank_arb
   localparam int DEMAND_N = 3 * NUM_CORES + 1;
   localparam int WALK_AGE_W = $clog2(AGING_LIMIT + 1);
   localparam int LOW_N = NUM_CORES + 1;
+  localparam int SILENT_N = 2;
+  localparam int SILENT_AGE_W = $clog2(SILENT_AGE_LIMIT + 1);
+  localparam int PASS_W = $clog2(DEMAND_N + 1);
 
   typedef logic [SOURCES-1:0] src_vec_t;
 
@@ -70,11 +75,16 @@ module pb_bank_arb
   pb_line_t                             queue_line       [CORE_QUEUES];
   logic                                 queue_full       [CORE_QUEUES];
   logic                                 head_valid       [CORE_QUEUES];
+  logic                                 head_live        [CORE_QUEUES];
+  logic                                 head_second      [CORE_QUEUES];
   pb_bank_req_t                         head_req         [CORE_QUEUES];
   pb_line_t                             head_line        [CORE_QUEUES];
   logic                                 head_aged        [CORE_QUEUES];
   logic                                 head_promoted    [CORE_QUEUES];
   logic                                 low_hurry        [  NUM_CORES];
+  logic          [       NUM_CORES-1:0] fetch_blocked;
+  logic                                 fetch_held;
+  logic                                 fetch_held_r;
 
   // Bank queue heads
   logic                                 index_full;
@@ -82,6 +92,8 @@ module pb_bank_arb
   pb_bank_req_t                         index_head;
   logic                                 index_aged;
   logic                                 index_promoted;
+  logic                                 index_live;
+  logic                                 index_second;
   pb_line_t                             index_line;
   logic                                 walk_full;
   logic                                 walk_valid;
@@ -104,6 +116,19 @@ module pb_bank_arb
   logic          [        DEMAND_N-1:0] demand_req;
   logic          [        DEMAND_N-1:0] demand_grant;
   logic                                 demand_any;
+  logic          [       NUM_CORES-1:0] data_req;
+  logic          [       NUM_CORES-1:0] data_grant;
+  logic                                 data_any;
+  logic                                 first_any;
+  logic          [        SILENT_N-1:0] silent_req;
+  logic          [        SILENT_N-1:0] silent_grant;
+  logic                                 silent_any;
+  logic                                 mshr_silent;
+  logic                                 coh_silent;
+  logic          [    SILENT_AGE_W-1:0] mshr_wait_r;
+  logic          [    SILENT_AGE_W-1:0] coh_wait_r;
+  logic                                 mshr_aged;
+  logic                                 coh_aged;
   logic          [           LOW_N-1:0] low_req;
   logic          [           LOW_N-1:0] low_grant;
   logic                                 low_any;
@@ -116,6 +141,8 @@ module pb_bank_arb
 
   logic          [$clog2(URGENT_N)-1:0] urgent_idx;
   logic          [$clog2(DEMAND_N)-1:0] demand_idx;
+  logic          [$clog2(NUM_CORES)-1:0] data_idx;
+  logic          [$clog2(SILENT_N)-1:0] silent_idx;
   logic          [   $clog2(LOW_N)-1:0] low_idx;
 
   // Issue register
@@ -168,6 +195,7 @@ module pb_bank_arb
     localparam int CORE = queue % NUM_CORES;
     localparam int QUEUE_DEPTH = (KIND == 0) ? FETCH_QUEUE_DEPTH :
         (KIND == 1) ? DATA_QUEUE_DEPTH : LOW_QUEUE_DEPTH;
+    localparam int QUEUE_AGE_LIMIT = (KIND == 1) ? DATA_AGE_LIMIT : AGING_LIMIT;
 
     if (KIND == 0) begin : g_fetch
       assign queue_push[queue] = i_fetch_valid[CORE] && o_fetch_ready[CORE];
@@ -189,7 +217,9 @@ module pb_bank_arb
     pb_bank_req_queue #(
         .DEPTH      (QUEUE_DEPTH),
         .HAS_LINE   (KIND != 0),
-        .WAIT_CYCLES(WAIT_CYCLES)
+        .WAIT_CYCLES(WAIT_CYCLES),
+        .HEADS      ((KIND == 0) ? 2 : 1),
+        .AGE_LIMIT  (QUEUE_AGE_LIMIT)
     ) u_queue (
         .i_clk          (i_clk),
         .i_rst_n        (i_rst_n),
@@ -197,8 +227,10 @@ module pb_bank_arb
         .i_req          (queue_req[queue]),
         .i_line         (queue_line[queue]),
         .o_full         (queue_full[queue]),
+        .o_live         (head_live[queue]),
         .o_head_valid   (head_valid[queue]),
         .o_head         (head_req[queue]),
+        .o_head_second  (head_second[queue]),
         .o_head_line    (head_line[queue]),
         .o_head_aged    (head_aged[queue]),
         .o_promoted     (head_promoted[queue]),
@@ -230,8 +262,10 @@ module pb_bank_arb
       .i_req          (i_index_req),
       .i_line         ('0),
       .o_full         (index_full),
+      .o_live         (index_live),
       .o_head_valid   (index_valid),
       .o_head         (index_head),
+      .o_head_second  (index_second),
       .o_head_line    (index_line),
       .o_head_aged    (index_aged),
       .o_promoted     (index_promoted),
@@ -397,21 +431,78 @@ module pb_bank_arb
           (int'(lane_room(cand_op[source].core, cand_op[source].lane)) >=
            int'(cand_op[source].resv_beats)) && !(cand_op[source].data_slot && slot_busy);
     end
+    for (int core = 0; core < NUM_CORES; core++) begin
+      cand_ready[core] = cand_ready[core] && !fetch_blocked[core];
+    end
   end
 
-  // Sort the candidates into the four classes
+  // Hold a fetch behind a data request of its own core for the same line
   always_comb begin
-    urgent_req[0] = cand_ready[SRC_MSHR_Q];
-    urgent_req[1] = cand_ready[SRC_COH_Q];
+    for (int core = 0; core < NUM_CORES; core++) begin
+      fetch_blocked[core] = head_live[NUM_CORES+core] &&
+          head_req[NUM_CORES+core].addr == head_req[core].addr;
+    end
+  end
+
+  // Note a fetch held back by its lane or a data request, for which the slot is
+  // kept. The note is registered to keep it off the pick, so it lags a cycle.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fetch_held_r <= 1'b0;
+    end else begin
+      fetch_held_r <= 1'b0;
+      for (int core = 0; core < NUM_CORES; core++) begin
+        if (head_valid[core] && !cand_ready[core]) begin
+          fetch_held_r <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign fetch_held = fetch_held_r;
+
+  // Time the offers that answer no core
+  assign mshr_silent = (i_mshr_req.kind == MREQ_FILL) && !i_mshr_req.answer;
+  assign coh_silent = (i_coh_req.kind != TK_REQUEST);
+  assign mshr_aged = (int'(mshr_wait_r) >= SILENT_AGE_LIMIT);
+  assign coh_aged = (int'(coh_wait_r) >= SILENT_AGE_LIMIT);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_mshr_req_valid || o_mshr_req_take) begin
+      mshr_wait_r <= '0;
+    end else if (!mshr_aged) begin
+      mshr_wait_r <= mshr_wait_r + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_coh_req_valid || o_coh_req_take) begin
+      coh_wait_r <= '0;
+    end else if (!coh_aged) begin
+      coh_wait_r <= coh_wait_r + 1'b1;
+    end
+  end
+
+  // Sort the candidates into the classes. Offers that answer no core wait
+  // below demand until they age. Fetches, aged heads and promoted low queues
+  // form the first demand tier, and data heads not yet aged the second.
+  always_comb begin
+    urgent_req[0] = cand_ready[SRC_MSHR_Q] && (!mshr_silent || mshr_aged);
+    urgent_req[1] = cand_ready[SRC_COH_Q] && (!coh_silent || coh_aged);
     urgent_req[2] = cand_ready[SRC_SNOOP_Q];
+    silent_req[0] = cand_ready[SRC_MSHR_Q] && mshr_silent && !mshr_aged;
+    silent_req[1] = cand_ready[SRC_COH_Q] && coh_silent && !coh_aged;
     for (int core = 0; core < NUM_CORES; core++) begin
       demand_req[core] = cand_ready[core];
-      demand_req[NUM_CORES+core] = cand_ready[NUM_CORES+core];
+      demand_req[NUM_CORES+core] = cand_ready[NUM_CORES+core] && head_aged[NUM_CORES+core];
+      data_req[core] = cand_ready[NUM_CORES+core] && !head_aged[NUM_CORES+core];
       demand_req[2*NUM_CORES+core] = cand_ready[2*NUM_CORES+core] && low_hurry[core];
-      low_req[core] = cand_ready[2*NUM_CORES+core] && !low_hurry[core];
+      low_req[core] = cand_ready[2*NUM_CORES+core] && !low_hurry[core] &&
+          !(cand_op[2*NUM_CORES+core].data_slot && fetch_held);
     end
     demand_req[3*NUM_CORES] = cand_ready[SRC_WALK_Q] && walk_aged;
-    low_req[NUM_CORES] = cand_ready[SRC_WALK_Q] && !walk_aged;
+    low_req[NUM_CORES] = cand_ready[SRC_WALK_Q] && !walk_aged &&
+        !(cand_op[SRC_WALK_Q].data_slot && fetch_held);
   end
 
   pb_rr_arb #(
@@ -432,10 +523,36 @@ module pb_bank_arb
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_req      (demand_req),
-      .i_advance  (pick && !urgent_any && demand_any),
+      .i_advance  (pick && !urgent_any && first_any),
       .o_grant    (demand_grant),
       .o_grant_idx(demand_idx),
-      .o_any      (demand_any)
+      .o_any      (first_any)
+  );
+
+  pb_rr_arb #(
+      .N(NUM_CORES)
+  ) u_data_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (data_req),
+      .i_advance  (pick && !urgent_any && !first_any && data_any),
+      .o_grant    (data_grant),
+      .o_grant_idx(data_idx),
+      .o_any      (data_any)
+  );
+
+  assign demand_any = first_any || data_any;
+
+  pb_rr_arb #(
+      .N(SILENT_N)
+  ) u_silent_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (silent_req),
+      .i_advance  (pick && !urgent_any && !demand_any && silent_any),
+      .o_grant    (silent_grant),
+      .o_grant_idx(silent_idx),
+      .o_any      (silent_any)
   );
 
   pb_rr_arb #(
@@ -444,7 +561,7 @@ module pb_bank_arb
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_req      (low_req),
-      .i_advance  (pick && !urgent_any && !demand_any && low_any),
+      .i_advance  (pick && !urgent_any && !demand_any && !silent_any && low_any),
       .o_grant    (low_grant),
       .o_grant_idx(low_idx),
       .o_any      (low_any)
@@ -456,8 +573,10 @@ module pb_bank_arb
   assign hold = issue_valid_r && i_stall;
   assign slot_busy = (issue_valid_r && issue_r.data_slot) || (i_stall && i_slot_busy);
 
-  // Pick the winner by class
-  assign pick = !hold && (|cand_ready);
+  // Pick the winner by class. A low or walker slot op held back for a fetch
+  // can leave nothing to pick in a cycle with ready sources.
+  assign pick = !hold && (urgent_any || demand_any || silent_any || low_any ||
+                          cand_ready[SRC_INDEX_Q]);
 
   always_comb begin
     pick_onehot = '0;
@@ -466,11 +585,18 @@ module pb_bank_arb
         pick_onehot[SRC_MSHR_Q]  = urgent_grant[0];
         pick_onehot[SRC_COH_Q]   = urgent_grant[1];
         pick_onehot[SRC_SNOOP_Q] = urgent_grant[2];
-      end else if (demand_any) begin
+      end else if (first_any) begin
         for (int queue = 0; queue < CORE_QUEUES; queue++) begin
           pick_onehot[queue] = demand_grant[queue];
         end
         pick_onehot[SRC_WALK_Q] = demand_grant[3*NUM_CORES];
+      end else if (data_any) begin
+        for (int core = 0; core < NUM_CORES; core++) begin
+          pick_onehot[NUM_CORES+core] = data_grant[core];
+        end
+      end else if (silent_any) begin
+        pick_onehot[SRC_MSHR_Q] = silent_grant[0];
+        pick_onehot[SRC_COH_Q]  = silent_grant[1];
       end else if (low_any) begin
         for (int core = 0; core < NUM_CORES; core++) begin
           pick_onehot[2*NUM_CORES+core] = low_grant[core];
@@ -561,10 +687,21 @@ module pb_bank_arb
     o_events.prefetch_aged = prefetch_aged;
   end
 
-  // Unused inputs and outputs of shared cells
+  // Unused inputs and outputs of shared cells. The queues report which head
+  // they offer for the cover points only.
+  logic unused_second;
+
+  always_comb begin
+    unused_second = 1'b0;
+    for (int queue = 0; queue < CORE_QUEUES; queue++) begin
+      unused_second = unused_second ^ head_second[queue];
+    end
+  end
+
   logic unused_inputs;
-  assign unused_inputs = ^{index_line, index_aged, index_promoted, urgent_idx, demand_idx, low_idx,
-                           i_fb.op, i_fb.mshr, i_fb.tracker};
+  assign unused_inputs = ^{index_line, index_aged, index_promoted, index_live, index_second,
+                           urgent_idx, demand_idx, data_idx, silent_idx, low_idx, i_fb.op,
+                           i_fb.mshr, i_fb.tracker};
 
 `ifndef SYNTHESIS
   // Skip the first cycle after a reset, whose past values are those of the reset
@@ -610,8 +747,70 @@ module pb_bank_arb
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
       pick && demand_any |-> !(pick_onehot[SRC_WALK_Q] && !walk_aged) &&
       !pick_onehot[SRC_INDEX_Q] &&
-      !(pick_op.src.kind == SRC_LOW && !pick_op.hurry))
-  else $error("pb_bank_arb: a low or index op passed a ready demand op");
+      !(pick_op.src.kind == SRC_LOW && !pick_op.hurry) &&
+      !(pick_onehot[SRC_MSHR_Q] && mshr_silent && !mshr_aged) &&
+      !(pick_onehot[SRC_COH_Q] && coh_silent && !coh_aged))
+  else $error("pb_bank_arb: a low, index or no-answer op passed a ready demand op");
+
+  // A fetch never overtakes a data request of its own core for the same line
+  for (genvar core = 0; core < NUM_CORES; core++) begin : g_fetch_check
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+        pick_onehot[core] |-> !head_live[NUM_CORES+core] ||
+        pick_op.addr != head_req[NUM_CORES+core].addr)
+    else $error("pb_bank_arb: fetch of core %0d passed a data request of its line", core);
+  end
+
+  // A data head that has not aged waits for every ready fetch
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+      pick && pick_op.src.kind == SRC_DATA && !head_aged[NUM_CORES+int'(pick_op.src.core)] |->
+      !(|cand_ready[NUM_CORES-1:0]))
+  else $error("pb_bank_arb: a data request went ahead of a ready fetch");
+
+  // A low or walker slot op never takes the slot that a held fetch waits for
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+      pick && pick_op.data_slot && !pick_op.hurry &&
+      (pick_op.src.kind == SRC_LOW || (pick_onehot[SRC_WALK_Q] && !walk_aged)) |-> !fetch_held)
+  else $error("pb_bank_arb: a low slot op took the slot of a held fetch");
+
+  // Age bounds: an aged data head, and an aged offer that answers no core,
+  // are passed over at most by one round of their class
+  logic [PASS_W-1:0] data_passed_r  [NUM_CORES];
+  logic [       1:0] silent_passed_r[ SILENT_N];
+  logic              silent_waiting [ SILENT_N];
+
+  assign silent_waiting[0] = cand_ready[SRC_MSHR_Q] && mshr_silent && mshr_aged;
+  assign silent_waiting[1] = cand_ready[SRC_COH_Q] && coh_silent && coh_aged;
+
+  always_ff @(posedge i_clk) begin
+    for (int core = 0; core < NUM_CORES; core++) begin
+      if (!i_rst_n || !demand_req[NUM_CORES+core] || pick_onehot[NUM_CORES+core]) begin
+        data_passed_r[core] <= '0;
+      end else if (pick && !urgent_any && first_any) begin
+        data_passed_r[core] <= data_passed_r[core] + 1'b1;
+      end
+    end
+    for (int offer = 0; offer < SILENT_N; offer++) begin
+      if (!i_rst_n || !silent_waiting[offer] || pick_onehot[SRC_MSHR_Q+offer]) begin
+        silent_passed_r[offer] <= '0;
+      end else if (pick && urgent_any) begin
+        silent_passed_r[offer] <= silent_passed_r[offer] + 1'b1;
+      end
+    end
+  end
+
+  for (genvar core = 0; core < NUM_CORES; core++) begin : g_data_age
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+        demand_req[NUM_CORES+core] && pick && !urgent_any && first_any &&
+        !pick_onehot[NUM_CORES+core] |-> int'(data_passed_r[core]) < DEMAND_N - 1)
+    else $error("pb_bank_arb: aged data head of core %0d passed over a full round", core);
+  end
+
+  for (genvar offer = 0; offer < SILENT_N; offer++) begin : g_silent_age
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+        silent_waiting[offer] && pick && urgent_any && !pick_onehot[SRC_MSHR_Q+offer] |->
+        int'(silent_passed_r[offer]) < URGENT_N - 1)
+    else $error("pb_bank_arb: aged offer %0d that answers no core passed over a full round", offer);
+  end
 `endif
 
 endmodule

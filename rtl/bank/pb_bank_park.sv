@@ -9,7 +9,9 @@ module pb_bank_park #(
     input  logic i_done,
     input  logic i_retry,
     input  logic i_wake,
-    output logic o_parked
+    input  logic i_carry,
+    output logic o_parked,
+    output logic o_in_flight
 );
 
   localparam int WAIT_W = $clog2(WAIT_CYCLES + 1);
@@ -19,12 +21,16 @@ module pb_bank_park #(
   logic [WAIT_W-1:0] wait_count_r;
 
   assign o_parked = in_flight_r || waiting_r;
+  assign o_in_flight = in_flight_r;
 
-  // Hold the head while it is in the pipeline
+  // Hold the head while it is in the pipeline. A queue with two heads carries
+  // the second one's flight over when the first leaves.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       in_flight_r <= 1'b0;
     end else if (i_issue) begin
+      in_flight_r <= 1'b1;
+    end else if (i_done && i_carry) begin
       in_flight_r <= 1'b1;
     end else if (i_done || i_retry) begin
       in_flight_r <= 1'b0;
@@ -62,6 +68,10 @@ module pb_bank_park #(
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) !(i_done && i_retry))
   else $error("pb_bank_park: done and retry together");
+
+  // A carried flight comes only with the head's decision
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) i_carry |-> i_done)
+  else $error("pb_bank_park: flight carried without a decision");
 `endif
 
 endmodule

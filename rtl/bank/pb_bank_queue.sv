@@ -60,17 +60,24 @@ module pb_bank_queue #(
   end
 
   // Park the head while it is in the pipeline or waits for its line
+  logic in_flight;
+
   pb_bank_park #(
       .WAIT_CYCLES(WAIT_CYCLES)
   ) u_park (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .i_issue (i_issue),
-      .i_done  (i_done),
-      .i_retry (i_retry),
-      .i_wake  (i_wake),
-      .o_parked(parked)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_issue    (i_issue),
+      .i_done     (i_done),
+      .i_retry    (i_retry),
+      .i_wake     (i_wake),
+      .i_carry    (1'b0),
+      .o_parked   (parked),
+      .o_in_flight(in_flight)
   );
+
+  logic unused_flight;
+  assign unused_flight = in_flight;
 
 `ifndef SYNTHESIS
   // Skip the first cycle after a reset, whose past values are those of the reset

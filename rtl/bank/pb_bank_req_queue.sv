@@ -5,7 +5,9 @@ module pb_bank_req_queue
 #(
     parameter int DEPTH = 4,
     parameter bit HAS_LINE = 1'b0,
-    parameter int WAIT_CYCLES = 16
+    parameter int WAIT_CYCLES = 16,
+    parameter int HEADS = 1,
+    parameter int AGE_LIMIT = AGING_LIMIT
 ) (
     input  logic          i_clk,
     input  logic          i_rst_n,
@@ -13,8 +15,10 @@ module pb_bank_req_queue
     input  pb_bank_req_t  i_req,
     input  pb_line_t      i_line,
     output logic          o_full,
+    output logic          o_live,
     output logic          o_head_valid,
     output pb_bank_req_t  o_head,
+    output logic          o_head_second,
     output pb_line_t      o_head_line,
     output logic          o_head_aged,
     output logic          o_promoted,
@@ -28,7 +32,7 @@ module pb_bank_req_queue
 
   localparam int PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam int COUNT_W = $clog2(DEPTH + 1);
-  localparam int AGE_W = $clog2(AGING_LIMIT + 1);
+  localparam int AGE_W = $clog2(AGE_LIMIT + 1);
 
   typedef logic [PTR_W-1:0] ptr_t;
 
@@ -38,22 +42,57 @@ module pb_bank_req_queue
   logic [DEPTH-1:0] live;
   ptr_t wr_ptr_r;
   ptr_t rd_ptr_r;
+  ptr_t second_ptr;
   logic [COUNT_W-1:0] count_r;
   logic [COUNT_W-1:0] count_nxt;
+  logic [COUNT_W-1:0] pops;
   logic parked;
+  logic head_flight;
   logic [AGE_W-1:0] age_r;
   logic empty;
+
+  // Second head state
+  logic first_issue;
+  logic first_done;
+  logic first_retry;
+  logic second_issue;
+  logic second_done;
+  logic second_retry;
+  logic second_flight_r;
+  logic second_decided_r;
+  logic second_hold_r;
+  logic second_offer;
+  logic first_offer;
 
   function automatic ptr_t ptr_next(ptr_t ptr);
     return (int'(ptr) == DEPTH - 1) ? '0 : ptr + 1'b1;
   endfunction
 
   assign empty = (count_r == '0);
+  assign second_ptr = ptr_next(rd_ptr_r);
   assign o_full = (int'(count_r) == DEPTH);
-  assign o_head = req_r[rd_ptr_r];
-  assign o_head_valid = !empty && !parked;
-  assign o_head_aged = (int'(age_r) >= AGING_LIMIT);
+  assign o_live = !empty;
+  assign o_head_aged = (int'(age_r) >= AGE_LIMIT);
   assign o_promoted = |(promoted_r & live);
+
+  // Offer the head, or the next entry while the head is in the pipeline
+  assign first_offer = !empty && !parked && !second_flight_r;
+  assign o_head_valid = first_offer || second_offer;
+  assign o_head_second = second_offer;
+  assign o_head = second_offer ? req_r[second_ptr] : req_r[rd_ptr_r];
+
+  // Send each outcome to the older op in flight. The head is never issued
+  // while the second entry is in flight, so an in-flight head is the older.
+  assign first_issue = i_issue && !second_offer;
+  assign second_issue = i_issue && second_offer;
+  assign first_done = i_done && head_flight;
+  assign first_retry = i_retry && head_flight;
+  assign second_done = i_done && !head_flight;
+  assign second_retry = i_retry && !head_flight;
+
+  // A second entry decided while the head waits leaves with the head. A second
+  // entry issued as the head is decided becomes the head in flight.
+  assign pops = first_done ? (second_decided_r ? COUNT_W'(2) : COUNT_W'(1)) : '0;
 
   // Mark the live entries
   always_comb begin
@@ -75,15 +114,18 @@ module pb_bank_req_queue
         promoted_nxt[entry] = 1'b1;
       end
     end
-    if (i_done) begin
+    if (first_done) begin
       promoted_nxt[rd_ptr_r] = 1'b0;
+    end
+    if (first_done && second_decided_r) begin
+      promoted_nxt[second_ptr] = 1'b0;
     end
     if (i_push) begin
       promoted_nxt[wr_ptr_r] = (i_req.op == RQ_PREFETCH) && i_req.demand;
     end
   end
 
-  assign count_nxt = count_r + COUNT_W'(i_push) - COUNT_W'(i_done);
+  assign count_nxt = count_r + COUNT_W'(i_push) - pops;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -95,8 +137,8 @@ module pb_bank_req_queue
       if (i_push) begin
         wr_ptr_r <= ptr_next(wr_ptr_r);
       end
-      if (i_done) begin
-        rd_ptr_r <= ptr_next(rd_ptr_r);
+      if (first_done) begin
+        rd_ptr_r <= second_decided_r ? ptr_next(second_ptr) : second_ptr;
       end
       count_r <= count_nxt;
       promoted_r <= promoted_nxt;
@@ -107,20 +149,71 @@ module pb_bank_req_queue
   pb_bank_park #(
       .WAIT_CYCLES(WAIT_CYCLES)
   ) u_park (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .i_issue (i_issue),
-      .i_done  (i_done),
-      .i_retry (i_retry),
-      .i_wake  (i_wake),
-      .o_parked(parked)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_issue    (first_issue),
+      .i_done     (first_done),
+      .i_retry    (first_retry),
+      .i_wake     (i_wake),
+      .i_carry    (first_done && (second_flight_r || second_issue)),
+      .o_parked   (parked),
+      .o_in_flight(head_flight)
   );
+
+  // Offer a second entry of another line while the head is in the pipeline
+  if (HEADS > 1) begin : g_second
+    logic [DEPTH-1:0] same_line_r;
+    ptr_t             last_ptr;
+
+    assign second_offer = (int'(count_r) > 1) && head_flight && !second_flight_r &&
+        !second_decided_r && !second_hold_r && !same_line_r[second_ptr];
+
+    // Compare each entry with the one pushed before it, which is the head
+    // whenever this entry is offered second
+    assign last_ptr = (wr_ptr_r == '0) ? ptr_t'(DEPTH - 1) : wr_ptr_r - 1'b1;
+
+    always_ff @(posedge i_clk) begin
+      if (i_push) begin
+        same_line_r[wr_ptr_r] <= (i_req.addr == req_r[last_ptr].addr);
+      end
+    end
+
+    // Track the second entry from its issue to its decision
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || first_done) begin
+        second_flight_r  <= 1'b0;
+        second_decided_r <= 1'b0;
+        second_hold_r    <= 1'b0;
+      end else begin
+        if (second_issue) begin
+          second_flight_r <= 1'b1;
+        end else if (second_done || second_retry) begin
+          second_flight_r <= 1'b0;
+        end
+        if (second_done) begin
+          second_decided_r <= 1'b1;
+        end
+        if (second_retry) begin
+          second_hold_r <= 1'b1;
+        end else if (i_wake) begin
+          second_hold_r <= 1'b0;
+        end
+      end
+    end
+  end else begin : g_one
+    logic unused_second;
+    assign unused_second = ^{second_issue, second_done, second_retry, second_hold_r};
+    assign second_offer = 1'b0;
+    assign second_flight_r = 1'b0;
+    assign second_decided_r = 1'b0;
+    assign second_hold_r = 1'b0;
+  end
 
   // Count how long the head has waited
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       age_r <= '0;
-    end else if (i_done || empty) begin
+    end else if (first_done || empty) begin
       age_r <= '0;
     end else if (!o_head_aged) begin
       age_r <= age_r + 1'b1;
@@ -166,6 +259,27 @@ module pb_bank_req_queue
   // Count bounds
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) int'(count_r) <= DEPTH)
   else $error("pb_bank_req_queue: count above the depth");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) int'(pops) <= int'(count_r))
+  else $error("pb_bank_req_queue: more entries leave than are held");
+
+  // An outcome needs an op in flight, and the older op takes it
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+      (i_done || i_retry) |-> head_flight || second_flight_r)
+  else $error("pb_bank_req_queue: outcome without an op in flight");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+      first_issue |-> !second_flight_r)
+  else $error("pb_bank_req_queue: head issued behind its second entry");
+
+  // Two heads in flight are never for the same line
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+      second_offer |-> req_r[second_ptr].addr != req_r[rd_ptr_r].addr)
+  else $error("pb_bank_req_queue: second head offered for the line of the first");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+      (HEADS == 1) |-> !second_offer && !second_flight_r)
+  else $error("pb_bank_req_queue: second head in a queue of one head");
 `endif
 
 endmodule

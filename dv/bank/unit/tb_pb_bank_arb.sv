@@ -17,14 +17,19 @@ module tb_pb_bank_arb;
   localparam int SRC_COH_Q = CORE_QUEUES + 4;
   localparam int SOURCES = CORE_QUEUES + 5;
   localparam int WAIT_CYCLES = 16;
+  localparam int DATA_AGE_LIMIT = 16;
+  localparam int SILENT_AGE_LIMIT = 16;
+  localparam int SHARED_LINES = 6;
   localparam int AGE_BOUND = 2 * AGING_LIMIT;
   localparam int MAX_REPORTS = 20;
 
-  // Classes, highest first
+  // Classes, highest first, with the two tiers of demand
   localparam int CLASS_URGENT = 0;
-  localparam int CLASS_DEMAND = 1;
-  localparam int CLASS_LOW = 2;
-  localparam int CLASS_INDEX = 3;
+  localparam int CLASS_FIRST = 1;
+  localparam int CLASS_DATA = 2;
+  localparam int CLASS_SILENT = 3;
+  localparam int CLASS_LOW = 4;
+  localparam int CLASS_INDEX = 5;
 
   logic clk;
   logic rst_n;
@@ -85,6 +90,16 @@ module tb_pb_bank_arb;
   bit waiting[SOURCES];
   int wait_age[SOURCES];
   int head_age[CORE_QUEUES];
+  bit second_flight[NUM_CORES];
+  bit second_decided[NUM_CORES];
+  bit second_hold[NUM_CORES];
+  int mshr_wait;
+  int coh_wait;
+  int second_issues;
+  int second_early;
+  int blocked_fetches;
+  int silent_taken;
+  int held_slots;
   int walk_age;
   int head_wait[CORE_QUEUES];
   int max_low_wait;
@@ -92,6 +107,10 @@ module tb_pb_bank_arb;
   int occupied[NUM_CORES][NUM_LANES];
   pb_bk_op_t stage_t1;
   bit stage_t1_valid;
+  pb_bk_op_t stage_row;
+  bit stage_row_valid;
+  pb_bk_op_t stage_decide;
+  bit stage_decide_valid;
   pb_bk_op_t stage_t2;
   bit stage_t2_valid;
   int index_pushes;
@@ -104,6 +123,16 @@ module tb_pb_bank_arb;
   int checks;
   int next_id;
   bit generate_traffic;
+  bit solo;
+  bit held_r;
+  bit held_next;
+  bit second_retry_seen;
+  bit busy;
+  int solo_core;
+  bit mshr_seen;
+  bit mshr_take_seen;
+  bit coh_seen;
+  bit coh_take_seen;
   bit mshr_pending;
   bit coh_pending;
   int mshr_served;
@@ -117,7 +146,9 @@ module tb_pb_bank_arb;
   endfunction
 
   pb_bank_arb #(
-      .WAIT_CYCLES(WAIT_CYCLES)
+      .WAIT_CYCLES     (WAIT_CYCLES),
+      .DATA_AGE_LIMIT  (DATA_AGE_LIMIT),
+      .SILENT_AGE_LIMIT(SILENT_AGE_LIMIT)
   ) dut (
       .i_clk            (clk),
       .i_rst_n          (rst_n),
@@ -206,6 +237,7 @@ module tb_pb_bank_arb;
     req.id = REQ_ID_W'(next_id);
     next_id++;
     req.addr = pb_line_addr_t'({$urandom, $urandom});
+    if ($urandom_range(0, 99) < 25) req.addr = pb_line_addr_t'($urandom_range(1, SHARED_LINES));
     pick = $urandom_range(0, 99);
     if (kind == 0) begin
       req.op = RQ_FETCH;
@@ -224,19 +256,55 @@ module tb_pb_bank_arb;
   endfunction
 
   // Which class a ready source belongs to, from the model
-  function automatic int class_of(int source);
-    if (source >= SRC_SNOOP_Q) return CLASS_URGENT;
-    if (source < 2 * NUM_CORES) return CLASS_DEMAND;
-    if (source < CORE_QUEUES) begin
-      bit hurry;
-      hurry = head_age[source] >= AGING_LIMIT;
-      foreach (model_promoted[source][entry]) begin
-        hurry |= model_promoted[source][entry];
-      end
-      return hurry ? CLASS_DEMAND : CLASS_LOW;
+  function automatic bit mshr_silent();
+    return mshr_req.kind == MREQ_FILL && !mshr_req.answer;
+  endfunction
+
+  function automatic bit coh_silent();
+    return coh_req.kind != TK_REQUEST;
+  endfunction
+
+  function automatic bit low_hurry(int source);
+    bit hurry;
+    hurry = head_age[source] >= AGING_LIMIT;
+    foreach (model_promoted[source][entry]) begin
+      hurry |= model_promoted[source][entry];
     end
-    if (source == SRC_WALK_Q) return (walk_age >= AGING_LIMIT) ? CLASS_DEMAND : CLASS_LOW;
+    return hurry;
+  endfunction
+
+  function automatic int class_of(int source);
+    if (source == SRC_MSHR_Q) begin
+      return (mshr_silent() && mshr_wait < SILENT_AGE_LIMIT) ? CLASS_SILENT : CLASS_URGENT;
+    end
+    if (source == SRC_COH_Q) begin
+      return (coh_silent() && coh_wait < SILENT_AGE_LIMIT) ? CLASS_SILENT : CLASS_URGENT;
+    end
+    if (source == SRC_SNOOP_Q) return CLASS_URGENT;
+    if (source < NUM_CORES) return CLASS_FIRST;
+    if (source < 2 * NUM_CORES) return (head_age[source] >= DATA_AGE_LIMIT) ? CLASS_FIRST : CLASS_DATA;
+    if (source < CORE_QUEUES) return low_hurry(source) ? CLASS_FIRST : CLASS_LOW;
+    if (source == SRC_WALK_Q) return (walk_age >= AGING_LIMIT) ? CLASS_FIRST : CLASS_LOW;
     return CLASS_INDEX;
+  endfunction
+
+  // Entry a fetch queue offers: the head, or the next entry of another line
+  // while the head is in the pipeline, or none
+  function automatic int offered_entry(int queue);
+    if (model_queue[queue].size() == 0) return -1;
+    if (!in_flight[queue] && !waiting[queue] && !second_flight[queue]) return 0;
+    if (in_flight[queue] && model_queue[queue].size() > 1 && !second_flight[queue] &&
+        !second_decided[queue] && !second_hold[queue] &&
+        model_queue[queue][1].addr != model_queue[queue][0].addr) begin
+      return 1;
+    end
+    return -1;
+  endfunction
+
+  // A fetch waits behind a data request of its own core for the same line
+  function automatic bit fetch_blocked(int core, int entry);
+    return model_queue[NUM_CORES+core].size() > 0 &&
+        model_queue[NUM_CORES+core][0].addr == model_queue[core][entry].addr;
   endfunction
 
   function automatic bit model_ready(int source, bit slot_free);
@@ -244,11 +312,22 @@ module tb_pb_bank_arb;
     pb_lane_e lane;
     int core;
     bit slot;
-    if (in_flight[source] || waiting[source]) return 1'b0;
     beats = 0;
     lane  = LANE_FETCH;
     core  = 0;
     slot  = 1'b1;
+    if (source < NUM_CORES) begin
+      int entry;
+      entry = offered_entry(source);
+      if (entry < 0) return 1'b0;
+      if (fetch_blocked(source, entry)) return 1'b0;
+      beats = 2;
+      lane  = LANE_FETCH;
+      core  = source;
+      if (beats > int'(lane_room[core][lane])) return 1'b0;
+      return slot_free;
+    end
+    if (in_flight[source] || waiting[source]) return 1'b0;
     if (source <= SRC_INDEX_Q) begin
       if (model_queue[source].size() == 0) return 1'b0;
       beats = answer_beats(model_queue[source][0].op);
@@ -262,19 +341,29 @@ module tb_pb_bank_arb;
       if (model_snoop.size() == 0) return 1'b0;
     end else if (source == SRC_MSHR_Q) begin
       if (!mshr_pending) return 1'b0;
-      beats = 2;
+      beats = mshr_silent() ? 0 : 2;
       lane  = answer_lane(pb_req_op_e'(mshr_req.waiter.op[3:0]));
       core  = int'(mshr_req.waiter.core);
     end else begin
       if (!coh_pending) return 1'b0;
-      beats = 2;
+      beats = coh_silent() ? 0 : 2;
       lane  = LANE_DATA;
       core  = int'(coh_req.op.core);
       slot  = coh_req.data_slot;
     end
     if (beats > int'(lane_room[core][lane])) return 1'b0;
     if (slot && !slot_free) return 1'b0;
+    if (slot && class_of(source) == CLASS_LOW && held_r) return 1'b0;
     return 1'b1;
+  endfunction
+
+  // A fetch queue offers a head that its lane, the slot or a data request holds
+  // back. The arbiter registers this, so a low slot op waits a cycle later.
+  function automatic bit fetch_held(bit slot_free);
+    for (int core = 0; core < NUM_CORES; core++) begin
+      if (offered_entry(core) >= 0 && !model_ready(core, slot_free)) return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
   // Check the pick of this cycle against the model. A slot op must not
@@ -307,7 +396,15 @@ module tb_pb_bank_arb;
     end
     if (source <= SRC_INDEX_Q) begin
       pb_bank_req_t head;
-      head = model_queue[source][0];
+      int entry;
+      entry = (source < NUM_CORES) ? offered_entry(source) : 0;
+      if (entry < 0) entry = 0;
+      head = model_queue[source][entry];
+      if (source < NUM_CORES && entry == 1) begin
+        second_issues++;
+        second_flight[source] = 1'b1;
+      end
+      if (source < NUM_CORES && entry == 0) in_flight[source] = 1'b1;
       if (pick_op.id != head.id || pick_op.op != pb_bk_op_e'({1'b0, head.op})) begin
         fail($sformatf(
              "source %0d issued id %0d op %0d, expected id %0d op %0d",
@@ -338,7 +435,10 @@ module tb_pb_bank_arb;
     if (resv_valid != (pick_op.resv_beats != '0)) fail("reservation does not follow the pick");
     if (source == SRC_MSHR_Q && !mshr_req_take) fail("MSHR request issued without take");
     if (source == SRC_COH_Q && !coh_req_take) fail("completion issued without take");
-    in_flight[source] = 1'b1;
+    if ((source == SRC_MSHR_Q && mshr_silent()) || (source == SRC_COH_Q && coh_silent())) begin
+      silent_taken++;
+    end
+    if (source >= NUM_CORES) in_flight[source] = 1'b1;
     issued[source]++;
     if (source < CORE_QUEUES) head_wait[source] = 0;
   endtask
@@ -371,6 +471,8 @@ module tb_pb_bank_arb;
     coh_served = 0;
     stage_t1_valid = 1'b0;
     stage_t2_valid = 1'b0;
+    stage_row_valid = 1'b0;
+    stage_decide_valid = 1'b0;
     foreach (in_flight[source]) begin
       in_flight[source] = 1'b0;
       waiting[source] = 1'b0;
@@ -378,6 +480,19 @@ module tb_pb_bank_arb;
       issued[source] = 0;
     end
     walk_age = 0;
+    mshr_wait = 0;
+    coh_wait = 0;
+    held_r = 1'b0;
+    second_issues = 0;
+    second_early = 0;
+    blocked_fetches = 0;
+    silent_taken = 0;
+    held_slots = 0;
+    for (int core = 0; core < NUM_CORES; core++) begin
+      second_flight[core] = 1'b0;
+      second_decided[core] = 1'b0;
+      second_hold[core] = 1'b0;
+    end
     foreach (head_age[queue]) begin
       head_age[queue]  = 0;
       head_wait[queue] = 0;
@@ -427,6 +542,12 @@ module tb_pb_bank_arb;
 
     for (int cycle = 0; cycle < CYCLES + DRAIN_CYCLES; cycle++) begin
       generate_traffic = (cycle < CYCLES);
+
+      // Let one core fetch alone in every fourth phase, so that a queue's second
+      // head meets no other demand while its first is in the pipeline
+      solo = generate_traffic && ((cycle / 250) % 4 == 3);
+      solo_core = (cycle / 1000) % NUM_CORES;
+      busy = generate_traffic && !solo;
       if (cycle % 1000 == 0) begin
         $display("tb_pb_bank_arb: cycle %0d, %0d issues checked", cycle, checks);
       end
@@ -446,12 +567,13 @@ module tb_pb_bank_arb;
         fb.retry = ($urandom_range(0, 99) < 15);
       end
       for (int core = 0; core < NUM_CORES; core++) begin
-        fetch_valid[core] = generate_traffic && ($urandom_range(0, 99) < 30);
+        fetch_valid[core] = (busy && ($urandom_range(0, 99) < 30)) ||
+            (solo && core == solo_core && ($urandom_range(0, 99) < 60));
         fetch_req[core] = random_req(0, core);
-        data_valid[core] = generate_traffic && ($urandom_range(0, 99) < 25);
+        data_valid[core] = busy && ($urandom_range(0, 99) < 25);
         data_req[core] = random_req(1, core);
         data_line[core] = pb_line_t'({16{$urandom}});
-        low_valid[core] = generate_traffic && ($urandom_range(0, 99) < 30);
+        low_valid[core] = busy && ($urandom_range(0, 99) < 30);
         low_req[core] = random_req(2, core);
         low_line[core] = pb_line_t'({16{$urandom}});
         for (int lane = 0; lane < NUM_LANES; lane++) begin
@@ -465,34 +587,35 @@ module tb_pb_bank_arb;
                                                   occupied[core][lane]);
         end
       end
-      index_valid = generate_traffic && ($urandom_range(0, 99) < 40);
+      index_valid = busy && ($urandom_range(0, 99) < 40);
       index_req = random_req(3, $urandom_range(0, NUM_CORES - 1));
-      walk_valid = generate_traffic && ($urandom_range(0, 99) < 5);
+      walk_valid = busy && ($urandom_range(0, 99) < 5);
       walk.op = pb_walk_op_e'($urandom_range(0, 3));
       walk.set = pb_set_t'($urandom);
       walk.way = pb_way_t'($urandom);
-      snoop_valid = generate_traffic && ($urandom_range(0, 99) < 5);
+      snoop_valid = busy && ($urandom_range(0, 99) < 5);
       snoop.id = pb_fab_id_t'($urandom);
       snoop.op = pb_fab_snoop_op_e'($urandom_range(0, 1));
       snoop.addr = pb_line_addr_t'({$urandom, $urandom});
-      if (!mshr_pending && !in_flight[SRC_MSHR_Q] && generate_traffic && $urandom_range(
+      if (!mshr_pending && !in_flight[SRC_MSHR_Q] && busy && $urandom_range(
               0, 99
           ) < 5) begin
         mshr_pending = 1'b1;
         mshr_req = '0;
-        mshr_req.kind = MREQ_REPLAY;
+        mshr_req.kind = ($urandom_range(0, 99) < 40) ? MREQ_FILL : MREQ_REPLAY;
+        mshr_req.answer = ($urandom_range(0, 99) < 50);
         mshr_req.mshr = pb_mshr_t'($urandom);
         mshr_req.waiter.op = BOP_FETCH;
         mshr_req.waiter.core = pb_core_t'($urandom);
         mshr_req.waiter.id = REQ_ID_W'($urandom);
       end
       mshr_req_valid = mshr_pending;
-      if (!coh_pending && !in_flight[SRC_COH_Q] && generate_traffic && $urandom_range(
+      if (!coh_pending && !in_flight[SRC_COH_Q] && busy && $urandom_range(
               0, 99
           ) < 5) begin
         coh_pending = 1'b1;
         coh_req = '0;
-        coh_req.kind = TK_REQUEST;
+        coh_req.kind = ($urandom_range(0, 99) < 40) ? TK_EVICT : TK_REQUEST;
         coh_req.tracker = pb_tracker_t'($urandom_range(0, CORE_TRACKERS - 1));
         coh_req.data_slot = 1'b1;
         coh_req.op.op = BOP_READ_SHARED;
@@ -522,6 +645,15 @@ module tb_pb_bank_arb;
       check_line();
       issue_moves = issue_valid && !stall;
       issue_seen  = issue;
+      mshr_seen = mshr_req_valid;
+      mshr_take_seen = mshr_req_take;
+      coh_seen = coh_req_valid;
+      coh_take_seen = coh_req_take;
+      for (int core = 0; core < NUM_CORES; core++) begin
+        if (offered_entry(core) >= 0 && fetch_blocked(core, offered_entry(core))) blocked_fetches++;
+      end
+      held_next = fetch_held(slot_free);
+      if (held_next) held_slots++;
 
       // The walker and snoop queues take a request whenever they have room
       if (walk_ready != (model_walk.size() < WALK_QUEUE_DEPTH)) begin
@@ -556,6 +688,13 @@ module tb_pb_bank_arb;
         end
       end
       if (model_walk.size() > 0 && walk_age < AGING_LIMIT) walk_age++;
+      for (int queue = NUM_CORES; queue < 2 * NUM_CORES; queue++) begin
+        if (model_queue[queue].size() > 0) begin
+          if (head_age[queue] < DATA_AGE_LIMIT) head_age[queue]++;
+        end else begin
+          head_age[queue] = 0;
+        end
+      end
       for (int queue = 2 * NUM_CORES; queue < CORE_QUEUES; queue++) begin
         if (model_queue[queue].size() > 0) begin
           if (head_age[queue] < AGING_LIMIT) head_age[queue]++;
@@ -565,7 +704,21 @@ module tb_pb_bank_arb;
           head_wait[queue] = 0;
         end
       end
-      if (fb_valid) begin
+      second_retry_seen = fb_valid && fb.retry && fb.src.kind == SRC_FETCH &&
+          !in_flight[int'(fb.src.core)];
+      if (fb_valid && fb.src.kind == SRC_FETCH && !in_flight[int'(fb.src.core)]) begin
+        int source;
+        source = int'(fb.src.core);
+        second_flight[source] = 1'b0;
+        if (fb.retry) begin
+          retries++;
+          second_hold[source] = 1'b1;
+        end else begin
+          second_decided[source] = 1'b1;
+          if (waiting[source]) second_early++;
+        end
+        reserved[stage_t2.core][stage_t2.lane] -= int'(stage_t2.resv_beats);
+      end else if (fb_valid) begin
         int source;
         source = source_of(fb.src);
         in_flight[source] = 1'b0;
@@ -585,6 +738,16 @@ module tb_pb_bank_arb;
             void'(model_promoted[source].pop_front());
             head_age[source]  = 0;
             head_wait[source] = 0;
+          end
+          if (source < NUM_CORES) begin
+            if (second_decided[source]) begin
+              void'(model_queue[source].pop_front());
+              void'(model_promoted[source].pop_front());
+            end
+            in_flight[source] = second_flight[source];
+            second_flight[source] = 1'b0;
+            second_decided[source] = 1'b0;
+            second_hold[source] = 1'b0;
           end
           if (source >= NUM_CORES && source < CORE_QUEUES) void'(model_line[source].pop_front());
         end else if (source == SRC_WALK_Q) begin
@@ -607,11 +770,25 @@ module tb_pb_bank_arb;
           wait_age[source]++;
         end
       end
+      for (int core = 0; core < NUM_CORES; core++) begin
+        if (wake && !(second_retry_seen && int'(fb.src.core) == core)) begin
+          second_hold[core] = 1'b0;
+        end
+      end
       if (resv_valid) reserved[resv.core][resv.lane] += int'(resv.beats);
+      mshr_wait = (!mshr_seen || mshr_take_seen || mshr_wait >= SILENT_AGE_LIMIT) ?
+          ((!mshr_seen || mshr_take_seen) ? 0 : mshr_wait) : mshr_wait + 1;
+      coh_wait = (!coh_seen || coh_take_seen || coh_wait >= SILENT_AGE_LIMIT) ?
+          ((!coh_seen || coh_take_seen) ? 0 : coh_wait) : coh_wait + 1;
       if (mshr_req_take) mshr_pending = 1'b0;
       if (coh_req_take) coh_pending = 1'b0;
-      stage_t2 = stage_t1;
-      stage_t2_valid = stage_t1_valid;
+      held_r = held_next;
+      stage_t2 = stage_decide;
+      stage_t2_valid = stage_decide_valid;
+      stage_decide = stage_row;
+      stage_decide_valid = stage_row_valid;
+      stage_row = stage_t1;
+      stage_row_valid = stage_t1_valid;
       stage_t1 = issue_seen;
       stage_t1_valid = issue_moves;
       for (int core = 0; core < NUM_CORES; core++) begin
@@ -659,6 +836,13 @@ module tb_pb_bank_arb;
              checks, retries, index_pushes, index_drops);
     $display("tb_pb_bank_arb: longest low-queue head wait %0d cycles, %0d MSHR and %0d completions",
              max_low_wait, mshr_served, coh_served);
+    $display("tb_pb_bank_arb: %0d second fetch heads issued, %0d decided while the head waited",
+             second_issues, second_early);
+    $display("tb_pb_bank_arb: %0d no-answer offers taken, %0d cycles of a fetch held by its data line, %0d with a held fetch",
+             silent_taken, blocked_fetches, held_slots);
+    if (second_issues == 0 || second_early == 0 || silent_taken == 0 || blocked_fetches == 0) begin
+      fail("a new arbitration case was never exercised");
+    end
     if (errors == 0 && checks > 1000) begin
       $display("PASS tb_pb_bank_arb");
       $finish;
