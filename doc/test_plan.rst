@@ -960,8 +960,12 @@ time limit, in about two minutes each in the second simulator.
 
 ``tc_loaded_latency`` also prints what its figure is measured against. A
 passive monitor on each bank (``dv/top/pb_l2_bank_monitor.sv``) watches the
-bank's fetch queue inputs, the arbiter's queue heads, candidates, issued
-operation and T2 feedback, the lane pushes and the lane outputs. The test
+bank's fetch queue inputs, the arbiter's queue heads, candidates, pick in A,
+data slot, issued operation and T2 feedback, the lane pushes and the lane
+outputs. Queue time runs to the pick in A, and pipeline time from A to T3.
+A fetch is followed by its id from its pick, and each T2 feedback goes to
+the oldest fetch of that queue in the pipeline, so two fetches of one queue
+can be in flight. The test
 prints, for the 25000 cycles after its 5000-cycle warm-up, the share of data
 slots used and the operations issued per 100 cycles of each kind in every
 bank. It then splits the demand fetch hits at or above the 99th percentile
@@ -1042,6 +1046,11 @@ Every point of the list below is written:
   data errors in each beat and granule, a poisoned fill, a log line error
 * an aged head joining the demand round robin, and a demand head waiting on
   class 1
+* a second fetch head picked while the first is in the pipeline, a fetch held
+  by a data request of its line, a fetch picked over a ready data request, an
+  aged data head picked in the first demand tier, an offer that answers no
+  core waiting below demand and aging back into the urgent class, and a low
+  slot operation held back for a fetch
 * each lane full, snoop credits at zero, the ordered output queue full, the
   writeback buffer full
 * index updates dropped in the log writer and in the bank, retire reports
@@ -1082,7 +1091,14 @@ New checks kill all thirteen:
   saturates (M48). The count is forced, because billions of reports take too
   long to simulate.
 * ``tb_pb_bank_arb`` checks that the walker and snoop queues are ready
-  whenever they have room (M64).
+  whenever they have room (M64). It models the two demand tiers, the class
+  of offers that answer no core with its 16-cycle age, the second fetch head
+  and the slot kept for a held fetch, and checks every pick against them. A
+  quarter of its requests go to six shared lines, so that fetches meet data
+  requests and fetches of their line, and in every fourth phase of 250
+  cycles one core fetches alone, so that second heads issue. It fails when
+  no second head issues, none is decided while its head waits, no offer that
+  answers no core is taken or no fetch is held by a data request.
 * ``tb_pb_tag_pipe`` fills a set of its own and checks each victim against
   the replacement rules, flushes a modified line and checks that it is read
   for its writeback (M67 to M71), and ends a hung run with a cycle watchdog
