@@ -763,7 +763,8 @@ module tb_pb_bank_arb;
         reserved[stage_t2.core][stage_t2.lane] -= int'(stage_t2.resv_beats);
       end
       for (int source = 0; source < SOURCES; source++) begin
-        if (waiting[source] && !(fb_valid && fb.retry && source_of(fb.src) == source)) begin
+        if (waiting[source] && !(fb_valid && fb.retry && source_of(fb.src) == source &&
+                                 !second_retry_seen)) begin
           if (wake || wait_age[source] == WAIT_CYCLES - 1) begin
             waiting[source] = 1'b0;
           end
