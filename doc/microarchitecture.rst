@@ -530,7 +530,10 @@ the pipeline, so one of them issues at most once every six cycles, and other
 queues fill the cycles between.
 
 A fetch queue offers two heads. While its first entry is in the pipeline, the
-second entry is offered too, unless it is for the same line. The pipeline
+second entry is offered too, unless it is for the same line. The offer comes
+from a register and is made only after a cycle in which the queue saw no issue
+and no decision. After the first entry issues this costs nothing, because the
+first entry holds the data slot in the next cycle. The pipeline
 decides in issue order, so a queue's decisions still come back oldest first,
 and the first decision to return belongs to the first entry. When the first
 entry is sent back to wait and the second is then decided, the second is
@@ -541,9 +544,11 @@ until the first entry leaves or the line is released, and the first entry is
 not offered again while the second is in the pipeline. A second entry decided
 while the first waits leaves the queue together with the first.
 
-A fetch is never picked while the head of its own core's data queue holds the
-same line, so a fetch never overtakes a data request of its line. The data
-request issues in its own tier, and the fetch follows it.
+A fetch is never picked while its own core's data queue holds a request for
+the same line, so a fetch never overtakes a data request of its line. The data
+request issues in its own tier, and the fetch follows it. Every fetch entry is
+compared with the data entries a cycle ahead, so the fetch also waits one
+cycle after the last such data request leaves its queue.
 
 Measured load
 ~~~~~~~~~~~~~
