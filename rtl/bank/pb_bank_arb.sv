@@ -75,8 +75,12 @@ module pb_bank_arb
   pb_line_t                             queue_line       [CORE_QUEUES];
   logic                                 queue_full       [CORE_QUEUES];
   logic                                 head_valid       [CORE_QUEUES];
-  logic                                 head_live        [CORE_QUEUES];
   logic                                 head_second      [CORE_QUEUES];
+  pb_bank_req_t                         queue_entries    [CORE_QUEUES][FETCH_QUEUE_DEPTH];
+  logic          [FETCH_QUEUE_DEPTH-1:0] queue_live       [CORE_QUEUES];
+  logic          [FETCH_QUEUE_DEPTH-1:0] queue_write      [CORE_QUEUES];
+  logic          [FETCH_QUEUE_DEPTH-1:0] queue_offer      [CORE_QUEUES];
+  logic          [FETCH_QUEUE_DEPTH-1:0] same_line_r      [  NUM_CORES];
   pb_bank_req_t                         head_req         [CORE_QUEUES];
   pb_line_t                             head_line        [CORE_QUEUES];
   logic                                 head_aged        [CORE_QUEUES];
@@ -92,8 +96,11 @@ module pb_bank_arb
   pb_bank_req_t                         index_head;
   logic                                 index_aged;
   logic                                 index_promoted;
-  logic                                 index_live;
   logic                                 index_second;
+  pb_bank_req_t                         index_entries    [INDEX_QUEUE_DEPTH];
+  logic          [INDEX_QUEUE_DEPTH-1:0] index_live_mask;
+  logic          [INDEX_QUEUE_DEPTH-1:0] index_write;
+  logic          [INDEX_QUEUE_DEPTH-1:0] index_offer;
   pb_line_t                             index_line;
   logic                                 walk_full;
   logic                                 walk_valid;
@@ -227,10 +234,13 @@ module pb_bank_arb
         .i_req          (queue_req[queue]),
         .i_line         (queue_line[queue]),
         .o_full         (queue_full[queue]),
-        .o_live         (head_live[queue]),
         .o_head_valid   (head_valid[queue]),
         .o_head         (head_req[queue]),
         .o_head_second  (head_second[queue]),
+        .o_entries      (queue_entries[queue]),
+        .o_live_mask    (queue_live[queue]),
+        .o_write_onehot (queue_write[queue]),
+        .o_head_onehot  (queue_offer[queue]),
         .o_head_line    (head_line[queue]),
         .o_head_aged    (head_aged[queue]),
         .o_promoted     (head_promoted[queue]),
@@ -262,10 +272,13 @@ module pb_bank_arb
       .i_req          (i_index_req),
       .i_line         ('0),
       .o_full         (index_full),
-      .o_live         (index_live),
       .o_head_valid   (index_valid),
       .o_head         (index_head),
       .o_head_second  (index_second),
+      .o_entries      (index_entries),
+      .o_live_mask    (index_live_mask),
+      .o_write_onehot (index_write),
+      .o_head_onehot  (index_offer),
       .o_head_line    (index_line),
       .o_head_aged    (index_aged),
       .o_promoted     (index_promoted),
@@ -436,11 +449,30 @@ module pb_bank_arb
     end
   end
 
-  // Hold a fetch behind a data request of its own core for the same line
+  // Hold a fetch behind any data request of its own core for the same line.
+  // Each fetch entry is compared a cycle ahead with every data entry live or
+  // being pushed, which keeps the compare off the pick. A data request that
+  // has just left still holds the fetch for that cycle.
+  always_ff @(posedge i_clk) begin
+    for (int core = 0; core < NUM_CORES; core++) begin
+      for (int entry = 0; entry < FETCH_QUEUE_DEPTH; entry++) begin
+        pb_line_addr_t fetch_addr;
+        logic match;
+        fetch_addr = (queue_push[core] && queue_write[core][entry]) ? i_fetch_req[core].addr :
+            queue_entries[core][entry].addr;
+        match = queue_push[NUM_CORES+core] && i_data_req[core].addr == fetch_addr;
+        for (int data = 0; data < DATA_QUEUE_DEPTH; data++) begin
+          match = match || (queue_live[NUM_CORES+core][data] &&
+                            queue_entries[NUM_CORES+core][data].addr == fetch_addr);
+        end
+        same_line_r[core][entry] <= match;
+      end
+    end
+  end
+
   always_comb begin
     for (int core = 0; core < NUM_CORES; core++) begin
-      fetch_blocked[core] = head_live[NUM_CORES+core] &&
-          head_req[NUM_CORES+core].addr == head_req[core].addr;
+      fetch_blocked[core] = |(same_line_r[core] & queue_offer[core]);
     end
   end
 
@@ -699,7 +731,8 @@ module pb_bank_arb
   end
 
   logic unused_inputs;
-  assign unused_inputs = ^{index_line, index_aged, index_promoted, index_live, index_second,
+  assign unused_inputs = ^{index_line, index_aged, index_promoted, index_second,
+                           index_live_mask, index_write, index_offer, index_entries[0],
                            urgent_idx, demand_idx, data_idx, silent_idx, low_idx, i_fb.op,
                            i_fb.mshr, i_fb.tracker};
 
@@ -753,10 +786,23 @@ module pb_bank_arb
   else $error("pb_bank_arb: a low, index or no-answer op passed a ready demand op");
 
   // A fetch never overtakes a data request of its own core for the same line
+  logic [NUM_CORES-1:0] data_line_queued;
+
+  always_comb begin
+    for (int core = 0; core < NUM_CORES; core++) begin
+      data_line_queued[core] = 1'b0;
+      for (int data = 0; data < DATA_QUEUE_DEPTH; data++) begin
+        if (queue_live[NUM_CORES+core][data] &&
+            queue_entries[NUM_CORES+core][data].addr == head_req[core].addr) begin
+          data_line_queued[core] = 1'b1;
+        end
+      end
+    end
+  end
+
   for (genvar core = 0; core < NUM_CORES; core++) begin : g_fetch_check
     assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
-        pick_onehot[core] |-> !head_live[NUM_CORES+core] ||
-        pick_op.addr != head_req[NUM_CORES+core].addr)
+        pick_onehot[core] |-> !data_line_queued[core])
     else $error("pb_bank_arb: fetch of core %0d passed a data request of its line", core);
   end
 

@@ -15,10 +15,13 @@ module pb_bank_req_queue
     input  pb_bank_req_t  i_req,
     input  pb_line_t      i_line,
     output logic          o_full,
-    output logic          o_live,
     output logic          o_head_valid,
     output pb_bank_req_t  o_head,
     output logic          o_head_second,
+    output pb_bank_req_t  o_entries      [DEPTH],
+    output logic [DEPTH-1:0] o_live_mask,
+    output logic [DEPTH-1:0] o_write_onehot,
+    output logic [DEPTH-1:0] o_head_onehot,
     output pb_line_t      o_head_line,
     output logic          o_head_aged,
     output logic          o_promoted,
@@ -71,7 +74,6 @@ module pb_bank_req_queue
   assign empty = (count_r == '0);
   assign second_ptr = ptr_next(rd_ptr_r);
   assign o_full = (int'(count_r) == DEPTH);
-  assign o_live = !empty;
   assign o_head_aged = (int'(age_r) >= AGE_LIMIT);
   assign o_promoted = |(promoted_r & live);
 
@@ -80,6 +82,18 @@ module pb_bank_req_queue
   assign o_head_valid = first_offer || second_offer;
   assign o_head_second = second_offer;
   assign o_head = second_offer ? req_r[second_ptr] : req_r[rd_ptr_r];
+
+  // Entries and pointers for the arbiter's same-line check
+  assign o_entries = req_r;
+  assign o_live_mask = live;
+
+  always_comb begin
+    for (int entry = 0; entry < DEPTH; entry++) begin
+      o_write_onehot[entry] = (wr_ptr_r == ptr_t'(entry));
+      o_head_onehot[entry] = second_offer ? (second_ptr == ptr_t'(entry)) :
+          (rd_ptr_r == ptr_t'(entry));
+    end
+  end
 
   // Send each outcome to the older op in flight. The head is never issued
   // while the second entry is in flight, so an in-flight head is the older.
@@ -160,13 +174,25 @@ module pb_bank_req_queue
       .o_in_flight(head_flight)
   );
 
-  // Offer a second entry of another line while the head is in the pipeline
+  // Offer a second entry of another line while the head is in the pipeline.
+  // The offer is registered to keep it off the pick, and is made only after a
+  // cycle without an issue or outcome, whose conditions can then only widen.
   if (HEADS > 1) begin : g_second
     logic [DEPTH-1:0] same_line_r;
     ptr_t             last_ptr;
+    logic             second_offer_r;
 
-    assign second_offer = (int'(count_r) > 1) && head_flight && !second_flight_r &&
-        !second_decided_r && !second_hold_r && !same_line_r[second_ptr];
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        second_offer_r <= 1'b0;
+      end else begin
+        second_offer_r <= (int'(count_r) > 1) && head_flight && !second_flight_r &&
+            !second_decided_r && !second_hold_r && !same_line_r[second_ptr] &&
+            !i_issue && !i_done && !i_retry;
+      end
+    end
+
+    assign second_offer = second_offer_r;
 
     // Compare each entry with the one pushed before it, which is the head
     // whenever this entry is offered second
@@ -271,6 +297,12 @@ module pb_bank_req_queue
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
       first_issue |-> !second_flight_r)
   else $error("pb_bank_req_queue: head issued behind its second entry");
+
+  // The registered offer holds only where its conditions hold
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+      second_offer |-> int'(count_r) > 1 && head_flight && !second_flight_r &&
+      !second_decided_r && !second_hold_r)
+  else $error("pb_bank_req_queue: second head offered out of its conditions");
 
   // Two heads in flight are never for the same line
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)

@@ -93,6 +93,9 @@ module tb_pb_bank_arb;
   bit second_flight[NUM_CORES];
   bit second_decided[NUM_CORES];
   bit second_hold[NUM_CORES];
+  bit second_offer[NUM_CORES];
+  bit second_offer_next[NUM_CORES];
+  pb_line_addr_t data_left[NUM_CORES][$];
   int mshr_wait;
   int coh_wait;
   int second_issues;
@@ -289,22 +292,31 @@ module tb_pb_bank_arb;
   endfunction
 
   // Entry a fetch queue offers: the head, or the next entry of another line
-  // while the head is in the pipeline, or none
+  // while the head is in the pipeline, or none. The second entry is offered
+  // from a register, after a cycle in which the queue saw no issue or outcome.
+  function automatic bit second_ready(int queue);
+    return in_flight[queue] && model_queue[queue].size() > 1 && !second_flight[queue] &&
+        !second_decided[queue] && !second_hold[queue] &&
+        model_queue[queue][1].addr != model_queue[queue][0].addr;
+  endfunction
+
   function automatic int offered_entry(int queue);
     if (model_queue[queue].size() == 0) return -1;
     if (!in_flight[queue] && !waiting[queue] && !second_flight[queue]) return 0;
-    if (in_flight[queue] && model_queue[queue].size() > 1 && !second_flight[queue] &&
-        !second_decided[queue] && !second_hold[queue] &&
-        model_queue[queue][1].addr != model_queue[queue][0].addr) begin
-      return 1;
-    end
+    if (second_offer[queue]) return 1;
     return -1;
   endfunction
 
-  // A fetch waits behind a data request of its own core for the same line
+  // A fetch waits behind every data request of its own core for the same line,
+  // and one cycle more behind a data request that has just left
   function automatic bit fetch_blocked(int core, int entry);
-    return model_queue[NUM_CORES+core].size() > 0 &&
-        model_queue[NUM_CORES+core][0].addr == model_queue[core][entry].addr;
+    foreach (model_queue[NUM_CORES+core][data]) begin
+      if (model_queue[NUM_CORES+core][data].addr == model_queue[core][entry].addr) return 1'b1;
+    end
+    foreach (data_left[core][data]) begin
+      if (data_left[core][data] == model_queue[core][entry].addr) return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
   function automatic bit model_ready(int source, bit slot_free);
@@ -492,6 +504,8 @@ module tb_pb_bank_arb;
       second_flight[core] = 1'b0;
       second_decided[core] = 1'b0;
       second_hold[core] = 1'b0;
+      second_offer[core] = 1'b0;
+      second_offer_next[core] = 1'b0;
     end
     foreach (head_age[queue]) begin
       head_age[queue]  = 0;
@@ -641,7 +655,12 @@ module tb_pb_bank_arb;
       @(negedge clk);
       pick = dut.pick;
       pick_op = dut.pick_op;
+      for (int core = 0; core < NUM_CORES; core++) begin
+        second_offer_next[core] = second_ready(core) &&
+            !(fb_valid && fb.src.kind == SRC_FETCH && int'(fb.src.core) == core);
+      end
       check_issue();
+      if (pick && pick_op.src.kind == SRC_FETCH) second_offer_next[int'(pick_op.src.core)] = 1'b0;
       check_line();
       issue_moves = issue_valid && !stall;
       issue_seen  = issue;
@@ -677,6 +696,10 @@ module tb_pb_bank_arb;
       // Update the models for the coming edge
       @(posedge clk);
       index_size = model_queue[SRC_INDEX_Q].size();
+      for (int core = 0; core < NUM_CORES; core++) begin
+        data_left[core].delete();
+        second_offer[core] = second_offer_next[core];
+      end
       if (promote_valid) begin
         int queue;
         queue = 2 * NUM_CORES + int'(promote.core);
@@ -733,6 +756,9 @@ module tb_pb_bank_arb;
             wait_age[source] = 0;
           end
         end else if (source <= SRC_INDEX_Q) begin
+          if (source >= NUM_CORES && source < 2 * NUM_CORES) begin
+            data_left[source-NUM_CORES].push_back(model_queue[source][0].addr);
+          end
           void'(model_queue[source].pop_front());
           if (source < CORE_QUEUES) begin
             void'(model_promoted[source].pop_front());
