@@ -477,7 +477,7 @@ is a round robin, and the demand class has two tiers with a pointer each.
        once it has waited ``SILENT_AGE_LIMIT`` = 16 cycles
    * - Demand, first tier
      - The fetch queues, a data queue whose head has waited
-       ``DATA_AGE_LIMIT`` = 16 cycles, a low queue whose head has waited
+       ``DATA_AGE_LIMIT`` = 32 cycles, a low queue whose head has waited
        ``AGING_LIMIT`` = 64 cycles or that holds a promoted prefetch, and the
        walker queue once its head has waited ``AGING_LIMIT`` cycles
    * - Demand, second tier
@@ -491,7 +491,7 @@ is a round robin, and the demand class has two tiers with a pointer each.
      - Index updates
 
 A demand fetch therefore goes ahead of a demand data request, and a data head
-that has waited 16 cycles competes with the fetches as an equal, so data is
+that has waited 32 cycles competes with the fetches as an equal, so data is
 delayed by at most the first tier's round robin beyond that. An aged low head
 stays in the first tier until it is served, so it is passed over at most
 twelve times by other demand picks and issues within ``AGING_LIMIT`` plus the
@@ -555,62 +555,59 @@ Measured load
 
 These figures come from ``tc_loaded_latency`` with seed 1, run by ``make
 test TESTS=tc_loaded_latency`` in the second simulator only, with the
-arbitration described above. Over its 25000 measured cycles each bank uses
-36 to 50 % of its data slots. Per 100 cycles it issues 8 to 14 demand
-fetches, about 6.5 demand data requests, 3 completions (0.2 of
-them answer no core), 0.5 fills, up to 1.5 prefetches, 0.7 log reads and
-writes and up to 7 index updates. Note that the data traffic of the test ends
-10815 cycles into the window, so these rates average a part with data traffic
-and a part without. While the data traffic runs, a bank takes about 15 demand
-data requests per 100 cycles, and every bank hit at or above the 99th
-percentile began in that part.
+arbitration described above and data traffic through the whole 25000-cycle
+window. Each bank uses 61 to 77 % of its data slots. Per 100 cycles it issues
+8 to 14 demand fetches, about 15 demand data requests, about 7 completions
+(0.5 of them answer no core), 1 to 1.5 fills, up to 3 prefetches, 0.7 log
+reads and writes and up to 7 index updates.
 
-The 99th percentile of the demand fetch hits is 23 cycles. The 31 hits at or
-above it that went through a bank spent a mean of 2 cycles in the crossbar,
-17.9 in the bank fetch queue, 4 from A to T3 and 3.1 in the data read, the
-lane and the port, so the queue holds nearly all of the time above an
-unloaded hit. Eight more hits at that percentile never entered a bank fetch
-queue.
+The 99th percentile of the demand fetch hits is 21 cycles, against 26 cycles
+with the earlier single round robin of demand under the same load. The 21
+hits at or above it that went through a bank spent a mean of 2 cycles in the
+crossbar, 12.9 in the bank fetch queue, 5.1 from A to T3 and 3.2 in the data
+read, the lane and the port. Twenty more hits at that percentile never
+entered a bank fetch queue (mean 24.5 cycles). The queue time runs to the
+pick in A.
 
 .. list-table:: Mean queue wait of the hits at or above the 99th percentile
    :header-rows: 1
-   :widths: 60 20
+   :widths: 60 20 20
 
    * - Cause
      - Cycles
-   * - Data slot taken by the op in A1 (urgent 3.0, demand data 2.2, another
-       fetch 1.4, prefetch or log 0.1)
-     - 6.6
+     - Earlier arbitration
+   * - Data slot taken by the op in I (urgent 2.1, another fetch 1.2, demand
+       data 1.1, prefetch or log 0.05)
+     - 4.4
+     - 5.0
    * - Lost to an urgent op that answers a core
-     - 2.7
-   * - Behind its own queue's head while that head is in the pipeline
-     - 2.4
-   * - Lost to a demand data request
+     - 2.0
      - 2.0
    * - Behind its own queue's head while that head waits
-     - 1.6
+     - 1.7
+     - 4.4
    * - Lost to another core's fetch
+     - 1.2
+     - 1.0
+   * - Lost to a demand data request
      - 1.1
-   * - Set hold in T1
-     - 0.4
-   * - Lost to an urgent op that answers no core
-     - 0.2
-   * - Lost to an aged prefetch or log access
+     - 1.9
+   * - Behind its own queue's head while that head is in the pipeline
+     - 0.9
+     - 4.3
+   * - The head itself waiting for its busy line
+     - 0.6
+     - 0.7
+   * - Set hold in T1, aged prefetch or log access, no-answer op
      - 0.1
+     - 0.4
 
 The test also recomputes the percentile with the waits that a change would
 remove taken out of every hit. This is a bound, because the work that a
-change pushes back is not charged to anyone. Putting a demand fetch ahead of
-a demand data request (with an age bound on the data side) removes the
-demand data losses and the slots that data requests take, and gives at best
-21 cycles. Offering two heads from each fetch queue gives at best 22.
-Moving completions without an answer and walker steps below demand, and
-giving the data slot to the oldest fetch in place of a prefetch or log access,
-each remove 0.2 cycles or less and leave 23. All four together give at best
-19. The fetch-first change is the one worth about two cycles, and no single
-change reaches the 20-cycle target. A registered issue decision adds a cycle
-to every bank hit, so with it you can expect each of these figures to be
-about a cycle higher. This was not measured.
+change pushes back is not charged to anyone. With the remaining demand data
+waits removed it gives 20, and with the urgent waits removed 20. The rest of
+the time is spent by hits that never reach a bank queue and by the urgent
+operations that answer a core, which the arbitration keeps above demand.
 
 Flow control and deadlock avoidance
 -----------------------------------

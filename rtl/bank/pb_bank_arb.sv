@@ -5,7 +5,7 @@ module pb_bank_arb
   import pb_bank_pkg::*;
 #(
     parameter int WAIT_CYCLES = 16,
-    parameter int DATA_AGE_LIMIT = 16,
+    parameter int DATA_AGE_LIMIT = 32,
     parameter int SILENT_AGE_LIMIT = 16
 ) (
     input  logic             i_clk,

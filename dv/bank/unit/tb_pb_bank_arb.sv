@@ -17,7 +17,7 @@ module tb_pb_bank_arb;
   localparam int SRC_COH_Q = CORE_QUEUES + 4;
   localparam int SOURCES = CORE_QUEUES + 5;
   localparam int WAIT_CYCLES = 16;
-  localparam int DATA_AGE_LIMIT = 16;
+  localparam int DATA_AGE_LIMIT = 32;
   localparam int SILENT_AGE_LIMIT = 16;
   localparam int SHARED_LINES = 6;
   localparam int AGE_BOUND = 2 * AGING_LIMIT;
