@@ -556,18 +556,18 @@ Measured load
 These figures come from ``tc_loaded_latency`` with seed 1, run by ``make
 test TESTS=tc_loaded_latency`` in the second simulator only, with the
 arbitration described above and data traffic through the whole 25000-cycle
-window. Each bank uses 61 to 77 % of its data slots. Per 100 cycles it issues
-8 to 14 demand fetches, about 15 demand data requests, about 7 completions
-(0.5 of them answer no core), 1 to 1.5 fills, up to 3 prefetches, 0.7 log
-reads and writes and up to 7 index updates.
+window. Each bank uses 62 to 75 % of its data slots. Per 100 cycles it issues
+7 to 14 demand fetches, about 15 demand data requests, about 7 completions
+(0.5 to 0.7 of them answer no core), 1 to 1.4 fills, up to 2.6 prefetches,
+0.7 log reads and writes and up to 6.5 index updates.
 
-The 99th percentile of the demand fetch hits is 21 cycles, against 26 cycles
-with the earlier single round robin of demand under the same load. The 21
-hits at or above it that went through a bank spent a mean of 2 cycles in the
-crossbar, 12.9 in the bank fetch queue, 5.1 from A to T3 and 3.2 in the data
-read, the lane and the port. Twenty more hits at that percentile never
-entered a bank fetch queue (mean 24.5 cycles). The queue time runs to the
-pick in A.
+The 99th percentile of the demand fetch hits is 20 cycles, against 26 cycles
+with the earlier single round robin of demand under the same load, and 21
+cycles with a data age bound of 16 cycles. The 29 hits at or above it that
+went through a bank spent a mean of 2 cycles in the crossbar, 9.9 in the bank
+fetch queue, 5.1 from A to T3 and 4.0 in the data read, the lane and the
+port. The queue time runs to the pick in A. Twenty-three more hits at that
+percentile never entered a bank fetch queue (mean 22.7 cycles).
 
 .. list-table:: Mean queue wait of the hits at or above the 99th percentile
    :header-rows: 1
@@ -576,27 +576,27 @@ pick in A.
    * - Cause
      - Cycles
      - Earlier arbitration
-   * - Data slot taken by the op in I (urgent 2.1, another fetch 1.2, demand
-       data 1.1, prefetch or log 0.05)
-     - 4.4
+   * - Data slot taken by the op in I (urgent 1.6, another fetch 1.3, demand
+       data 0.7, prefetch or log 0.03)
+     - 3.6
      - 5.0
    * - Lost to an urgent op that answers a core
+     - 1.4
      - 2.0
-     - 2.0
-   * - Behind its own queue's head while that head waits
-     - 1.7
-     - 4.4
    * - Lost to another core's fetch
-     - 1.2
+     - 1.3
      - 1.0
-   * - Lost to a demand data request
+   * - Behind its own queue's head while that head waits
      - 1.1
+     - 4.4
+   * - Lost to a demand data request
+     - 0.5
      - 1.9
    * - Behind its own queue's head while that head is in the pipeline
-     - 0.9
+     - 0.5
      - 4.3
    * - The head itself waiting for its busy line
-     - 0.6
+     - 0.4
      - 0.7
    * - Set hold in T1, aged prefetch or log access, no-answer op
      - 0.1
@@ -604,10 +604,11 @@ pick in A.
 
 The test also recomputes the percentile with the waits that a change would
 remove taken out of every hit. This is a bound, because the work that a
-change pushes back is not charged to anyone. With the remaining demand data
-waits removed it gives 20, and with the urgent waits removed 20. The rest of
-the time is spent by hits that never reach a bank queue and by the urgent
-operations that answer a core, which the arbitration keeps above demand.
+change pushes back is not charged to anyone. With the remaining waits of all
+four changes removed it gives 19, and with those of any one of them 20. The
+rest of the time is spent by hits that never reach a bank queue and by the
+urgent operations that answer a core, which the arbitration keeps above
+demand.
 
 Flow control and deadlock avoidance
 -----------------------------------
