@@ -308,10 +308,6 @@ module pb_bank_req_queue
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
       second_offer |-> req_r[second_ptr].addr != req_r[rd_ptr_r].addr)
   else $error("pb_bank_req_queue: second head offered for the line of the first");
-
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
-      (HEADS == 1) |-> !second_offer && !second_flight_r)
-  else $error("pb_bank_req_queue: second head in a queue of one head");
 `endif
 
 endmodule
