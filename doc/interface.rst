@@ -1040,10 +1040,13 @@ Ordering
 
 These rules hold at the ports:
 
-* Requests from one core on one channel to one bank are decided in the order
-  they were sent. Their answers can still return out of order when one of them
-  misses. The fetch and data channels of one core are not ordered with respect
-  to each other, and requests to different banks are not ordered.
+* Data requests from one core to one bank are decided in the order they were
+  sent, and so are fetches from one core to one line. A fetch can be decided
+  ahead of an older fetch of its core to another line while the older one
+  waits for its line, because the bank offers two fetches of each core at a
+  time. Answers can still return out of order when one of the requests misses.
+  The fetch and data channels of one core are not ordered with respect to each
+  other, and requests to different banks are not ordered.
 * Between one bank and one core, fetch responses and InvalidateI snoops reach
   the pins in the order the bank produced them, and so do data responses and
   L1-D snoops. A snoop does not reach the pins before the last beat of an
