@@ -4,7 +4,8 @@ module pb_bank_arb_formal
   import pb_pkg::*;
   import pb_bank_pkg::*;
 #(
-    parameter int WAIT_CYCLES = 2
+    parameter  int WAIT_CYCLES = 2,
+    localparam int WITNESS_W   = $clog2(2 * NUM_CORES)
 ) (
     input logic                     i_clk,
     input logic                     i_rst_n,
@@ -18,63 +19,85 @@ module pb_bank_arb_formal
     input logic                     i_stall,
     input logic                     i_retry,
     input logic                     i_wake,
-    input pb_core_t                 i_track_core
+    input pb_core_t                 i_track_core,
+    input logic                     i_witness_on,
+    input logic     [WITNESS_W-1:0] i_witness
 );
 
-  // Demand round robin: three queues per core and the walker, and the queues that compete here
+  // Demand round robin: the fetch and data queues of every core, the low queues and the walker.
+  // Only the fetch and data queues compete with the tracked low queue here.
   localparam int DEMAND_N = 3 * NUM_CORES + 1;
   localparam int DEMAND_PEERS = 2 * NUM_CORES;
   localparam int AGE_W = $clog2(AGING_LIMIT + 1);
   localparam int COUNT_W = $clog2(LOW_QUEUE_DEPTH + 1);
-  localparam int PASS_W = $clog2(DEMAND_N + 1);
+  localparam int PASS_W = $clog2(DEMAND_PEERS + 2);
+  localparam int PEER_W = $clog2(DEMAND_PEERS + 1);
+  localparam int WITNESS_COUNT_W = $clog2(FETCH_QUEUE_DEPTH + DATA_QUEUE_DEPTH + 1);
 
-  logic                           fetch_valid     [NUM_CORES];
-  logic                           fetch_ready     [NUM_CORES];
-  pb_bank_req_t                   fetch_req       [NUM_CORES];
-  logic                           data_valid      [NUM_CORES];
-  logic                           data_ready      [NUM_CORES];
-  pb_bank_req_t                   data_req        [NUM_CORES];
-  pb_line_t                       data_line       [NUM_CORES];
-  logic                           low_valid       [NUM_CORES];
-  logic                           low_ready       [NUM_CORES];
-  pb_bank_req_t                   low_req         [NUM_CORES];
-  pb_line_t                       low_line        [NUM_CORES];
-  pb_lane_room_t                  lane_room       [NUM_CORES] [NUM_LANES];
-  pb_bank_req_t                   index_req;
-  pb_walk_req_t                   walk;
-  pb_fab_snoop_t                  ext_snoop;
-  pb_bk_mshr_req_t                mshr_req;
-  pb_bk_coh_req_t                 coh_req;
-  logic                           walk_ready;
-  logic                           ext_snoop_ready;
-  logic                           mshr_req_take;
-  logic                           coh_req_take;
-  logic                           resv_valid;
-  pb_bk_lane_resv_t               resv;
-  logic                           issue_valid;
-  pb_bk_op_t                      issue;
-  pb_line_t                       issue_line;
-  pb_bank_events_t                events;
+  logic                                   fetch_valid     [NUM_CORES];
+  logic                                   fetch_ready     [NUM_CORES];
+  pb_bank_req_t                           fetch_req       [NUM_CORES];
+  logic                                   data_valid      [NUM_CORES];
+  logic                                   data_ready      [NUM_CORES];
+  pb_bank_req_t                           data_req        [NUM_CORES];
+  pb_line_t                               data_line       [NUM_CORES];
+  logic                                   low_valid       [NUM_CORES];
+  logic                                   low_ready       [NUM_CORES];
+  pb_bank_req_t                           low_req         [NUM_CORES];
+  pb_line_t                               low_line        [NUM_CORES];
+  pb_lane_room_t                          lane_room       [NUM_CORES] [NUM_LANES];
+  pb_bank_req_t                           index_req;
+  pb_walk_req_t                           walk;
+  pb_fab_snoop_t                          ext_snoop;
+  pb_bk_mshr_req_t                        mshr_req;
+  pb_bk_coh_req_t                         coh_req;
+  logic                                   walk_ready;
+  logic                                   ext_snoop_ready;
+  logic                                   mshr_req_take;
+  logic                                   coh_req_take;
+  logic                                   resv_valid;
+  pb_bk_lane_resv_t                       resv;
+  logic                                   issue_valid;
+  pb_bk_op_t                              issue;
+  pb_line_t                               issue_line;
+  pb_bank_events_t                        events;
 
-  // Feedback of the op issued last cycle
-  logic                           started_r;
-  pb_core_t                       track_r;
-  logic                           fb_valid_r;
-  pb_bk_src_t                     fb_src_r;
-  pb_bk_fb_t                      fb;
+  // Feedback of the op accepted last cycle
+  logic                                   started_r;
+  pb_core_t                               track_r;
+  logic                                   fb_valid_r;
+  pb_bk_src_t                             fb_src_r;
+  pb_bk_fb_t                              fb;
 
-  // Mirror of the tracked low queue
-  logic             [COUNT_W-1:0] count_r;
-  logic             [  AGE_W-1:0] age_r;
-  logic                           in_flight_r;
-  logic             [ PASS_W-1:0] passed_r;
-  logic                           push;
-  logic                           accepted;
-  logic                           tracked_issue;
-  logic                           tracked_done;
-  logic                           tracked_waiting;
-  logic                           waiting_r;
-  logic                           other_demand;
+  // Mirror of the tracked low queue and the wait of its head
+  logic             [        COUNT_W-1:0] count_r;
+  logic             [          AGE_W-1:0] age_r;
+  logic                                   push;
+  logic                                   accepted;
+  logic                                   issue_tracked;
+  logic                                   issue_passes;
+  logic                                   issue_foreign;
+  logic                                   fb_tracked;
+  logic                                   fb_foreign;
+  logic                                   tracked_done;
+  logic                                   tracked_busy;
+  logic                                   due;
+  logic                                   due_r;
+  logic                                   pending;
+  logic             [         PASS_W-1:0] passed_r;
+
+  // Mirror of the watched fetch or data queue, the witness
+  logic                                   witness_on_r;
+  logic             [      WITNESS_W-1:0] witness_r;
+  pb_bk_src_t                             witness_src;
+  logic             [WITNESS_COUNT_W-1:0] witness_count_r;
+  logic                                   witness_push;
+  logic                                   witness_done;
+  logic                                   witness_busy;
+  logic                                   issue_witness;
+  logic                                   fb_witness;
+  logic                                   witness_ready;
+  logic                                   witness_ready_r;
 
   // Drive one request kind per queue, with full lanes and a free data slot
   always_comb begin
@@ -103,7 +126,7 @@ module pb_bank_arb_formal
     coh_req = '0;
     fb = '0;
     fb.src = fb_src_r;
-    fb.retry = i_retry && !((fb_src_r.kind == SRC_LOW) && (fb_src_r.core == track_r));
+    fb.retry = i_retry && !fb_tracked && !(witness_on_r && fb_witness);
   end
 
   pb_bank_arb #(
@@ -152,16 +175,19 @@ module pb_bank_arb_formal
       .o_events         (events)
   );
 
-  // Start from a reset and keep the tracked core
+  // Start from a reset and keep the tracked core and the witness
   always_comb begin
     if (!started_r) assume (!i_rst_n);
     if (started_r) assume (i_track_core == track_r);
+    if (started_r) assume ((i_witness_on == witness_on_r) && (i_witness == witness_r));
   end
 
-  // Answer every issued op in the next cycle
+  // Answer every accepted op in the next cycle
   always_ff @(posedge i_clk) begin
     started_r <= 1'b1;
-    track_r   <= i_track_core;
+    track_r <= i_track_core;
+    witness_on_r <= i_witness_on;
+    witness_r <= i_witness;
     if (!i_rst_n) begin
       fb_valid_r <= 1'b0;
       fb_src_r   <= '0;
@@ -173,24 +199,27 @@ module pb_bank_arb_formal
 
   initial started_r = 1'b0;
 
-  // Follow the tracked low queue: its count, its head's age and its op in flight
-  assign push = i_rst_n && low_valid[track_r] && low_ready[track_r];
-  // An issued op leaves the issue register when no stall holds it
+  // Classify the op in the issue register and the one in feedback.
+  // Every pick enters the issue register and is accepted once, when no stall holds it.
   assign accepted = issue_valid && !i_stall;
-  assign tracked_issue = accepted && (issue.src.kind == SRC_LOW) && (issue.src.core == track_r);
-  assign tracked_done = fb_valid_r && !fb.retry && (fb_src_r.kind == SRC_LOW) &&
-      (fb_src_r.core == track_r);
-  assign tracked_waiting = (count_r != '0) && !in_flight_r && (int'(age_r) >= AGING_LIMIT);
-  assign other_demand = accepted && !tracked_issue &&
-      !(issue.src.kind inside {SRC_MSHR, SRC_COH, SRC_SNOOP, SRC_INDEX});
+  assign issue_tracked = (issue.src.kind == SRC_LOW) && (issue.src.core == track_r);
+  assign issue_passes = issue.src.kind inside {SRC_FETCH, SRC_DATA};
+  assign issue_foreign = (issue.src.kind == SRC_WALK) ||
+      ((issue.src.kind == SRC_LOW) && (issue.src.core != track_r));
+  assign fb_tracked = (fb_src_r.kind == SRC_LOW) && (fb_src_r.core == track_r);
+  assign fb_foreign = (fb_src_r.kind == SRC_WALK) ||
+      ((fb_src_r.kind == SRC_LOW) && (fb_src_r.core != track_r));
+
+  // Follow the tracked queue: its count and how long its head has waited
+  assign push = i_rst_n && low_valid[track_r] && low_ready[track_r];
+  assign tracked_done = fb_valid_r && !fb.retry && fb_tracked;
+  assign tracked_busy = (issue_valid && issue_tracked) || (fb_valid_r && fb_tracked);
+  assign due = (count_r != '0) && !tracked_busy && (int'(age_r) >= AGING_LIMIT);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       count_r <= '0;
-      age_r <= '0;
-      in_flight_r <= 1'b0;
-      waiting_r <= 1'b0;
-      passed_r <= '0;
+      age_r   <= '0;
     end else begin
       count_r <= count_r + COUNT_W'(push) - COUNT_W'(tracked_done);
       if (tracked_done || (count_r == '0)) begin
@@ -198,26 +227,159 @@ module pb_bank_arb_formal
       end else if (int'(age_r) < AGING_LIMIT) begin
         age_r <= age_r + 1'b1;
       end
-      in_flight_r <= tracked_issue;
+    end
+  end
+
+  // Keep the wait at the pick of the op in the issue register, and count the fetch and
+  // data ops picked while the aged head waited
+  assign pending = issue_valid && due_r && issue_passes;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      due_r    <= 1'b0;
+      passed_r <= '0;
+    end else begin
       if (!(issue_valid && i_stall)) begin
-        waiting_r <= tracked_waiting;
+        due_r <= due;
       end
-      if (!waiting_r || tracked_issue) begin
+      if (accepted && issue_tracked) begin
         passed_r <= '0;
-      end else if (other_demand) begin
+      end else if (accepted && pending) begin
         passed_r <= passed_r + 1'b1;
       end
     end
   end
 
-  // An aged head is served in the demand class within one turn of the round robin, which
-  // holds the fetch and data queues of every core while the other low queues are idle. The
-  // issue register holds a pick until no stall holds it, so each issue is judged against the
-  // wait of the cycle in which it was picked.
-  a_aged_served :
-  assert property (@(posedge i_clk) !i_rst_n || (int'(passed_r) <= DEMAND_PEERS));
+  // An aged head is taken in the demand class, ahead of all but one turn of the fetch and
+  // data queues
+  always_comb begin
+    if (i_rst_n) begin
+      a_aged_served : assert (int'(passed_r) <= DEMAND_PEERS);
+      a_aged_hurry : assert (!(issue_valid && issue_tracked && due_r) || issue.hurry);
+    end
+  end
 
-  a_aged_hurry :
-  assert property (@(posedge i_clk) !i_rst_n || !(tracked_issue && waiting_r) || issue.hurry);
+  // Follow the witness queue, which is never retried while it is watched
+  always_comb begin
+    witness_src.kind = (int'(witness_r) < NUM_CORES) ? SRC_FETCH : SRC_DATA;
+    witness_src.core = pb_core_t'(int'(witness_r) % NUM_CORES);
+    if (int'(witness_r) < NUM_CORES) begin
+      witness_push = i_rst_n && fetch_valid[witness_src.core] && fetch_ready[witness_src.core];
+    end else begin
+      witness_push = i_rst_n && data_valid[witness_src.core] && data_ready[witness_src.core];
+    end
+  end
+
+  assign issue_witness = (issue.src == witness_src);
+  assign fb_witness = (fb_src_r == witness_src);
+  assign witness_done = fb_valid_r && !fb.retry && fb_witness;
+  assign witness_busy = (issue_valid && issue_witness) || (fb_valid_r && fb_witness);
+  // A slot op in the issue register keeps every demand op out of the next pick
+  assign witness_ready = witness_on_r && (witness_count_r != '0) && !witness_busy &&
+      !(issue_valid && issue.data_slot);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      witness_count_r <= '0;
+      witness_ready_r <= 1'b0;
+    end else begin
+      witness_count_r <= witness_count_r + WITNESS_COUNT_W'(witness_push) -
+          WITNESS_COUNT_W'(witness_done);
+      if (!(issue_valid && i_stall)) begin
+        witness_ready_r <= witness_ready;
+      end
+    end
+  end
+
+  // Demand goes ahead of the low and index classes
+  always_comb begin
+    if (i_rst_n) begin
+      a_demand_first :
+      assert (!(issue_valid && witness_ready_r && ((issue.src.kind == SRC_INDEX) ||
+          ((issue.src.kind == SRC_LOW) && !issue.hurry))));
+    end
+  end
+
+  // RTL state that the invariants read
+  localparam int WALK_COUNT_W = $clog2(WALK_QUEUE_DEPTH + 1);
+  localparam int LOW_POSITION = 2 * NUM_CORES;
+
+  logic [     COUNT_W-1:0] low_count       [   NUM_CORES];
+  logic [       AGE_W-1:0] low_age         [   NUM_CORES];
+  logic                    low_in_flight   [   NUM_CORES];
+  logic                    low_held        [   NUM_CORES];
+  logic [WALK_COUNT_W-1:0] walk_count;
+  int                      demand_count    [DEMAND_PEERS];
+  logic                    demand_in_flight[DEMAND_PEERS];
+  logic                    demand_held     [DEMAND_PEERS];
+  logic [    DEMAND_N-1:0] demand_mask;
+
+  for (genvar core = 0; core < NUM_CORES; core++) begin : g_low_state
+    assign low_count[core] = u_arb.g_queue[LOW_POSITION+core].u_queue.count_r;
+    assign low_age[core] = u_arb.g_queue[LOW_POSITION+core].u_queue.age_r;
+    assign low_in_flight[core] = u_arb.g_queue[LOW_POSITION+core].u_queue.u_park.in_flight_r;
+    assign low_held[core] = u_arb.g_queue[LOW_POSITION+core].u_queue.u_park.waiting_r;
+  end
+
+  for (genvar queue = 0; queue < DEMAND_PEERS; queue++) begin : g_demand_state
+    assign demand_count[queue] = int'(u_arb.g_queue[queue].u_queue.count_r);
+    assign demand_in_flight[queue] = u_arb.g_queue[queue].u_queue.u_park.in_flight_r;
+    assign demand_held[queue] = u_arb.g_queue[queue].u_queue.u_park.waiting_r;
+  end
+
+  assign walk_count  = u_arb.u_walk_queue.count_r;
+  assign demand_mask = u_arb.u_demand_arb.priority_mask_r;
+
+  // Count the fetch and data queues that the demand round robin still serves ahead of the
+  // tracked queue, all of them once its pointer has passed the tracked queue
+  logic [PEER_W-1:0] peers_ahead;
+
+  always_comb begin
+    peers_ahead = '0;
+    for (int position = 0; position < DEMAND_PEERS; position++) begin
+      if (demand_mask[position]) begin
+        peers_ahead = peers_ahead + 1'b1;
+      end
+    end
+    if (!demand_mask[LOW_POSITION+int'(track_r)]) begin
+      peers_ahead = PEER_W'(DEMAND_PEERS);
+    end
+  end
+
+  // Invariants that make the property inductive
+  always_comb begin
+    if (i_rst_n && started_r) begin
+      a_count_mirror : assert (low_count[track_r] == count_r);
+      a_age_mirror : assert (low_age[track_r] == age_r);
+      a_park_mirror : assert (low_in_flight[track_r] == tracked_busy);
+      a_never_held : assert (!low_held[track_r]);
+      a_count_bound : assert (int'(count_r) <= LOW_QUEUE_DEPTH);
+      a_busy_queued : assert (!tracked_busy || (count_r != '0));
+      a_one_in_flight : assert (!(issue_valid && issue_tracked && fb_valid_r && fb_tracked));
+      a_no_foreign : assert (!(issue_valid && issue_foreign) && !(fb_valid_r && fb_foreign));
+      a_walk_idle : assert (walk_count == '0);
+      a_mask_shape : assert ((demand_mask & (demand_mask << 1)) == (demand_mask << 1));
+      a_turn_left :
+      assert (!due || int'(passed_r) + int'(pending) + int'(peers_ahead) <= DEMAND_PEERS);
+      a_none_pending : assert (due || !pending);
+      a_count_cleared : assert (due || (issue_valid && issue_tracked && due_r) || (passed_r == '0));
+      a_witness_count : assert (demand_count[witness_r] == int'(witness_count_r));
+      a_witness_park : assert (demand_in_flight[witness_r] == witness_busy);
+      a_witness_held : assert (!witness_on_r || !demand_held[witness_r]);
+      a_witness_bound :
+      assert (int'(witness_count_r) <= ((witness_src.kind == SRC_FETCH) ?
+          FETCH_QUEUE_DEPTH : DATA_QUEUE_DEPTH));
+      a_witness_queued : assert (!witness_busy || (witness_count_r != '0));
+      a_witness_once : assert (!(issue_valid && issue_witness && fb_valid_r && fb_witness));
+    end
+  end
+
+  for (genvar core = 0; core < NUM_CORES; core++) begin : g_other_idle
+    always_comb begin
+      if (i_rst_n && started_r && (pb_core_t'(core) != track_r)) begin
+        a_other_idle : assert (low_count[core] == '0);
+      end
+    end
+  end
 
 endmodule
