@@ -86,6 +86,7 @@ module pb_bank_arb
   logic                                 head_aged        [CORE_QUEUES];
   logic                                 head_promoted    [CORE_QUEUES];
   logic                                 low_hurry        [  NUM_CORES];
+  logic          [       NUM_CORES-1:0] low_slot_wait;
   logic          [       NUM_CORES-1:0] fetch_blocked;
   logic                                 fetch_held;
   logic                                 fetch_held_r;
@@ -515,6 +516,18 @@ module pb_bank_arb
     end
   end
 
+  // Note the low heads of the first tier that have lane room and need the slot.
+  // While the slot is busy such a head keeps an aged walker step that needs no
+  // slot from winning the round, whose pointer would otherwise pass the head.
+  always_comb begin
+    for (int core = 0; core < NUM_CORES; core++) begin
+      low_slot_wait[core] = head_valid[2*NUM_CORES+core] && low_hurry[core] &&
+          cand_op[2*NUM_CORES+core].data_slot &&
+          (int'(lane_room(cand_op[2*NUM_CORES+core].core, cand_op[2*NUM_CORES+core].lane)) >=
+           int'(cand_op[2*NUM_CORES+core].resv_beats));
+    end
+  end
+
   // Sort the candidates into the classes. Offers that answer no core wait
   // below demand until they age. Fetches, aged heads and promoted low queues
   // form the first demand tier, and data heads not yet aged the second.
@@ -532,7 +545,8 @@ module pb_bank_arb
       low_req[core] = cand_ready[2*NUM_CORES+core] && !low_hurry[core] &&
           !(cand_op[2*NUM_CORES+core].data_slot && fetch_held);
     end
-    demand_req[3*NUM_CORES] = cand_ready[SRC_WALK_Q] && walk_aged;
+    demand_req[3*NUM_CORES] = cand_ready[SRC_WALK_Q] && walk_aged &&
+        !(slot_busy && |low_slot_wait);
     low_req[NUM_CORES] = cand_ready[SRC_WALK_Q] && !walk_aged &&
         !(cand_op[SRC_WALK_Q].data_slot && fetch_held);
   end
@@ -605,8 +619,9 @@ module pb_bank_arb
   assign hold = issue_valid_r && i_stall;
   assign slot_busy = (issue_valid_r && issue_r.data_slot) || (i_stall && i_slot_busy);
 
-  // Pick the winner by class. A low or walker slot op held back for a fetch
-  // can leave nothing to pick in a cycle with ready sources.
+  // Pick the winner by class. A low or walker slot op held back for a fetch,
+  // or an aged walker step held back for a low head, can leave nothing to pick
+  // in a cycle with ready sources.
   assign pick = !hold && (urgent_any || demand_any || silent_any || low_any ||
                           cand_ready[SRC_INDEX_Q]);
 
@@ -817,6 +832,12 @@ module pb_bank_arb
       pick && pick_op.data_slot && !pick_op.hurry &&
       (pick_op.src.kind == SRC_LOW || (pick_onehot[SRC_WALK_Q] && !walk_aged)) |-> !fetch_held)
   else $error("pb_bank_arb: a low slot op took the slot of a held fetch");
+
+  // An aged walker step never takes the round while a first-tier low head
+  // waits only for the slot
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+      pick_onehot[SRC_WALK_Q] && walk_aged |-> !(slot_busy && |low_slot_wait))
+  else $error("pb_bank_arb: an aged walker step passed a low head waiting for the slot");
 
   // Age bounds: an aged data head, and an aged offer that answers no core,
   // are passed over at most by one round of their class
