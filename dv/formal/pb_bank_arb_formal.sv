@@ -13,6 +13,8 @@ module pb_bank_arb_formal
     input logic     [NUM_CORES-1:0] i_data_valid,
     input logic     [NUM_CORES-1:0] i_low_valid,
     input logic                     i_index_valid,
+    input logic                     i_walk_valid,
+    input logic     [            1:0] i_walk_op,
     input logic                     i_ext_snoop_valid,
     input logic                     i_mshr_req_valid,
     input logic                     i_coh_req_valid,
@@ -24,11 +26,12 @@ module pb_bank_arb_formal
     input logic     [WITNESS_W-1:0] i_witness
 );
 
-  // Demand round robin: the fetch and data queues of every core, the low queues and the walker.
-  // Only the fetch and data queues compete with the tracked low queue here.
+  // First demand tier: the fetch and data queues of every core, the low queues and the walker.
+  // The fetch and data queues and the walker compete with the tracked low queue here.
   localparam int DEMAND_N = 3 * NUM_CORES + 1;
-  localparam int DEMAND_PEERS = 2 * NUM_CORES;
+  localparam int DEMAND_PEERS = 2 * NUM_CORES + 1;
   localparam int AGE_W = $clog2(AGING_LIMIT + 1);
+  localparam int WALK_COUNT_W = $clog2(WALK_QUEUE_DEPTH + 1);
   localparam int COUNT_W = $clog2(LOW_QUEUE_DEPTH + 1);
   localparam int PASS_W = $clog2(DEMAND_PEERS + 2);
   localparam int PEER_W = $clog2(DEMAND_PEERS + 1);
@@ -86,6 +89,17 @@ module pb_bank_arb_formal
   logic                                   pending;
   logic             [         PASS_W-1:0] passed_r;
 
+  // Mirror of the walker queue and the wait of its head
+  logic             [   WALK_COUNT_W-1:0] walk_count_r;
+  logic             [          AGE_W-1:0] walk_age_r;
+  logic                                   walk_push;
+  logic                                   walk_done;
+  logic                                   walk_busy;
+  logic                                   walk_due;
+  logic                                   walk_due_r;
+  logic                                   issue_walk;
+  logic                                   fb_walk;
+
   // Mirror of the watched fetch or data queue, the witness
   logic                                   witness_on_r;
   logic             [      WITNESS_W-1:0] witness_r;
@@ -99,12 +113,15 @@ module pb_bank_arb_formal
   logic                                   witness_ready;
   logic                                   witness_ready_r;
 
-  // Drive one request kind per queue, with full lanes and a free data slot
+  // Drive one request kind per queue, with full lanes and a free data slot. The fetches of a
+  // core are for one line and its data requests for another, so that a fetch queue offers one
+  // head and is never held by a data request.
   always_comb begin
     for (int core = 0; core < NUM_CORES; core++) begin
       fetch_valid[core] = i_fetch_valid[core];
       fetch_req[core] = '0;
       fetch_req[core].op = RQ_FETCH;
+      fetch_req[core].addr = pb_line_addr_t'(1);
       data_valid[core] = i_data_valid[core];
       data_req[core] = '0;
       data_req[core].op = RQ_READ_SHARED;
@@ -120,13 +137,13 @@ module pb_bank_arb_formal
     index_req = '0;
     index_req.op = RQ_INDEX_UPDATE;
     walk = '0;
-    walk.op = WALK_FLUSH;
+    walk.op = pb_walk_op_e'({1'b0, i_walk_op});
     ext_snoop = '0;
     mshr_req = '0;
     coh_req = '0;
     fb = '0;
     fb.src = fb_src_r;
-    fb.retry = i_retry && !fb_tracked && !(witness_on_r && fb_witness);
+    fb.retry = i_retry && !fb_tracked && !fb_walk && !(witness_on_r && fb_witness);
   end
 
   pb_bank_arb #(
@@ -149,7 +166,7 @@ module pb_bank_arb_formal
       .i_index_req      (index_req),
       .i_promote_valid  (1'b0),
       .i_promote        ('0),
-      .i_walk_valid     (1'b0),
+      .i_walk_valid     (i_walk_valid),
       .o_walk_ready     (walk_ready),
       .i_walk           (walk),
       .i_ext_snoop_valid(i_ext_snoop_valid),
@@ -203,12 +220,32 @@ module pb_bank_arb_formal
   // Every pick enters the issue register and is accepted once, when no stall holds it.
   assign accepted = issue_valid && !i_stall;
   assign issue_tracked = (issue.src.kind == SRC_LOW) && (issue.src.core == track_r);
-  assign issue_passes = issue.src.kind inside {SRC_FETCH, SRC_DATA};
-  assign issue_foreign = (issue.src.kind == SRC_WALK) ||
-      ((issue.src.kind == SRC_LOW) && (issue.src.core != track_r));
+  assign issue_walk = (issue.src.kind == SRC_WALK);
+  assign issue_passes = (issue.src.kind inside {SRC_FETCH, SRC_DATA}) || (issue_walk && walk_due_r);
+  assign issue_foreign = (issue.src.kind == SRC_LOW) && (issue.src.core != track_r);
   assign fb_tracked = (fb_src_r.kind == SRC_LOW) && (fb_src_r.core == track_r);
-  assign fb_foreign = (fb_src_r.kind == SRC_WALK) ||
-      ((fb_src_r.kind == SRC_LOW) && (fb_src_r.core != track_r));
+  assign fb_walk = (fb_src_r.kind == SRC_WALK);
+  assign fb_foreign = (fb_src_r.kind == SRC_LOW) && (fb_src_r.core != track_r);
+
+  // Follow the walker queue, which is never retried, and the wait of its head
+  assign walk_push = i_rst_n && i_walk_valid && walk_ready;
+  assign walk_done = fb_valid_r && fb_walk;
+  assign walk_busy = (issue_valid && issue_walk) || (fb_valid_r && fb_walk);
+  assign walk_due = (int'(walk_age_r) >= AGING_LIMIT);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      walk_count_r <= '0;
+      walk_age_r   <= '0;
+    end else begin
+      walk_count_r <= walk_count_r + WALK_COUNT_W'(walk_push) - WALK_COUNT_W'(walk_done);
+      if (walk_done) begin
+        walk_age_r <= '0;
+      end else if ((walk_count_r != '0) && !walk_busy && !walk_due) begin
+        walk_age_r <= walk_age_r + 1'b1;
+      end
+    end
+  end
 
   // Follow the tracked queue: its count and how long its head has waited
   assign push = i_rst_n && low_valid[track_r] && low_ready[track_r];
@@ -230,17 +267,19 @@ module pb_bank_arb_formal
     end
   end
 
-  // Keep the wait at the pick of the op in the issue register, and count the fetch and
-  // data ops picked while the aged head waited
+  // Keep both waits at the pick of the op in the issue register, and count the fetch, data
+  // and aged walker ops picked while the aged head waited
   assign pending = issue_valid && due_r && issue_passes;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      due_r    <= 1'b0;
-      passed_r <= '0;
+      due_r      <= 1'b0;
+      walk_due_r <= 1'b0;
+      passed_r   <= '0;
     end else begin
       if (!(issue_valid && i_stall)) begin
-        due_r <= due;
+        due_r      <= due;
+        walk_due_r <= walk_due;
       end
       if (accepted && issue_tracked) begin
         passed_r <= '0;
@@ -250,8 +289,8 @@ module pb_bank_arb_formal
     end
   end
 
-  // An aged head is taken in the demand class, ahead of all but one turn of the fetch and
-  // data queues
+  // An aged head is taken in the first demand tier, after at most one turn of the fetch and
+  // data queues and the aged walker
   always_comb begin
     if (i_rst_n) begin
       a_aged_served : assert (int'(passed_r) <= DEMAND_PEERS);
@@ -296,22 +335,31 @@ module pb_bank_arb_formal
     if (i_rst_n) begin
       a_demand_first :
       assert (!(issue_valid && witness_ready_r && ((issue.src.kind == SRC_INDEX) ||
-          ((issue.src.kind == SRC_LOW) && !issue.hurry))));
+          ((issue.src.kind == SRC_LOW) && !issue.hurry) || (issue_walk && !walk_due_r))));
     end
   end
 
   // RTL state that the invariants read
-  localparam int WALK_COUNT_W = $clog2(WALK_QUEUE_DEPTH + 1);
   localparam int LOW_POSITION = 2 * NUM_CORES;
+  localparam int WALK_POSITION = 3 * NUM_CORES;
 
   logic [     COUNT_W-1:0] low_count       [   NUM_CORES];
   logic [       AGE_W-1:0] low_age         [   NUM_CORES];
   logic                    low_in_flight   [   NUM_CORES];
   logic                    low_held        [   NUM_CORES];
   logic [WALK_COUNT_W-1:0] walk_count;
-  int                      demand_count    [DEMAND_PEERS];
-  logic                    demand_in_flight[DEMAND_PEERS];
-  logic                    demand_held     [DEMAND_PEERS];
+  logic [       AGE_W-1:0] walk_age;
+  logic                    walk_in_flight;
+  logic                    walk_held;
+  logic                    fetch_second    [   NUM_CORES];
+  logic                    fetch_one_line  [   NUM_CORES];
+  logic                    fetch_queued  [   NUM_CORES];
+  logic                    demand_issued   [LOW_POSITION];
+  logic                    demand_answered [LOW_POSITION];
+  logic                    fetch_free      [   NUM_CORES];
+  int                      demand_count    [LOW_POSITION];
+  logic                    demand_in_flight[LOW_POSITION];
+  logic                    demand_held     [LOW_POSITION];
   logic [    DEMAND_N-1:0] demand_mask;
 
   for (genvar core = 0; core < NUM_CORES; core++) begin : g_low_state
@@ -321,28 +369,69 @@ module pb_bank_arb_formal
     assign low_held[core] = u_arb.g_queue[LOW_POSITION+core].u_queue.u_park.waiting_r;
   end
 
-  for (genvar queue = 0; queue < DEMAND_PEERS; queue++) begin : g_demand_state
+  for (genvar queue = 0; queue < LOW_POSITION; queue++) begin : g_demand_state
+    assign demand_issued[queue] = issue_valid && (issue.src.kind == pb_bk_src_e'(queue / NUM_CORES)) &&
+        (issue.src.core == pb_core_t'(queue % NUM_CORES));
+    assign demand_answered[queue] = fb_valid_r &&
+        (fb_src_r.kind == pb_bk_src_e'(queue / NUM_CORES)) &&
+        (fb_src_r.core == pb_core_t'(queue % NUM_CORES));
     assign demand_count[queue] = int'(u_arb.g_queue[queue].u_queue.count_r);
     assign demand_in_flight[queue] = u_arb.g_queue[queue].u_queue.u_park.in_flight_r;
     assign demand_held[queue] = u_arb.g_queue[queue].u_queue.u_park.waiting_r;
   end
 
-  assign walk_count  = u_arb.u_walk_queue.count_r;
+  // A fetch queue's state of its second head, which stays clear while its fetches are for one
+  // line
+  for (genvar core = 0; core < NUM_CORES; core++) begin : g_fetch_state
+    assign fetch_second[core] = u_arb.g_queue[core].u_queue.second_flight_r ||
+        u_arb.g_queue[core].u_queue.second_decided_r || u_arb.g_queue[core].u_queue.second_hold_r ||
+        u_arb.g_queue[core].u_queue.g_second.second_offer_r;
+    assign fetch_queued[core] = !demand_in_flight[core] || (demand_count[core] != 0);
+
+    // Check that no live fetch entry waits for a data request
+    always_comb begin
+      fetch_free[core] = 1'b1;
+      for (int entry = 0; entry < FETCH_QUEUE_DEPTH; entry++) begin
+        if (u_arb.g_queue[core].u_queue.live[entry] && u_arb.same_line_r[core][entry]) begin
+          fetch_free[core] = 1'b0;
+        end
+      end
+    end
+
+    always_comb begin
+      fetch_one_line[core] = 1'b1;
+      for (int entry = 0; entry < FETCH_QUEUE_DEPTH; entry++) begin
+        if (u_arb.g_queue[core].u_queue.live[entry] &&
+            !u_arb.g_queue[core].u_queue.g_second.same_line_r[entry] &&
+            (int'(u_arb.g_queue[core].u_queue.rd_ptr_r) != entry)) begin
+          fetch_one_line[core] = 1'b0;
+        end
+      end
+    end
+  end
+
+  assign walk_count = u_arb.u_walk_queue.count_r;
+  assign walk_age = u_arb.walk_age_r;
+  assign walk_in_flight = u_arb.u_walk_queue.u_park.in_flight_r;
+  assign walk_held = u_arb.u_walk_queue.u_park.waiting_r;
   assign demand_mask = u_arb.u_demand_arb.priority_mask_r;
 
-  // Count the fetch and data queues that the demand round robin still serves ahead of the
-  // tracked queue, all of them once its pointer has passed the tracked queue
+  // Count the peers that the round robin still serves ahead of the tracked queue. Below it are
+  // the fetch and data queues, and above it the walker. Once the pointer has passed the
+  // tracked queue, the walker is ahead while the pointer has not passed it either, and then
+  // every fetch and data queue after the wrap.
   logic [PEER_W-1:0] peers_ahead;
 
   always_comb begin
     peers_ahead = '0;
-    for (int position = 0; position < DEMAND_PEERS; position++) begin
-      if (demand_mask[position]) begin
-        peers_ahead = peers_ahead + 1'b1;
+    if (demand_mask[LOW_POSITION+int'(track_r)]) begin
+      for (int position = 0; position < LOW_POSITION; position++) begin
+        if (demand_mask[position]) begin
+          peers_ahead = peers_ahead + 1'b1;
+        end
       end
-    end
-    if (!demand_mask[LOW_POSITION+int'(track_r)]) begin
-      peers_ahead = PEER_W'(DEMAND_PEERS);
+    end else begin
+      peers_ahead = PEER_W'(LOW_POSITION) + PEER_W'(demand_mask[WALK_POSITION]);
     end
   end
 
@@ -357,7 +446,13 @@ module pb_bank_arb_formal
       a_busy_queued : assert (!tracked_busy || (count_r != '0));
       a_one_in_flight : assert (!(issue_valid && issue_tracked && fb_valid_r && fb_tracked));
       a_no_foreign : assert (!(issue_valid && issue_foreign) && !(fb_valid_r && fb_foreign));
-      a_walk_idle : assert (walk_count == '0);
+      a_walk_count : assert (walk_count == walk_count_r);
+      a_walk_age : assert (walk_age == walk_age_r);
+      a_walk_park : assert (walk_in_flight == walk_busy);
+      a_walk_never_held : assert (!walk_held);
+      a_walk_bound : assert (int'(walk_count_r) <= WALK_QUEUE_DEPTH);
+      a_walk_queued : assert (!walk_busy || (walk_count_r != '0));
+      a_walk_once : assert (!(issue_valid && issue_walk && fb_valid_r && fb_walk));
       a_mask_shape : assert ((demand_mask & (demand_mask << 1)) == (demand_mask << 1));
       a_turn_left :
       assert (!due || int'(passed_r) + int'(pending) + int'(peers_ahead) <= DEMAND_PEERS);
@@ -378,6 +473,55 @@ module pb_bank_arb_formal
     always_comb begin
       if (i_rst_n && started_r && (pb_core_t'(core) != track_r)) begin
         a_other_idle : assert (low_count[core] == '0);
+      end
+      if (i_rst_n && started_r) begin
+        a_one_fetch_head : assert (!fetch_second[core]);
+        a_fetch_line : assert (fetch_one_line[core]);
+        a_fetch_bound : assert (demand_count[core] <= FETCH_QUEUE_DEPTH);
+        a_fetch_queued : assert (fetch_queued[core]);
+        a_fetch_free : assert (fetch_free[core]);
+        a_data_bound : assert (demand_count[NUM_CORES+core] <= DATA_QUEUE_DEPTH);
+        a_data_queued :
+        assert (!demand_in_flight[NUM_CORES+core] || (demand_count[NUM_CORES+core] != 0));
+      end
+    end
+  end
+
+  // Every live entry of a core queue holds the one request that the harness pushes into it
+  for (genvar queue = 0; queue < 3 * NUM_CORES; queue++) begin : g_entries
+    localparam int DEPTH = (queue < NUM_CORES) ? FETCH_QUEUE_DEPTH :
+        (queue < LOW_POSITION) ? DATA_QUEUE_DEPTH : LOW_QUEUE_DEPTH;
+    pb_bank_req_t expected;
+    logic         held;
+
+    always_comb begin
+      expected = (queue < NUM_CORES) ? fetch_req[queue%NUM_CORES] :
+          (queue < LOW_POSITION) ? data_req[queue%NUM_CORES] : low_req[queue%NUM_CORES];
+      held = 1'b1;
+      for (int entry = 0; entry < DEPTH; entry++) begin
+        if (u_arb.g_queue[queue].u_queue.live[entry] &&
+            (u_arb.g_queue[queue].u_queue.req_r[entry] != expected)) begin
+          held = 1'b0;
+        end
+      end
+      if (i_rst_n && started_r) begin
+        a_entries : assert (held);
+        a_pointers :
+        assert (int'(u_arb.g_queue[queue].u_queue.wr_ptr_r) ==
+            (int'(u_arb.g_queue[queue].u_queue.rd_ptr_r) +
+             int'(u_arb.g_queue[queue].u_queue.count_r)) % DEPTH);
+      end
+    end
+  end
+
+  // Every fetch and data queue has an op in flight exactly while the issue register or the
+  // feedback holds one of its ops
+  for (genvar queue = 0; queue < LOW_POSITION; queue++) begin : g_demand_park
+    always_comb begin
+      if (i_rst_n && started_r) begin
+        a_demand_park :
+        assert (demand_in_flight[queue] == (demand_issued[queue] || demand_answered[queue]));
+        a_demand_once : assert (!(demand_issued[queue] && demand_answered[queue]));
       end
     end
   end
