@@ -14,7 +14,11 @@ module pb_bank_arb_aging_sva
     input logic                    i_head_valid  [3*NUM_CORES],
     input logic                    i_head_aged   [3*NUM_CORES],
     input logic                    i_urgent_any,
+    input logic                    i_first_any,
     input logic                    i_demand_any,
+    input logic      [DEMAND_N-1:0] i_demand_mask,
+    input logic      [DEMAND_N-1:0] i_demand_grant,
+    input logic     [NUM_CORES-1:0] i_low_slot_wait,
     input logic                    i_issue_valid,
     input pb_bk_op_t               i_issue,
     input logic                    i_fb_valid,
@@ -47,12 +51,13 @@ module pb_bank_arb_aging_sva
   end
 
   // Count other demand issues while an aged head waits, and how long each head has waited.
-  // Restart the count when another op passes the head while it cannot go, for lack of lane
-  // room or of the data slot, because the round robin may then move past it. A cycle in which
-  // the slot is busy and no demand op goes keeps the count.
+  // Restart the count when another op passes the head while it lacks lane room, because the
+  // round robin may then move past it. A head that lacks only the data slot keeps its turn,
+  // so its count goes on.
   always_ff @(posedge i_clk) begin
     for (int core = 0; core < NUM_CORES; core++) begin
-      if (!i_rst_n || !waiting[core] || issued[core] || (other_demand && !ready[core])) begin
+      if (!i_rst_n || !waiting[core] || issued[core] ||
+          (other_demand && !ready[core] && !i_low_slot_wait[core])) begin
         passed_r[core] <= '0;
       end else if (other_demand) begin
         passed_r[core] <= passed_r[core] + 1'b1;
@@ -94,6 +99,15 @@ module pb_bank_arb_aging_sva
           "pb_bank_arb_aging_sva: aged low head of core %0d issued outside the demand class", core
       );
 
+    a_keeps_turn :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+        i_issue_valid && !i_urgent_any && i_first_any && i_low_slot_wait[core] &&
+        i_demand_mask[2*NUM_CORES+core] |-> (i_demand_grant >> (2 * NUM_CORES + core + 1)) == '0)
+    else
+      $error(
+          "pb_bank_arb_aging_sva: first-tier round robin passed the low head of core %0d", core
+      );
+
     a_ages_in_time :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
         i_head_valid[2*NUM_CORES+core] && int'(wait_r[core]) > AGING_LIMIT |->
@@ -118,7 +132,11 @@ bind pb_bank_arb pb_bank_arb_aging_sva #(
     .i_head_valid  (head_valid),
     .i_head_aged   (head_aged),
     .i_urgent_any  (urgent_any),
+    .i_first_any   (first_any),
     .i_demand_any  (demand_any),
+    .i_demand_mask (u_demand_arb.priority_mask_r),
+    .i_demand_grant(demand_grant),
+    .i_low_slot_wait(low_slot_wait),
     .i_issue_valid (pick),
     .i_issue       (pick_op),
     .i_fb_valid    (i_fb_valid),

@@ -7,7 +7,7 @@ module tb_pb_bank_arb;
   import pb_pkg::*;
   import pb_bank_pkg::*;
 
-  localparam int CYCLES = 6000;
+  localparam int CYCLES = 9000;
   localparam int DRAIN_CYCLES = 3000;
   localparam int CORE_QUEUES = 3 * NUM_CORES;
   localparam int SRC_INDEX_Q = CORE_QUEUES;
@@ -103,6 +103,7 @@ module tb_pb_bank_arb;
   int blocked_fetches;
   int silent_taken;
   int held_slots;
+  int walk_holds;
   int walk_age;
   int head_wait[CORE_QUEUES];
   int max_low_wait;
@@ -131,6 +132,11 @@ module tb_pb_bank_arb;
   bit held_next;
   bit second_retry_seen;
   bit busy;
+  bit aging_load;
+  bit long_stall;
+  int aging_start;
+  bit low_empty;
+  bit walk_offered;
   int solo_core;
   bit mshr_seen;
   bit mshr_take_seen;
@@ -319,6 +325,21 @@ module tb_pb_bank_arb;
     return 1'b0;
   endfunction
 
+  // A first-tier low head with lane room that needs the slot keeps an aged
+  // walker step out of the round while the slot is busy
+  function automatic bit low_waits_slot();
+    for (int queue = 2 * NUM_CORES; queue < CORE_QUEUES; queue++) begin
+      pb_bank_req_t head;
+      if (model_queue[queue].size() == 0 || in_flight[queue] || waiting[queue]) continue;
+      if (class_of(queue) != CLASS_FIRST) continue;
+      head = model_queue[queue][0];
+      if (!slot_op(head.op)) continue;
+      if (answer_beats(head.op) > int'(lane_room[queue%NUM_CORES][answer_lane(head.op)])) continue;
+      return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   function automatic bit model_ready(int source, bit slot_free);
     int beats;
     pb_lane_e lane;
@@ -366,6 +387,9 @@ module tb_pb_bank_arb;
     if (beats > int'(lane_room[core][lane])) return 1'b0;
     if (slot && !slot_free) return 1'b0;
     if (slot && class_of(source) == CLASS_LOW && held_r) return 1'b0;
+    if (source == SRC_WALK_Q && class_of(source) == CLASS_FIRST && !slot_free && low_waits_slot()) begin
+      return 1'b0;
+    end
     return 1'b1;
   endfunction
 
@@ -500,6 +524,8 @@ module tb_pb_bank_arb;
     blocked_fetches = 0;
     silent_taken = 0;
     held_slots = 0;
+    walk_holds = 0;
+    aging_start = -1;
     for (int core = 0; core < NUM_CORES; core++) begin
       second_flight[core] = 1'b0;
       second_decided[core] = 1'b0;
@@ -561,14 +587,30 @@ module tb_pb_bank_arb;
       // head meets no other demand while its first is in the pipeline
       solo = generate_traffic && ((cycle / 250) % 4 == 3);
       solo_core = (cycle / 1000) % NUM_CORES;
-      busy = generate_traffic && !solo;
+
+      // Once every 1000 cycles let the queues drain until the low queues are empty, load
+      // fetches, one prefetch a core and walker steps that need no slot, and stall long
+      // enough for the prefetches and the walker step to age behind the fetch in the issue
+      // register. The low queues start empty so that no head waits through the whole stall.
+      low_empty = 1'b1;
+      for (int queue = 2 * NUM_CORES; queue < CORE_QUEUES; queue++) begin
+        if (model_queue[queue].size() != 0) low_empty = 1'b0;
+      end
+      if (cycle % 1000 == 0) aging_start = -1;
+      if (generate_traffic && aging_start < 0 && cycle % 1000 >= 600 && low_empty) begin
+        aging_start = cycle;
+      end
+      aging_load = (aging_start >= 0) && (cycle >= aging_start) && (cycle < aging_start + 5);
+      long_stall = (aging_start >= 0) && (cycle >= aging_start + 5) && (cycle < aging_start + 75);
+      busy = generate_traffic && !solo && !(cycle % 1000 >= 500 && (aging_start < 0 ||
+                                                                   cycle < aging_start + 75));
       if (cycle % 1000 == 0) begin
         $display("tb_pb_bank_arb: cycle %0d, %0d issues checked", cycle, checks);
       end
 
       // Drive this cycle's inputs just after the edge
       #1;
-      stall = generate_traffic && ($urandom_range(0, 99) < 10);
+      stall = long_stall || (generate_traffic && ($urandom_range(0, 99) < 10));
       slot_busy = stage_t1_valid && stage_t1.data_slot;
       wake = ($urandom_range(0, 99) < 5);
       fb_valid = stage_t2_valid;
@@ -581,13 +623,13 @@ module tb_pb_bank_arb;
         fb.retry = ($urandom_range(0, 99) < 15);
       end
       for (int core = 0; core < NUM_CORES; core++) begin
-        fetch_valid[core] = (busy && ($urandom_range(0, 99) < 30)) ||
+        fetch_valid[core] = (busy && ($urandom_range(0, 99) < 30)) || aging_load ||
             (solo && core == solo_core && ($urandom_range(0, 99) < 60));
         fetch_req[core] = random_req(0, core);
         data_valid[core] = busy && ($urandom_range(0, 99) < 25);
         data_req[core] = random_req(1, core);
         data_line[core] = pb_line_t'({16{$urandom}});
-        low_valid[core] = busy && ($urandom_range(0, 99) < 30);
+        low_valid[core] = (busy && ($urandom_range(0, 99) < 30)) || (aging_load && cycle == aging_start);
         low_req[core] = random_req(2, core);
         low_line[core] = pb_line_t'({16{$urandom}});
         for (int lane = 0; lane < NUM_LANES; lane++) begin
@@ -603,8 +645,9 @@ module tb_pb_bank_arb;
       end
       index_valid = busy && ($urandom_range(0, 99) < 40);
       index_req = random_req(3, $urandom_range(0, NUM_CORES - 1));
-      walk_valid = busy && ($urandom_range(0, 99) < 5);
+      walk_valid = (busy && ($urandom_range(0, 99) < 5)) || aging_load;
       walk.op = pb_walk_op_e'($urandom_range(0, 3));
+      if (aging_load) walk.op = ($urandom_range(0, 1) == 0) ? WALK_INIT : WALK_CLEAR_WAY;
       walk.set = pb_set_t'($urandom);
       walk.way = pb_way_t'($urandom);
       snoop_valid = busy && ($urandom_range(0, 99) < 5);
@@ -659,6 +702,7 @@ module tb_pb_bank_arb;
         second_offer_next[core] = second_ready(core) &&
             !(fb_valid && fb.src.kind == SRC_FETCH && int'(fb.src.core) == core);
       end
+      walk_offered = model_walk.size() > 0 && !in_flight[SRC_WALK_Q] && !waiting[SRC_WALK_Q];
       check_issue();
       if (pick && pick_op.src.kind == SRC_FETCH) second_offer_next[int'(pick_op.src.core)] = 1'b0;
       check_line();
@@ -670,6 +714,11 @@ module tb_pb_bank_arb;
       coh_take_seen = coh_req_take;
       for (int core = 0; core < NUM_CORES; core++) begin
         if (offered_entry(core) >= 0 && fetch_blocked(core, offered_entry(core))) blocked_fetches++;
+      end
+      if (model_walk.size() > 0 && !in_flight[SRC_WALK_Q] && !waiting[SRC_WALK_Q] &&
+          (model_walk[0].op == WALK_INIT || model_walk[0].op == WALK_CLEAR_WAY) &&
+          class_of(SRC_WALK_Q) == CLASS_FIRST && !slot_free && low_waits_slot()) begin
+        walk_holds++;
       end
       held_next = fetch_held(slot_free);
       if (held_next) held_slots++;
@@ -710,7 +759,8 @@ module tb_pb_bank_arb;
           end
         end
       end
-      if (model_walk.size() > 0 && walk_age < AGING_LIMIT) walk_age++;
+      // The walker head ages only while it is offered
+      if (walk_offered && walk_age < AGING_LIMIT) walk_age++;
       for (int queue = NUM_CORES; queue < 2 * NUM_CORES; queue++) begin
         if (model_queue[queue].size() > 0) begin
           if (head_age[queue] < DATA_AGE_LIMIT) head_age[queue]++;
@@ -867,7 +917,10 @@ module tb_pb_bank_arb;
              second_issues, second_early);
     $display("tb_pb_bank_arb: %0d no-answer offers taken, %0d cycles of a fetch held by its data line, %0d with a held fetch",
              silent_taken, blocked_fetches, held_slots);
-    if (second_issues == 0 || second_early == 0 || silent_taken == 0 || blocked_fetches == 0) begin
+    $display("tb_pb_bank_arb: %0d cycles of an aged walker step held for a low head that waits for the slot",
+             walk_holds);
+    if (second_issues == 0 || second_early == 0 || silent_taken == 0 || blocked_fetches == 0 ||
+        walk_holds == 0) begin
       fail("a new arbitration case was never exercised");
     end
     if (errors == 0 && checks > 1000) begin
