@@ -509,6 +509,11 @@ request of its line, so the slot stays free for the fetch. The low operation
 loses nothing beyond its aging bound, because an aged head is in the demand
 class.
 
+An aged walker step that needs no data slot (an init or a way clear) is not
+picked while a low head of the first tier has lane room and waits only for the
+slot. Otherwise the step could win the round while the slot is busy, and the
+pointer would move past the low head, which would then wait out another round.
+
 An operation issues only if room is reserved in the lane FIFO that it will
 write and, for a data operation, only into a data slot. The room is reserved
 when A picks the operation, and the lanes take the reservation a cycle later.
