@@ -8,8 +8,8 @@ smtbmc yices
 [script]
 read_slang -DSYNTHESIS pb_pkg.sv pb_secded_pkg.sv pb_bank_pkg.sv pb_rr_arb.sv pb_bank_park.sv pb_bank_queue.sv pb_bank_req_queue.sv pb_bank_arb.sv pb_bank_arb_formal.sv --top pb_bank_arb_formal
 prep -top pb_bank_arb_formal
-# Fold the queue entries into the requests the harness pushes. An entry is read only after
-# a push has written it, so its undefined start value may take that same constant.
+# Map the queue entries to flip-flops, whose live values the harness ties to the requests
+# it pushes.
 flatten
 memory_map
 opt

@@ -353,13 +353,13 @@ module pb_bank_arb_formal
   logic                    walk_held;
   logic                    fetch_second    [   NUM_CORES];
   logic                    fetch_one_line  [   NUM_CORES];
-  logic                    fetch_queued  [   NUM_CORES];
-  logic                    demand_issued   [LOW_POSITION];
-  logic                    demand_answered [LOW_POSITION];
+  logic                    fetch_queued    [   NUM_CORES];
   logic                    fetch_free      [   NUM_CORES];
   int                      demand_count    [LOW_POSITION];
   logic                    demand_in_flight[LOW_POSITION];
   logic                    demand_held     [LOW_POSITION];
+  logic                    demand_issued   [LOW_POSITION];
+  logic                    demand_answered [LOW_POSITION];
   logic [    DEMAND_N-1:0] demand_mask;
 
   for (genvar core = 0; core < NUM_CORES; core++) begin : g_low_state
@@ -370,7 +370,8 @@ module pb_bank_arb_formal
   end
 
   for (genvar queue = 0; queue < LOW_POSITION; queue++) begin : g_demand_state
-    assign demand_issued[queue] = issue_valid && (issue.src.kind == pb_bk_src_e'(queue / NUM_CORES)) &&
+    assign demand_issued[queue] = issue_valid &&
+        (issue.src.kind == pb_bk_src_e'(queue / NUM_CORES)) &&
         (issue.src.core == pb_core_t'(queue % NUM_CORES));
     assign demand_answered[queue] = fb_valid_r &&
         (fb_src_r.kind == pb_bk_src_e'(queue / NUM_CORES)) &&
@@ -380,8 +381,7 @@ module pb_bank_arb_formal
     assign demand_held[queue] = u_arb.g_queue[queue].u_queue.u_park.waiting_r;
   end
 
-  // A fetch queue's state of its second head, which stays clear while its fetches are for one
-  // line
+  // Second head, same-line marks and park of each fetch queue
   for (genvar core = 0; core < NUM_CORES; core++) begin : g_fetch_state
     assign fetch_second[core] = u_arb.g_queue[core].u_queue.second_flight_r ||
         u_arb.g_queue[core].u_queue.second_decided_r || u_arb.g_queue[core].u_queue.second_hold_r ||

@@ -387,7 +387,8 @@ module tb_pb_bank_arb;
     if (beats > int'(lane_room[core][lane])) return 1'b0;
     if (slot && !slot_free) return 1'b0;
     if (slot && class_of(source) == CLASS_LOW && held_r) return 1'b0;
-    if (source == SRC_WALK_Q && class_of(source) == CLASS_FIRST && !slot_free && low_waits_slot()) begin
+    if (source == SRC_WALK_Q && class_of(source) == CLASS_FIRST && !slot_free &&
+        low_waits_slot()) begin
       return 1'b0;
     end
     return 1'b1;
@@ -629,7 +630,8 @@ module tb_pb_bank_arb;
         data_valid[core] = busy && ($urandom_range(0, 99) < 25);
         data_req[core] = random_req(1, core);
         data_line[core] = pb_line_t'({16{$urandom}});
-        low_valid[core] = (busy && ($urandom_range(0, 99) < 30)) || (aging_load && cycle == aging_start);
+        low_valid[core] = (busy && ($urandom_range(0, 99) < 30)) ||
+            (aging_load && cycle == aging_start);
         low_req[core] = random_req(2, core);
         low_line[core] = pb_line_t'({16{$urandom}});
         for (int lane = 0; lane < NUM_LANES; lane++) begin
@@ -917,7 +919,7 @@ module tb_pb_bank_arb;
              second_issues, second_early);
     $display("tb_pb_bank_arb: %0d no-answer offers taken, %0d cycles of a fetch held by its data line, %0d with a held fetch",
              silent_taken, blocked_fetches, held_slots);
-    $display("tb_pb_bank_arb: %0d cycles of an aged walker step held for a low head that waits for the slot",
+    $display("tb_pb_bank_arb: %0d cycles of an aged walker step held for a low head",
              walk_holds);
     if (second_issues == 0 || second_early == 0 || silent_taken == 0 || blocked_fetches == 0 ||
         walk_holds == 0) begin
