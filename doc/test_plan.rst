@@ -1104,13 +1104,21 @@ New checks kill all thirteen:
   long to simulate.
 * ``tb_pb_bank_arb`` checks that the walker and snoop queues are ready
   whenever they have room (M64). It models the two demand tiers, the class
-  of offers that answer no core with its 16-cycle age, the second fetch head
-  and the slot kept for a held fetch, and checks every pick against them. A
+  of offers that answer no core with its 16-cycle age, the second fetch head,
+  the slot kept for a held fetch and the aged walker step held back for a
+  low head that waits for the slot, and checks every pick against them. A
   quarter of its requests go to six shared lines, so that fetches meet data
   requests and fetches of their line, and in every fourth phase of 250
-  cycles one core fetches alone, so that second heads issue. It fails when
-  no second head issues, none is decided while its head waits, no offer that
-  answers no core is taken or no fetch is held by a data request.
+  cycles one core fetches alone, so that second heads issue. Once every 1000
+  cycles the bench lets the low queues drain, loads fetches, one prefetch a
+  core and walker steps that need no slot, and stalls the pipeline for 70
+  cycles, so that the prefetches and a walker step age behind the fetch in
+  the issue register and meet a busy slot together. This phase was added
+  with the hold of the walker step, and the run grew from 6000 to 9000
+  cycles of traffic, so that the random traffic outside the phase is not
+  shorter than before. The bench fails when no second head issues, none is
+  decided while its head waits, no offer that answers no core is taken, no
+  fetch is held by a data request or no aged walker step is held back.
 * ``tb_pb_tag_pipe`` fills a set of its own and checks each victim against
   the replacement rules, flushes a modified line and checks that it is read
   for its writeback (M67 to M71), and ends a hung run with a cycle watchdog
@@ -1202,19 +1210,21 @@ instead of one tracked entry.
      - ``tb_pb_stream``
    * - ``pb_bank_arb_aging``
      - A low queue head that has waited ``AGING_LIMIT`` cycles issues in the
-       demand class, with its hurry bit, after at most one other issue from
-       each of the eight fetch and data queues. No index update and no low
-       queue op without its hurry bit is picked while a fetch or data queue
-       has a head ready
+       first demand tier, with its hurry bit, after at most one other
+       first-tier issue from each of the four fetch queues, the four data
+       queues and the walker, nine in all. No index update, no low queue op
+       without its hurry bit and no walker step that has not aged is picked
+       while a fetch or data queue has a head ready
      - ``pb_bank_arb``, full lanes, no data operation held in A1, feedback
-       one cycle after acceptance and never a retry for the tracked queue,
-       one low queue active, walker idle, one request kind per queue. The
-       priority is checked on one fetch or data queue chosen by the solver,
-       which is then never retried. The
-       issue register holds a pick until no stall holds it, so each issue is
-       judged against the wait of the cycle of its pick
+       one cycle after acceptance and never a retry for the tracked queue or
+       the walker, one low queue active, the walker active with every kind of
+       step, one request kind per queue. The fetches of a core are for one
+       line and its data requests for another. The priority is checked on
+       one fetch or data queue chosen by the solver, which is then never
+       retried. The issue register holds a pick until no stall holds it, so
+       each issue is judged against the wait of the cycle of its pick
      - Unbounded (k-induction, k = 2)
-     - 31 s, see below
+     - See below
      - ``tb_pb_bank_arb``
    * - ``pb_mshr_waiters``
      - Every waiter given to an MSHR entry (a merge, or a first requester
@@ -1259,52 +1269,95 @@ proof needs over 80 cycles, and with the issue register that depth no longer
 finishes within the time limit. The harness instead keeps its own count of
 the tracked queue's requests and of its head's wait (the specification's
 counter), and records whether the head was due, aged and not in flight, at the
-pick of the op in the issue register. It counts the fetch and data ops
-accepted from picks made while the head was due. For the priority it follows
-one watched fetch or data queue in the same way and records whether that
-queue's head was ready at the pick. It asserts these invariants, which
-k-induction proves together with the property:
+pick of the op in the issue register. It keeps the walker queue's count and
+its head's wait in the same way. It counts the ops accepted from picks made
+while the head was due that the first demand tier can serve ahead of it: the
+fetch and data ops, and the walker steps picked after their own wait reached
+``AGING_LIMIT``. For the priority it follows one watched fetch or data queue
+and records whether that queue's head was ready at the pick.
+
+The bound of nine passes follows from the classes. The first tier is one round
+robin of 13 places (four fetch queues, four data queues, four low queues and
+the walker), and an aged low head stays in it until it issues. A data head
+joins it after ``DATA_AGE_LIMIT`` cycles. Younger data heads, the offers that
+answer no core before ``SILENT_AGE_LIMIT``, the low class and the index
+updates are below it and never go while the aged head is ready. The urgent
+class goes ahead of it and is not counted. While the head waits only for the
+data slot, the only first-tier op that needs no slot is an aged walker init or
+way clear, and the arbiter holds that step back, so the pointer never moves
+past the head before it issues. Each other place passes the head at most once,
+which is 12 in general and nine in this harness, whose other low queues are
+idle. A fetch queue's second head takes its queue's place, so it adds no pass.
+In cycles the head issues within ``AGING_LIMIT`` plus these first-tier issues,
+the urgent issues and the pipeline depth.
+
+The harness asserts these invariants, which k-induction proves together with
+the property:
 
 * the tracked queue's count, head age and park state equal the harness's
   count, wait and ops in the issue register and in feedback, and the queue is
   never held after a retry
+* the walker queue's count, head age and park state equal the harness's count,
+  wait and steps in the issue register and in feedback, and the walker is
+  never held after a retry
 * the watched queue's count and park state equal the harness's count and its
   ops in the issue register and in feedback, and the queue is never held
-* the other low queues and the walker queue are empty, and neither the issue
-  register nor the feedback holds one of their ops
+* every fetch and data queue has an op in flight exactly while the issue
+  register or the feedback holds one of its ops, its count is within its depth
+  and its write pointer is its read pointer plus its count
+* every live entry of a core queue holds the one request that the harness
+  pushes into it, every live fetch entry but the head is marked as the line of
+  the entry before it, no live fetch entry is marked as held by a data
+  request, and no fetch queue has a second head offered, in flight, decided
+  or sent back
+* the other low queues are empty, and neither the issue register nor the
+  feedback holds one of their ops
 * the demand round robin's priority mask is contiguous from its pointer up
 * while the head is due, the ops counted, plus one for a counted op still in
-  the issue register, plus the fetch and data queues that the round robin
-  still serves ahead of the tracked queue, are at most eight
+  the issue register, plus the places that the round robin still serves ahead
+  of the tracked queue, are at most nine. Those places are the fetch and data
+  queues left below the pointer, or, once the pointer has passed the tracked
+  queue, the walker if the pointer has not passed it too and all eight fetch
+  and data queues after the wrap
 * while the head is not due, the count is zero unless the issue register holds
   the head's own due pick
 
-The queue entries are folded into the one request kind that the harness
-pushes into each queue. This is sound because an entry is read only after a
-push has written it. The invariants name the count and park registers of the
-tracked and the watched queue, the tracked queue's head age, the walker
-queue's count and the demand arbiter's priority mask.
+The invariants name the count, pointer, entry and park registers of the core
+queues, the second-head registers of the fetch queues, the same-line marks of
+the fetch queues and the arbiter, the tracked queue's head age, the walker
+queue's count and park registers, the walker's head age and the demand
+arbiter's priority mask.
 
-To check that the proof can fail, four faults were planted in copies of the
-RTL outside the repository: an aged head that stays out of the demand class,
-a head age that does not stop at ``AGING_LIMIT``, a demand round robin whose
-pointer never moves, and a low class picked ahead of a ready demand op. Each
-makes the induction fail. A bounded run finds a trace from reset in which the
-first fault issues the aged head without its hurry bit at cycle 67, and one in
-which the fourth fault picks a prefetch ahead of a ready fetch at cycle 3.
-With ``AGING_LIMIT`` set to 8 in a copy of the package, the unchanged RTL
-still passes the proof, and a bounded run of the harness without its
-invariants finds a trace for each of the first three faults, at cycles 11, 19
-and 28, on the hurry bit, the hurry bit and the count of other issues.
+The fetches of a core are for one line and its data requests for another, so
+the proof does not cover a second fetch head or a fetch held by a data request
+of its line. Both are checked by ``tb_pb_bank_arb``. The walker is never
+retried in the harness, because a retry only takes its head out of the round
+for a while and leaves its wait as it is.
+
+To check that the proof can fail, five faults were planted in copies of the
+RTL outside the repository: an aged low head that stays out of the first tier,
+a head age that does not stop at ``AGING_LIMIT``, a round robin whose pointer
+never moves, a first tier that yields to a ready low class, and an aged walker
+step that is no longer held back for a low head waiting for the slot. Each
+makes the induction fail, the second on the head age, the fourth on the
+priority and the other three on the count of passes. With ``AGING_LIMIT`` set
+to 4 in a copy of the package, a bounded run of the harness without its
+invariants finds a trace from reset for the second fault, in which the head
+issues without its hurry bit at cycle 11. With ``AGING_LIMIT`` set to 8, the
+unchanged RTL still passes the proof. Without the hold of the walker step,
+``tb_pb_bank_arb`` fails as well. Its aging checker finds aged low heads
+passed over 14 and 15 times, against the bound of 12, and the round robin
+moving past them.
 
 The aging checker in the unit testbench runs without the proof's limits. It
 allows an aged low head at most one turn of the 13-way demand round robin,
 counting the demand issues made while the head is ready. The count restarts
 when the head is issued or stops waiting, and when another demand op goes
-while the head lacks lane room or the data slot, because the round robin may
-then move past it. A cycle in which the data slot is busy and no demand op
-goes keeps the count. The checker also checks that every low head that has
-waited ``AGING_LIMIT`` cycles is marked aged.
+while the head lacks lane room, because the round robin may then move past it.
+A head that lacks only the data slot keeps its turn, so its count goes on. The
+checker also checks that the round robin never passes over a first-tier low
+head that has lane room while the pointer has not yet passed it, and that
+every low head that has waited ``AGING_LIMIT`` cycles is marked aged.
 
 The MSHR proof drives ``pb_mshr`` through its own ports as the decision
 stage does. A read that finds a live entry of its line merges when the entry
