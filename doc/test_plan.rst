@@ -1061,8 +1061,9 @@ Every point of the list below is written:
 * a second fetch head picked while the first is in the pipeline, a fetch held
   by a data request of its line, a fetch picked over a ready data request, an
   aged data head picked in the first demand tier, an offer that answers no
-  core waiting below demand and aging back into the urgent class, and a low
-  slot operation held back for a fetch
+  core waiting below demand and aging back into the urgent class, a low
+  slot operation held back for a fetch, and an aged walker step held back for
+  a low head that waits for the slot
 * each lane full, snoop credits at zero, the ordered output queue full, the
   writeback buffer full
 * index updates dropped in the log writer and in the bank, retire reports

@@ -29,7 +29,9 @@ module pb_bank_arb_cover
     input logic mshr_silent,
     input logic coh_silent,
     input logic mshr_aged,
-    input logic coh_aged
+    input logic coh_aged,
+    input logic slot_busy,
+    input logic [NUM_CORES-1:0] low_slot_wait
 );
 
   logic low_aged;
@@ -103,6 +105,11 @@ module pb_bank_arb_cover
 
   c_slot_kept_for_fetch :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) low_kept && fetch_held);
+
+  // An aged walker step held back for a low head that waits for the slot
+  c_walk_held_for_low :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      walk_aged && cand_ready[3*NUM_CORES+1] && slot_busy && |low_slot_wait);
 
   // A demand head waiting on class 1
   c_demand_waits_urgent :
