@@ -1329,8 +1329,11 @@ the fetch queues and the arbiter, the tracked queue's head age, the walker
 queue's count and park registers, the walker's head age and the demand
 arbiter's priority mask.
 
-The fetches of a core are for one line and its data requests for another, so
-the proof does not cover a second fetch head or a fetch held by a data request
+A cover run of the harness in a copy with ``AGING_LIMIT`` set to 4 reaches, at
+cycle 6, a cycle in which the tracked head is due and an aged walker step that
+needs no slot waits while the slot is busy, so the hold of the walker step is
+within the proof's reach. The fetches of a core are for one line and its data
+requests for another, so the proof does not cover a second fetch head or a fetch held by a data request
 of its line. Both are checked by ``tb_pb_bank_arb``. The walker is never
 retried in the harness, because a retry only takes its head out of the round
 for a while and leaves its wait as it is.
