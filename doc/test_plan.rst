@@ -1330,7 +1330,7 @@ queue's count and park registers, the walker's head age and the demand
 arbiter's priority mask.
 
 A cover run of the harness in a copy with ``AGING_LIMIT`` set to 4 reaches, at
-cycle 6, a cycle in which the tracked head is due and an aged walker step that
+cycle 6, a state in which the tracked head is due and an aged walker step that
 needs no slot waits while the slot is busy, so the hold of the walker step is
 within the proof's reach. The fetches of a core are for one line and its data
 requests for another, so the proof does not cover a second fetch head or a fetch held by a data request
