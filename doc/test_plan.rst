@@ -1259,8 +1259,9 @@ instead of one tracked entry.
 Run times are those of the ``make formal`` of the last ``.ci/run``, with
 every proof started at once on eight cores: the FIFO, victim, SVB, MSHR,
 owner and lane proofs passed in 1, 42, 44, 50, 51 and 66 s. The aging proof's
-time is from a later ``make formal FORMAL_JOBS=4`` on a machine shared at a
-load of about 47, where every proof passed and the target took 334 s. The SVB proof is bounded because the reachability
+time is from a later ``make formal`` on a machine shared at a load of about
+47, where it passed in 115 s, most of them spent reading the design. The SVB
+proof is bounded because the reachability
 engine does not close on 32 entries within the time limit. Fourteen cycles
 cover an allocation, a prefetch's two data beats, a hit or a claim, a kill and
 a replacement of the same entry.
