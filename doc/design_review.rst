@@ -383,8 +383,8 @@ Review of the issue register and the filter of recent fetch lines
 The registered issue decision of the bank and the filter of each core's last
 16 fetch lines were reviewed from the requirements, *Interface* and
 *Microarchitecture* alone. RV-1, RV-2 and the wording of RV-5 were checked
-against the RTL and the documents were corrected. The other findings have not yet
-been settled and are listed in *Known issues*.
+against the RTL and the documents were corrected, and RV-6 is fixed in the RTL.
+The other findings have not yet been settled and are listed in *Known issues*.
 
 .. list-table::
    :header-rows: 1
@@ -445,9 +445,10 @@ been settled and are listed in *Known issues*.
        core may turn away at that line.
      - Medium
      - Pause on a skipped entry with a clear hit bit unless the line is among
-       the recent fetch lines.
-     - None yet
-     - Open
+       the recent fetch lines, and resume at the core's next lookup of that
+       line. *Interface* and the reference model follow the same rule.
+     - ``tc_stream_skip_pause`` (stream unit bench)
+     - Fixed
    * - RV-7
      - A line in the filter is invalidated in the L1-I by a store of another
        core, and a stream then skips it, so the core misses it again.

@@ -1229,8 +1229,10 @@ reads the next log lines of the share as it goes. It pauses after an entry
 whose hit bit is clear until that block is used. A logged line that the SVB
 already holds, or that is among the last 16 lines the core has asked for
 (demand and next-line fetches alike, counted as they are looked up in the
-SVB), is skipped. A skipped entry is not prefetched and counts as used, so the
-stream does not pause on it. A stream ends silently when
+SVB), is skipped and not prefetched. A skipped line among those 16 counts as
+used, so the stream does not pause on it. A skipped line that only the SVB
+holds pauses the stream if its hit bit is clear, until the core looks that
+line up. A stream ends silently when
 a check fails, so a stale pointer into an overwritten or resized log, or a
 damaged log line, costs only the prefetches it no longer makes.
 

@@ -808,7 +808,8 @@ its count of blocks ahead and a ``STREAM_GEN_W``-bit generation number.
        toggling the expected lap
    * - Paused
      - The last issued entry had a clear hit bit. Returns to streaming when
-       that block is consumed
+       that block is consumed. A skipped entry with a clear hit bit pauses
+       the stream too, until the core looks its line up
    * - Waiting
      - The FIFO is empty and the next log line has not arrived
    * - Ended
@@ -823,7 +824,12 @@ they do, the share of the lowest-numbered core is used. Each log line after the
 first must have ``log_bad`` clear, the share's core number and the expected
 lap bit, or the stream ends. An entry whose line is already in the SVB in any
 state but killed, or among the core's recent fetch lines, is skipped without
-being issued, and the stream does not pause on it. The recent fetch lines are
+being issued. The stream does not pause on a skipped line among the recent
+fetch lines. A skipped entry with a clear hit bit whose line is held only in
+the SVB (another stream's block, say) pauses the stream, which resumes at the
+core's next lookup of that line. A lookup in the cycle of the probe counts as
+recent, because the filter takes it only at the end of that cycle. The recent
+fetch lines are
 the last ``RECENT_FETCHES`` = 16 lines that the port looked up in the SVB,
 demand and next-line fetches alike, kept in ``pb_stream_recent`` and compared
 with the probed line in the same cycle as the SVB probe. They catch a line

@@ -787,6 +787,14 @@ under measured targets, and DR-14 by that test and ``tc_index_drop``.
      - Entries whose lines are valid in the SVB are skipped and counted, and
        a line that was killed is not skipped
      - Passes
+   * - ``tc_stream_skip_pause``
+     - stream
+     - RV-6. A logged line with a clear hit bit that another stream holds in
+       the SVB is skipped and pauses the stream until the core looks it up,
+       and a line with a clear hit bit that the core has just fetched is
+       skipped without a pause. The reference model flags any issue past a
+       skipped clear-hit line that the core has not fetched
+     - Passes
    * - ``tc_stream_skip_withdrawn``
      - stream
      - A stream reaches a line that another stream's allocation holds, and

@@ -521,6 +521,21 @@ package pb_stream_tb_pkg;
       return present_until.exists(addr) && present_until[addr] >= since - 1;
     endfunction
 
+    // The core looked the line up since the cycle given, or it is still in the filter
+    function bit looked_up_since(pb_line_addr_t addr, longint since);
+      foreach (recent_lookups[i]) if (recent_lookups[i] == addr) return 1;
+      return recent_until.exists(addr) && recent_until[addr] >= since - 1;
+    endfunction
+
+    // A skipped entry with a clear hit bit holds the stream until the core looks its line up
+    function bit skip_paused(pb_stream_occ occ);
+      foreach (occ.fifo[i]) begin
+        if (!skippable(occ.fifo[i].addr, occ.fifo[i].push_cycle)) return 0;
+        if (!occ.fifo[i].hit && !looked_up_since(occ.fifo[i].addr, occ.fifo[i].push_cycle)) return 1;
+      end
+      return 0;
+    endfunction
+
     // Keep the lines of the last lookups as the engine's filter of recent fetches does
     function void note_lookup(pb_line_addr_t addr);
       recent_lookups.push_back(addr);
@@ -1657,6 +1672,11 @@ package pb_stream_tb_pkg;
           pb_stream_report::error($sformatf("%s skipped %h, which was not in the SVB", occ.name(),
                                             occ.fifo[0].addr));
         end
+        if (!occ.fifo[0].hit && !looked_up_since(occ.fifo[0].addr, occ.fifo[0].push_cycle)) begin
+          pb_stream_report::error($sformatf(
+              "%s issued %h past skipped line %h, whose hit bit is clear and which the core has not fetched",
+              occ.name(), c.alloc_addr, occ.fifo[0].addr));
+        end
         n_skip_inferred++;
         void'(occ.fifo.pop_front());
       end
@@ -1869,7 +1889,7 @@ package pb_stream_tb_pkg;
           pb_stream_report::error($sformatf("%s never read its first log line %0d", occ.name(),
                                             occ.read_line));
         end
-        if (occ.phase != OCC_RUN || occ.paused) continue;
+        if (occ.phase != OCC_RUN || occ.paused || skip_paused(occ)) continue;
         left = 0;
         foreach (occ.fifo[i]) if (!skippable(occ.fifo[i].addr, occ.fifo[i].push_cycle)) left++;
         if (occ.ahead < BLOCKS_AHEAD && left > 0) begin

@@ -1236,6 +1236,48 @@ module tb_pb_stream #(
     finish();
   endtask
 
+  task automatic tc_stream_skip_pause();
+    pb_line_addr_t held;
+    pb_line_addr_t fetched;
+    $display("[%0d] a skipped entry with a clear hit bit pauses the stream until its line is fetched", cycle);
+    standard_logs();
+    start_stream(0, 0);
+    held = log_addr(0, 0, 1);
+    wait_state(held, ENTRY_VALID);
+    fetched = log_addr(3, 10, 0);
+    lookup(fetched);
+
+    // Core 1's log names the line another stream holds, then a line the core has fetched
+    set_entry(64 + 5, 3, held, 0);
+    set_entry(64 + 5, 6, fetched, 0);
+    start_stream(64 + 5, 1);
+    consume(0);
+    step(200);
+    if (issued_of(69) != 1) begin
+      pb_stream_report::error($sformatf("%0d blocks issued before the skipped pause, expected 1",
+                                        issued_of(69)));
+    end
+
+    // Fetching the held line resumes the stream
+    lookup(held);
+    step(200);
+    if (issued_of(69) != 4) begin
+      pb_stream_report::error($sformatf("%0d blocks issued after the fetch of the held line, expected 4",
+                                        issued_of(69)));
+    end
+
+    // A skipped line that the core fetched lately does not pause it
+    lookup(log_addr(1, 5, 2));
+    step(200);
+    if (issued_of(69) != 5 || !in_state(log_addr(1, 5, 7), ENTRY_VALID)) begin
+      pb_stream_report::error($sformatf("%0d blocks issued past a fetched line, expected 5 with %h",
+                                        issued_of(69), log_addr(1, 5, 7)));
+    end
+    consume(30);
+    step(1000);
+    finish();
+  endtask
+
   task automatic tc_stream_skip_withdrawn();
     pb_line_addr_t line;
     int reads_before;
@@ -1551,6 +1593,7 @@ module tb_pb_stream #(
       "tc_stream_wrap": tc_stream_wrap();
       "tc_stream_generation": tc_stream_generation();
       "tc_stream_skip": tc_stream_skip();
+      "tc_stream_skip_pause": tc_stream_skip_pause();
       "tc_stream_skip_withdrawn": tc_stream_skip_withdrawn();
       "tc_stream_gen_alias": tc_stream_gen_alias();
       "tc_stream_read_alias": tc_stream_read_alias();

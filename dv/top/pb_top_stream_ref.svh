@@ -129,6 +129,8 @@ class pb_top_stream_track;
   int consumed;
   int issued;
   pb_top_stream_block paused_on;
+  bit paused_on_line;
+  pb_line_addr_t paused_line;
   longint need_time;
   int need_line;
 
@@ -421,6 +423,7 @@ class pb_top_stream_ref;
                          longint t_first, bit fabric_read);
     if (streamed) on_streamed(core, addr, t_first);
     else on_unstreamed(core, addr, t0, t_first);
+    resume_skipped(core, addr, t_first);
     if (!streamed && !next_line && !fabric_read && stream_en[core]) start_stream(core, addr, t0, t_first);
   endfunction
 
@@ -465,6 +468,17 @@ class pb_top_stream_ref;
       found = 1;
     end
     return found;
+  endfunction
+
+  // A stream paused on a skipped line resumes once the core fetches that line
+  function void resume_skipped(int core, pb_line_addr_t addr, longint now);
+    foreach (tracks[core][i]) begin
+      pb_top_stream_track track;
+      track = tracks[core][i];
+      if (track.replaced || !track.paused_on_line || track.paused_line != addr) continue;
+      track.paused_on_line = 0;
+      advance(track, now);
+    end
   endfunction
 
   function bit any_track(int core);
@@ -693,7 +707,7 @@ class pb_top_stream_ref;
     pb_top_log_epoch epoch;
     epoch = track.epoch;
     while (!track.finished && !track.replaced && stream_en[track.core] && track.ahead < BLOCKS_AHEAD
-           && track.paused_on == null) begin
+           && track.paused_on == null && !track.paused_on_line) begin
       int seq;
       int written;
       pb_top_stream_block block;
@@ -730,9 +744,16 @@ class pb_top_stream_ref;
       end
       track.next_seq++;
 
-      // An entry already in the SVB or among the core's recent fetches is skipped
-      if (find_block(track.core, epoch.addr[seq]) != null || recently_fetched(track.core, epoch.addr[seq]))
+      // An entry among the core's recent fetches is skipped. One already in the SVB is skipped
+      // too, but with a clear hit bit the stream pauses there until the core fetches the line
+      if (recently_fetched(track.core, epoch.addr[seq])) continue;
+      if (find_block(track.core, epoch.addr[seq]) != null) begin
+        if (!epoch.hit[seq]) begin
+          track.paused_on_line = 1;
+          track.paused_line = epoch.addr[seq];
+        end
         continue;
+      end
       strict = track.strict && !owned_elsewhere(epoch.addr[seq]);
       make_room(track.core, now);
       block = new(epoch.addr[seq], seq, now, strict, track);

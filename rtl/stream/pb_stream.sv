@@ -40,6 +40,12 @@ module pb_stream
     input  logic                      i_block_alloc_pause,
     input  logic          [SVB_W-1:0] i_block_entry,
 
+    // Skipped entry with a clear hit bit, and the core's lookups that end its pause
+    input logic          i_skip_pause,
+    input pb_line_addr_t i_skip_line,
+    input logic          i_lookup_valid,
+    input pb_line_addr_t i_lookup_addr,
+
     // Log reads
     output logic         o_read_req,
     output pb_log_line_t o_read_line,
@@ -80,6 +86,10 @@ module pb_stream
   logic                                 pause_known_nxt;
   logic             [        SVB_W-1:0] pause_entry_r;
   logic             [        SVB_W-1:0] pause_entry_nxt;
+  logic                                 pause_line_on_r;
+  logic                                 pause_line_on_nxt;
+  pb_line_addr_t                        pause_line_r;
+  pb_line_addr_t                        pause_line_nxt;
   logic                                 setup_wait_r;
   logic                                 setup_wait_nxt;
 
@@ -100,7 +110,7 @@ module pb_stream
   logic                                 lap_nxt;
 
   // Address FIFO
-  pb_log_entry_t                        fifo_r          [STREAM_FIFO_DEPTH];
+  pb_log_entry_t                        fifo_r            [STREAM_FIFO_DEPTH];
   pb_stream_ptr_t                       rd_ptr_r;
   pb_stream_ptr_t                       rd_ptr_nxt;
   pb_stream_ptr_t                       wr_ptr_r;
@@ -110,8 +120,8 @@ module pb_stream
 
   // Steps of this cycle
   logic             [SVB_END_KINDS-1:0] end_mine;
-  out_count_t                           out_r           [       SVB_BLOCKS];
-  out_count_t                           out_nxt         [       SVB_BLOCKS];
+  out_count_t                           out_r             [       SVB_BLOCKS];
+  out_count_t                           out_nxt           [       SVB_BLOCKS];
   ahead_sum_t                           ended;
   logic                                 consumed;
   logic                                 resume;
@@ -157,8 +167,11 @@ module pb_stream
   end
 
   assign consumed = end_mine[END_CONSUMED];
-  assign resume = consumed && (state_r == STREAM_PAUSED) && pause_known_r &&
-      (i_end[END_CONSUMED].entry == pause_entry_r);
+  // A pause on an issued block ends when that block is consumed, and a pause on
+  // a skipped line when the core looks that line up
+  assign resume = (state_r == STREAM_PAUSED) &&
+      ((consumed && pause_known_r && (i_end[END_CONSUMED].entry == pause_entry_r)) ||
+       (pause_line_on_r && i_lookup_valid && (i_lookup_addr == pause_line_r)));
 
   // Take a checked line
   assign line_taken = i_line_valid && (i_line_result.verdict == LINE_TAKEN);
@@ -188,6 +201,8 @@ module pb_stream
     read_wait_nxt = read_wait_r;
     pause_known_nxt = pause_known_r;
     pause_entry_nxt = pause_entry_r;
+    pause_line_on_nxt = pause_line_on_r;
+    pause_line_nxt = pause_line_r;
     setup_wait_nxt = setup_wait_r;
     read_line_nxt = read_line_r;
     next_offset_nxt = next_offset_r;
@@ -209,6 +224,13 @@ module pb_stream
     if (i_block_issued && i_held_pause) begin
       state_nxt = STREAM_PAUSED;
       pause_known_nxt = 1'b0;
+      pause_line_on_nxt = 1'b0;
+    end
+    if (i_skip_pause) begin
+      state_nxt = STREAM_PAUSED;
+      pause_known_nxt = 1'b0;
+      pause_line_on_nxt = 1'b1;
+      pause_line_nxt = i_skip_line;
     end
     if (i_block_alloc && i_block_alloc_pause) begin
       pause_known_nxt = 1'b1;
@@ -271,6 +293,7 @@ module pb_stream
       read_req_nxt = 1'b0;
       read_wait_nxt = 1'b0;
       pause_known_nxt = 1'b0;
+      pause_line_on_nxt = 1'b0;
       setup_wait_nxt = 1'b1;
       rd_ptr_nxt = '0;
       wr_ptr_nxt = '0;
@@ -309,39 +332,43 @@ module pb_stream
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r       <= STREAM_IDLE;
-      gen_r         <= '0;
-      ahead_r       <= '0;
-      read_req_r    <= 1'b0;
-      read_wait_r   <= 1'b0;
-      pause_known_r <= 1'b0;
-      pause_entry_r <= '0;
-      setup_wait_r  <= 1'b0;
-      out_r         <= '{default: '0};
-      read_line_r   <= '0;
-      next_offset_r <= '0;
-      next_line_r   <= '0;
-      lap_r         <= 1'b0;
-      rd_ptr_r      <= '0;
-      wr_ptr_r      <= '0;
-      count_r       <= '0;
+      state_r         <= STREAM_IDLE;
+      gen_r           <= '0;
+      ahead_r         <= '0;
+      read_req_r      <= 1'b0;
+      read_wait_r     <= 1'b0;
+      pause_known_r   <= 1'b0;
+      pause_entry_r   <= '0;
+      pause_line_on_r <= 1'b0;
+      pause_line_r    <= '0;
+      setup_wait_r    <= 1'b0;
+      out_r           <= '{default: '0};
+      read_line_r     <= '0;
+      next_offset_r   <= '0;
+      next_line_r     <= '0;
+      lap_r           <= 1'b0;
+      rd_ptr_r        <= '0;
+      wr_ptr_r        <= '0;
+      count_r         <= '0;
     end else begin
-      state_r       <= state_nxt;
-      gen_r         <= gen_nxt;
-      ahead_r       <= ahead_nxt;
-      read_req_r    <= read_req_nxt;
-      read_wait_r   <= read_wait_nxt;
-      pause_known_r <= pause_known_nxt;
-      pause_entry_r <= pause_entry_nxt;
-      setup_wait_r  <= setup_wait_nxt;
-      out_r         <= out_nxt;
-      read_line_r   <= read_line_nxt;
-      next_offset_r <= next_offset_nxt;
-      next_line_r   <= next_line_nxt;
-      lap_r         <= lap_nxt;
-      rd_ptr_r      <= rd_ptr_nxt;
-      wr_ptr_r      <= wr_ptr_nxt;
-      count_r       <= count_nxt;
+      state_r         <= state_nxt;
+      gen_r           <= gen_nxt;
+      ahead_r         <= ahead_nxt;
+      read_req_r      <= read_req_nxt;
+      read_wait_r     <= read_wait_nxt;
+      pause_known_r   <= pause_known_nxt;
+      pause_entry_r   <= pause_entry_nxt;
+      pause_line_on_r <= pause_line_on_nxt;
+      pause_line_r    <= pause_line_nxt;
+      setup_wait_r    <= setup_wait_nxt;
+      out_r           <= out_nxt;
+      read_line_r     <= read_line_nxt;
+      next_offset_r   <= next_offset_nxt;
+      next_line_r     <= next_line_nxt;
+      lap_r           <= lap_nxt;
+      rd_ptr_r        <= rd_ptr_nxt;
+      wr_ptr_r        <= wr_ptr_nxt;
+      count_r         <= count_nxt;
     end
   end
 
@@ -485,6 +512,12 @@ module pb_stream
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
     i_replace |-> !setup_wait_r)
   else $error("pb_stream %0d: replaced again before its share lookup ended", STREAM_ID);
+
+  a_skip_pause_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+    i_skip_pause |-> state_r inside {STREAM_STREAMING, STREAM_WAITING} && !i_block_issued && !i_replace)
+  else
+    $error("pb_stream %0d: skipped entry paused the stream in state %s", STREAM_ID, state_r.name());
 
   a_issue_live :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)

@@ -112,6 +112,8 @@ module pb_stream_engine
   logic                                                     probe_dup;
   logic                                                     probe_recent;
   logic                                                     probe_skip;
+  logic                                                     probe_looked_up;
+  logic                                                     skip_pause;
   logic                                                     probe_move;
   logic                                                     probe_free;
 
@@ -269,6 +271,10 @@ module pb_stream_engine
         .i_block_alloc      (block_alloc[stream]),
         .i_block_alloc_pause(alloc_pause_r),
         .i_block_entry      (i_alloc_entry),
+        .i_skip_pause       (skip_pause && (probe_stream_r == pb_stream_t'(stream))),
+        .i_skip_line        (probe_entry_r.addr),
+        .i_lookup_valid     (i_lookup_valid),
+        .i_lookup_addr      (i_lookup_addr),
         .o_read_req         (read_req[stream]),
         .o_read_line        (read_line[stream]),
         .i_read_grant       (read_grant[stream]),
@@ -334,6 +340,13 @@ module pb_stream_engine
   assign probe_stale = !(probe_live && (probe_gen_now == probe_gen_r));
   assign probe_dup = i_probe_hit || probe_recent;
   assign probe_skip = probe_valid_r && !probe_stale && probe_dup;
+
+  // Pause on a skipped entry with a clear hit bit that the SVB holds, unless
+  // the core has already fetched the line. A lookup in this cycle is not yet
+  // in the filter, so it is compared here.
+  assign probe_looked_up = probe_recent || (i_lookup_valid && (i_lookup_addr == probe_entry_r.addr));
+  assign skip_pause = probe_skip && probe_pause && !probe_looked_up;
+
   assign probe_move = probe_valid_r && !probe_stale && !probe_dup && i_stream_en && alloc_free;
   assign probe_free = !probe_valid_r || probe_stale || probe_skip || probe_move;
 
