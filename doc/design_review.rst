@@ -383,7 +383,8 @@ Review of the issue register and the filter of recent fetch lines
 The registered issue decision of the bank and the filter of each core's last
 16 fetch lines were reviewed from the requirements, *Interface* and
 *Microarchitecture* alone. RV-1, RV-2 and the wording of RV-5 were checked
-against the RTL and the documents were corrected, and RV-6 is fixed in the RTL.
+against the RTL and the documents were corrected, and RV-6 and RV-8 are fixed in
+the RTL.
 The other findings have not yet been settled and are listed in *Known issues*.
 
 .. list-table::
@@ -461,9 +462,12 @@ The other findings have not yet been settled and are listed in *Known issues*.
      - A stream probes a line before the core looks it up, waits for an SVB
        entry, and allocates the line after the core has fetched it.
      - Low
-     - Compare each lookup with the waiting allocation and withdraw a match.
-     - None yet
-     - Open
+     - Compare each lookup with the waiting allocation and withdraw a match
+       as a skip. A lookup in the probe's own cycle is compared with the
+       probed line as well, since the filter takes it only at the end of that
+       cycle.
+     - ``tc_stream_withdraw_lookup`` (stream unit bench)
+     - Fixed
    * - RV-9
      - *Interface* and *Microarchitecture* word the skip rule differently
        (what "counts as used" means, repeated lookups, pending and claimed

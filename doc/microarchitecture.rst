@@ -862,7 +862,10 @@ stream ends there and its last entries are never issued. While streaming is
 disabled, log reads and SVB requests wait. An ending counts only if that SVB
 entry still holds one of the stream's blocks, because a 2-bit generation
 repeats after four replacements. A waiting SVB request whose stream was
-replaced or ended is withdrawn.
+replaced or ended is withdrawn. A waiting SVB request whose line the core
+looks up is withdrawn too and counted as a skip, because its block would
+arrive after the core's own fetch and be discarded. If it carried a clear hit
+bit, its stream leaves the pause at once.
 
 A stream number has at most one log read in flight. A read outlives the
 replacement of its stream, and the generation repeats after four

@@ -795,6 +795,13 @@ under measured targets, and DR-14 by that test and ``tc_index_drop``.
        skipped without a pause. The reference model flags any issue past a
        skipped clear-hit line that the core has not fetched
      - Passes
+   * - ``tc_stream_withdraw_lookup``
+     - stream
+     - RV-8. A stream's request with a clear hit bit waits for the SVB behind
+       a stalled low channel, and the core looks its line up. The request is
+       withdrawn and counted as a skip, the line gets no SVB entry, and the
+       stream leaves its pause and issues the next entry
+     - Passes
    * - ``tc_stream_skip_withdrawn``
      - stream
      - A stream reaches a line that another stream's allocation holds, and

@@ -1278,6 +1278,49 @@ module tb_pb_stream #(
     finish();
   endtask
 
+  task automatic tc_stream_withdraw_lookup();
+    pb_line_addr_t line;
+    int reads_before;
+    int skips_before;
+    int waited;
+    $display("[%0d] a waiting SVB request whose line the core looks up is withdrawn", cycle);
+    standard_logs();
+    line = log_addr(1, 5, 5);
+    set_entry(64 + 5, 5, line, 0);
+
+    // Stall the low channel once the first log read is taken, so that the fourth block waits
+    reads_before = bank.log_reads;
+    start_stream(64 + 5, 1);
+    waited = 0;
+    while (bank.log_reads == reads_before && waited < 200) begin
+      step(1);
+      waited++;
+    end
+    bank.ready_percent = 0;
+    wait_issued(64 + 5, 3);
+    step(40);
+    if (entry_of(line) >= 0) pb_stream_report::error($sformatf("line %h has an SVB entry too early", line));
+
+    // The core fetches the waiting line, which withdraws the request and ends the pause
+    skips_before = ref_model.seen_prefetch_skipped;
+    lookup(line);
+    step(40);
+    bank.ready_percent = 100;
+    step(300);
+    if (ref_model.seen_prefetch_skipped != skips_before + 1) begin
+      pb_stream_report::error($sformatf("%0d skips counted for the withdrawn request, expected 1",
+                                        ref_model.seen_prefetch_skipped - skips_before));
+    end
+    if (entry_of(line) >= 0) pb_stream_report::error($sformatf("withdrawn line %h was given an SVB entry", line));
+    if (entry_of(log_addr(1, 5, 6)) < 0) begin
+      pb_stream_report::error($sformatf("%0d blocks issued, the stream stayed paused on a withdrawn request",
+                                        issued_of(69)));
+    end
+    consume(30);
+    step(1000);
+    finish();
+  endtask
+
   task automatic tc_stream_skip_withdrawn();
     pb_line_addr_t line;
     int reads_before;
@@ -1594,6 +1637,7 @@ module tb_pb_stream #(
       "tc_stream_generation": tc_stream_generation();
       "tc_stream_skip": tc_stream_skip();
       "tc_stream_skip_pause": tc_stream_skip_pause();
+      "tc_stream_withdraw_lookup": tc_stream_withdraw_lookup();
       "tc_stream_skip_withdrawn": tc_stream_skip_withdrawn();
       "tc_stream_gen_alias": tc_stream_gen_alias();
       "tc_stream_read_alias": tc_stream_read_alias();

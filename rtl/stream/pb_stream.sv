@@ -39,6 +39,7 @@ module pb_stream
     input  logic                      i_block_alloc,
     input  logic                      i_block_alloc_pause,
     input  logic          [SVB_W-1:0] i_block_entry,
+    input  logic                      i_block_withdrawn,
 
     // Skipped entry with a clear hit bit, and the core's lookups that end its pause
     input logic          i_skip_pause,
@@ -167,10 +168,12 @@ module pb_stream
   end
 
   assign consumed = end_mine[END_CONSUMED];
-  // A pause on an issued block ends when that block is consumed, and a pause on
-  // a skipped line when the core looks that line up
+  // A pause on an issued block ends when that block is consumed or withdrawn
+  // for a lookup of its line, and a pause on a skipped line when the core
+  // looks that line up
   assign resume = (state_r == STREAM_PAUSED) &&
       ((consumed && pause_known_r && (i_end[END_CONSUMED].entry == pause_entry_r)) ||
+       (i_block_withdrawn && !pause_known_r && !pause_line_on_r) ||
        (pause_line_on_r && i_lookup_valid && (i_lookup_addr == pause_line_r)));
 
   // Take a checked line

@@ -126,6 +126,8 @@ module pb_stream_engine
   logic                                                     alloc_fire;
   logic                                                     alloc_free;
   logic                                                     alloc_drop;
+  logic                                                     alloc_withdraw;
+  logic                [                       STREAMS-1:0] block_withdrawn;
 
   // Prefetches waiting for the low channel
   pb_stream_prefetch_t                                      prefetch_push;
@@ -152,6 +154,9 @@ module pb_stream_engine
   logic                [                  RANGE_OWED_W-1:0] range_owed_r;
   logic                [                  RANGE_OWED_W-1:0] range_owed_nxt;
   logic                [                  RANGE_OWED_W-1:0] range_sum;
+  logic                [                  RANGE_OWED_W-1:0] skip_owed_r;
+  logic                [                  RANGE_OWED_W-1:0] skip_owed_nxt;
+  logic                [                  RANGE_OWED_W-1:0] skip_sum;
   pb_core_events_t                                          events_nxt;
   pb_core_events_t                                          events_r;
 
@@ -242,6 +247,8 @@ module pb_stream_engine
     assign block_issued[stream] = probe_move && (probe_stream_r == pb_stream_t'(stream));
     assign block_alloc[stream] = alloc_fire && (alloc_stream_r == pb_stream_t'(stream)) &&
         (alloc_gen_r == views[stream].gen);
+    assign block_withdrawn[stream] = alloc_withdraw && alloc_pause_r &&
+        (alloc_stream_r == pb_stream_t'(stream)) && (alloc_gen_r == views[stream].gen);
 
     pb_stream #(
         .STREAM_ID(stream)
@@ -270,6 +277,7 @@ module pb_stream_engine
         .i_block_dropped    (block_dropped[stream]),
         .i_block_alloc      (block_alloc[stream]),
         .i_block_alloc_pause(alloc_pause_r),
+        .i_block_withdrawn  (block_withdrawn[stream]),
         .i_block_entry      (i_alloc_entry),
         .i_skip_pause       (skip_pause && (probe_stream_r == pb_stream_t'(stream))),
         .i_skip_line        (probe_entry_r.addr),
@@ -338,13 +346,13 @@ module pb_stream_engine
   assign probe_live = views[probe_stream_r].live;
   assign probe_gen_now = views[probe_stream_r].gen;
   assign probe_stale = !(probe_live && (probe_gen_now == probe_gen_r));
-  assign probe_dup = i_probe_hit || probe_recent;
+  // A lookup in this cycle is not yet in the filter, so it is compared here
+  assign probe_looked_up = probe_recent || (i_lookup_valid && (i_lookup_addr == probe_entry_r.addr));
+  assign probe_dup = i_probe_hit || probe_looked_up;
   assign probe_skip = probe_valid_r && !probe_stale && probe_dup;
 
   // Pause on a skipped entry with a clear hit bit that the SVB holds, unless
-  // the core has already fetched the line. A lookup in this cycle is not yet
-  // in the filter, so it is compared here.
-  assign probe_looked_up = probe_recent || (i_lookup_valid && (i_lookup_addr == probe_entry_r.addr));
+  // the core has already fetched the line
   assign skip_pause = probe_skip && probe_pause && !probe_looked_up;
 
   assign probe_move = probe_valid_r && !probe_stale && !probe_dup && i_stream_en && alloc_free;
@@ -371,9 +379,13 @@ module pb_stream_engine
 
   // Ask the SVB for an entry, with room kept for the request behind it. The
   // request waits in place while streaming is disabled, and it is dropped
-  // once its stream is replaced or ended.
-  assign alloc_drop = alloc_valid_r && ((alloc_gen_r != views[alloc_stream_r].gen) ||
-                                        views[alloc_stream_r].ended);
+  // once its stream is replaced or ended. A request whose line the core looks
+  // up while it waits is withdrawn as a skip, because the block would arrive
+  // after the core's own fetch and be discarded.
+  assign alloc_withdraw = alloc_valid_r && (alloc_gen_r == views[alloc_stream_r].gen) &&
+      !views[alloc_stream_r].ended && i_lookup_valid && (i_lookup_addr == alloc_addr_r);
+  assign alloc_drop = (alloc_valid_r && ((alloc_gen_r != views[alloc_stream_r].gen) ||
+                                         views[alloc_stream_r].ended)) || alloc_withdraw;
   assign o_alloc_valid = alloc_valid_r && !alloc_drop && !prefetch_full && i_stream_en;
   assign o_alloc_addr = alloc_addr_r;
   assign o_alloc_stream = alloc_stream_r;
@@ -490,6 +502,12 @@ module pb_stream_engine
     range_owed_nxt = range_sum - RANGE_OWED_W'(range_sum != '0);
   end
 
+  // Owe a skip counted in the same cycle as another, and pulse one a cycle
+  always_comb begin
+    skip_sum = skip_owed_r + RANGE_OWED_W'(probe_skip) + RANGE_OWED_W'(alloc_withdraw);
+    skip_owed_nxt = skip_sum - RANGE_OWED_W'(skip_sum != '0);
+  end
+
   // Register the events
   always_comb begin
     events_nxt                  = '0;
@@ -499,7 +517,7 @@ module pb_stream_engine
     events_nxt.stream_end_order = check_end_order;
     events_nxt.stream_end_range = (range_sum != '0);
     events_nxt.prefetch_issued  = low_valid_r && i_low_ready && (low_req_r.op == RQ_PREFETCH);
-    events_nxt.prefetch_skipped = probe_skip;
+    events_nxt.prefetch_skipped = (skip_sum != '0);
     events_nxt.log_read         = low_valid_r && i_low_ready && (low_req_r.op == RQ_LOG_READ);
     events_nxt.log_bad          = check_log_bad;
   end
@@ -507,9 +525,11 @@ module pb_stream_engine
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       range_owed_r <= '0;
+      skip_owed_r  <= '0;
       events_r     <= '0;
     end else begin
       range_owed_r <= range_owed_nxt;
+      skip_owed_r  <= skip_owed_nxt;
       events_r     <= events_nxt;
     end
   end
@@ -550,6 +570,11 @@ module pb_stream_engine
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
     o_low_valid |-> o_low_req.op inside {RQ_PREFETCH, RQ_LOG_READ})
   else $error("pb_stream_engine %0d: low request op %0d", CORE_ID, o_low_req.op);
+
+  a_skip_owed_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+    int'(skip_owed_r) + 2 < 2 ** RANGE_OWED_W)
+  else $error("pb_stream_engine %0d: %0d skips owed", CORE_ID, skip_owed_r);
 
   a_range_owed_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
