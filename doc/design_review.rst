@@ -68,8 +68,8 @@ Review findings
        once, and a kill or drop sends the fetch to the bank.
      - ``tc_svb_claim``, ``tc_svb_claim_drop`` and ``rt_stream_1`` to ``_4``
        (stream unit bench). ``tc_claimed_entry_accounting`` (top)
-     - Stream unit tests pass. Top test is a known issue: in Verilator the
-       first lines of its training pass are not streamed
+     - Stream unit tests pass. Top test is a known issue: its training pass
+       can lose the fetches just after its head (see *Known issues*)
    * - DR-5
      - A stream reads a log line of another share before the write of that
        line and replays the previous lap.

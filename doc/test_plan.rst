@@ -341,7 +341,8 @@ under measured targets, and DR-14 by that test and ``tc_index_drop``.
        a claim, or is written during the pass. In every round the blocks
        counted as consumed equal the streamed answers, some claims end other
        than by data, and at the end every issued block has ended once
-     - Known issue. In Verilator the first lines of its training pass are not streamed
+     - Known issue. Its training pass can lose the fetches just after its
+       head, depending on the core model's random think times
    * - ``tc_log_read_behind_writer``
      - top
      - DR-5. Core 0 streams from the pointers of core 1, which logs into a
