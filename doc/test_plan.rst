@@ -927,8 +927,8 @@ Measured targets
 The unloaded latency target is met, and ``tc_unloaded_latency`` and
 ``tc_unloaded_latency_svb`` pass. On the call-graph traces the coverage target
 is met, and ``tc_stream_coverage_callgraph`` passes in both simulators, with
-83.6 % of opportunity misses served and discards at 29.2 % of fetch misses in
-the second simulator, and 83.0 % and 29.8 % in Verilator. The loaded latency
+81.6 % of opportunity misses served and discards at 26.6 % of fetch misses in
+the second simulator, and 81.1 % and 25.6 % in Verilator. The loaded latency
 target and the coverage target on the RISC-V traces are missed, and *Known
 issues* gives the figures measured. Their tests stay marked ``known-issue``
 in ``dv/top/tests.txt``.
