@@ -68,8 +68,8 @@ Review findings
        once, and a kill or drop sends the fetch to the bank.
      - ``tc_svb_claim``, ``tc_svb_claim_drop`` and ``rt_stream_1`` to ``_4``
        (stream unit bench). ``tc_claimed_entry_accounting`` (top)
-     - Stream unit tests pass. Top test is a known issue: in Verilator the
-       first lines of its training pass are not streamed
+     - Stream unit tests pass. Top test is a known issue: its training pass
+       can lose the fetches just after its head (see *Known issues*)
    * - DR-5
      - A stream reads a log line of another share before the write of that
        line and replays the previous lap.
@@ -383,8 +383,9 @@ Review of the issue register and the filter of recent fetch lines
 The registered issue decision of the bank and the filter of each core's last
 16 fetch lines were reviewed from the requirements, *Interface* and
 *Microarchitecture* alone. RV-1, RV-2 and the wording of RV-5 were checked
-against the RTL and the documents were corrected. The other findings have not yet
-been settled and are listed in *Known issues*.
+against the RTL and the documents were corrected, and RV-6 and RV-8 are fixed in
+the RTL.
+The other findings have not yet been settled and are listed in *Known issues*.
 
 .. list-table::
    :header-rows: 1
@@ -448,9 +449,10 @@ been settled and are listed in *Known issues*.
        core may turn away at that line.
      - Medium
      - Pause on a skipped entry with a clear hit bit unless the line is among
-       the recent fetch lines.
-     - None yet
-     - Open
+       the recent fetch lines, and resume at the core's next lookup of that
+       line. *Interface* and the reference model follow the same rule.
+     - ``tc_stream_skip_pause`` (stream unit bench)
+     - Fixed
    * - RV-7
      - A line in the filter is invalidated in the L1-I by a store of another
        core, and a stream then skips it, so the core misses it again.
@@ -465,11 +467,13 @@ been settled and are listed in *Known issues*.
      - A stream probes a line before the core looks it up, waits for an SVB
        entry, and allocates the line after the core has fetched it.
      - Low
-     - Compare each lookup with the waiting allocation and withdraw a match.
-     - ``tc_stream_wait_lookup`` (top)
-     - Open. ``tc_stream_wait_lookup`` fails in both simulators: the
-       waiting stream allocates the line more than 3,000 cycles after the
-       core asked for it
+     - Compare each lookup with the waiting allocation and withdraw a match
+       as a skip. A lookup in the probe's own cycle is compared with the
+       probed line as well, since the filter takes it only at the end of that
+       cycle.
+     - ``tc_stream_withdraw_lookup`` (stream unit bench),
+       ``tc_stream_wait_lookup`` (top)
+     - Fixed
    * - RV-9
      - *Interface* and *Microarchitecture* word the skip rule differently
        (what "counts as used" means, repeated lookups, pending and claimed

@@ -341,7 +341,8 @@ under measured targets, and DR-14 by that test and ``tc_index_drop``.
        a claim, or is written during the pass. In every round the blocks
        counted as consumed equal the streamed answers, some claims end other
        than by data, and at the end every issued block has ended once
-     - Known issue. In Verilator the first lines of its training pass are not streamed
+     - Known issue. Its training pass can lose the fetches just after its
+       head, depending on the core model's random think times
    * - ``tc_log_read_behind_writer``
      - top
      - DR-5. Core 0 streams from the pointers of core 1, which logs into a
@@ -826,6 +827,21 @@ under measured targets, and DR-14 by that test and ``tc_index_drop``.
      - Entries whose lines are valid in the SVB are skipped and counted, and
        a line that was killed is not skipped
      - Passes
+   * - ``tc_stream_skip_pause``
+     - stream
+     - RV-6. A logged line with a clear hit bit that another stream holds in
+       the SVB is skipped and pauses the stream until the core looks it up,
+       and a line with a clear hit bit that the core has just fetched is
+       skipped without a pause. The reference model flags any issue past a
+       skipped clear-hit line that the core has not fetched
+     - Passes
+   * - ``tc_stream_withdraw_lookup``
+     - stream
+     - RV-8. A stream's request with a clear hit bit waits for the SVB behind
+       a stalled low channel, and the core looks its line up. The request is
+       withdrawn and counted as a skip, the line gets no SVB entry, and the
+       stream leaves its pause and issues the next entry
+     - Passes
    * - ``tc_stream_skip_withdrawn``
      - stream
      - A stream reaches a line that another stream's allocation holds, and
@@ -950,8 +966,8 @@ Measured targets
 The unloaded latency target is met, and ``tc_unloaded_latency`` and
 ``tc_unloaded_latency_svb`` pass. On the call-graph traces the coverage target
 is met, and ``tc_stream_coverage_callgraph`` passes in both simulators, with
-83.6 % of opportunity misses served and discards at 29.2 % of fetch misses in
-the second simulator, and 83.0 % and 29.8 % in Verilator. The loaded latency
+81.6 % of opportunity misses served and discards at 26.6 % of fetch misses in
+the second simulator, and 81.1 % and 25.6 % in Verilator. The loaded latency
 target and the coverage target on the RISC-V traces are missed, and *Known
 issues* gives the figures measured. Their tests stay marked ``known-issue``
 in ``dv/top/tests.txt``.
