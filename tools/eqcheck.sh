@@ -7,6 +7,11 @@ if [ $# -ne 5 ]; then
   exit 2
 fi
 top=$1 filelist=$2 netlist=$3 stages=$4 outdir=$5
+
+# A piece of a design names its netlist module, parameters and further boxes
+net_top=${EQ_NET_TOP:-$top}
+read -r -a parameters <<< "${EQ_PARAMETERS:-}"
+read -r -a extra_boxes <<< "${EQ_BOXES:-}"
 for name in EQ_LIBS EQ_MACROS EQ_CLOCK EQ_WALL EQ_MEMORY; do
   if [ -z "${!name:-}" ]; then
     echo "eqcheck.sh: $name is not set" >&2
@@ -37,12 +42,16 @@ for lib in $EQ_LIBS; do
 done
 
 # Write the reference from the RTL, with the macros as boxes
-echo "eqcheck: reference of $top from $filelist"
+echo "eqcheck: reference of $top ${parameters[*]} from $filelist, boxes ${extra_boxes[*]:-none} besides the macros"
 boxes=()
-for macro in $EQ_MACROS; do
+for macro in $EQ_MACROS "${extra_boxes[@]}"; do
   boxes+=(--blackbox "$macro")
 done
-gatesyn ref --top "$top" --ignore-assertions "${lib_options[@]}" "${boxes[@]}" \
+parameter_options=()
+for parameter in "${parameters[@]}"; do
+  parameter_options+=(-G "$parameter")
+done
+gatesyn ref --top "$top" --ignore-assertions "${parameter_options[@]}" "${lib_options[@]}" "${boxes[@]}" \
   --findings "$outdir/in/findings.txt" -o "$outdir/in/ref.v" -f "$filelist"
 
 # Let an x of the reference take any value where the findings name one
@@ -59,7 +68,7 @@ input_paths:
   - ['in/ref.v', 'in/ref.v.boxes']
   - ['in/net.v', 'in/ref.v.boxes']
 verilog_design1_top: '$top'
-verilog_design2_top: '$top'
+verilog_design2_top: '$net_top'
 liberty_files: [${quoted%, }]
 mode: replace
 golden_x: $golden_x
@@ -73,7 +82,7 @@ log_file: 'eqcheck.log'
 JOB
 
 # Prove the netlist; only exit 0 is a proof
-echo "eqcheck: proving $netlist against $top, limits $EQ_WALL s and $EQ_MEMORY GB"
+echo "eqcheck: proving $net_top of $netlist against $top, limits $EQ_WALL s and $EQ_MEMORY GB"
 status=0
 (cd "$outdir" && eqcheck --config job.yaml) || status=$?
 case $status in

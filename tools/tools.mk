@@ -40,12 +40,13 @@ synth_estimate = $(PYTHON) -c 'import json, sys; print(json.load(open(sys.argv[1
 PNR_FLOW_TOOLS = OPENROAD_EXE=$$(command -v laypnr)
 
 # Equivalence for make equiv: $(1) top, $(2) file list, $(3) netlist, $(4) stages of its synthesis, $(5) output folder,
-# within a time and memory limit
+# and for a piece of a design $(6) the netlist's module, $(7) NAME=VALUE overrides of the top and $(8) modules kept
+# as boxes, within a time and memory limit
 # The check runs in the output folder, with its inputs copied one folder below.
 EQUIV_WALL ?= 3600
 EQUIV_MEMORY ?= 8
 equiv_command = EQ_LIBS='$(SYNTH_LIBS)' EQ_MACROS='$(MACROS)' EQ_CLOCK=i_clk EQ_WALL=$(EQUIV_WALL) EQ_MEMORY=$(EQUIV_MEMORY) \
-  bash tools/eqcheck.sh $(1) $(2) $(3) $(4) $(5)
+  EQ_NET_TOP="$(6)" EQ_PARAMETERS="$(7)" EQ_BOXES="$(8)" bash tools/eqcheck.sh $(1) $(2) $(3) $(4) $(5)
 
 # Gate-level run for make gatesim: $(1) test, $(2) netlist, $(3) build folder
 # The netlist runs in four states from unknown values, with the cell models' timing checks off.
