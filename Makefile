@@ -214,6 +214,11 @@ SMALL_TOP = $(if $(PNR_UNIT),$(PNR_UNIT),$(SYNTH_TOP))
 SMALL_SYNTH_DIR = $(BUILD_DIR)/synth/small$(if $(PNR_UNIT),-$(PNR_UNIT))
 synth-small: SYNTH_DIR = $(SMALL_SYNTH_DIR)
 
+# The two-bank top builds each bank as a block of its own, so that the equivalence check can take
+# one bank at a time
+SMALL_SYNTH_BLOCKS = $(if $(PNR_UNIT),,pb_bank)
+synth-small: SYNTH_BLOCKS = $(SMALL_SYNTH_BLOCKS)
+
 # Synthesize the full build, the small build or one bank, and time it at the slow corner
 synth synth-bank synth-small:
 	@for lib in $(SYNTH_LIBS); do
@@ -279,31 +284,76 @@ PNR_CORNERS = WC BC
 PNR_NICKNAME = pb_l2_small$(if $(PNR_UNIT),_$(PNR_UNIT))
 PNR_UNIT_SETTINGS = $(if $(PNR_UNIT),DESIGN_NAME=$(PNR_UNIT) DESIGN_NICKNAME=$(PNR_NICKNAME) \
   SYNTH_NETLIST_FILES=$(abspath $(SMALL_SYNTH_DIR))/$(PNR_UNIT).v)
+PNR_RESULTS = $(abspath $(PNR_DIR))/results/asap7/$(PNR_NICKNAME)/base
 PNR_REPORTS = $(PNR_DIR)/reports/asap7/$(PNR_NICKNAME)/base
 
-# Synthesize the small build, lay it out and judge the sign-off figures
+# Stages of the flow in order. PNR_FROM starts at a later stage and keeps the results before it, and
+# PNR_TO stops after an earlier one, without the sign-off figures.
+PNR_STAGES := synth floorplan place cts grt route finish
+PNR_FROM ?= synth
+PNR_TO ?= finish
+PNR_PLACEMENT = $(PNR_DIR)/floorplan
+
+# Synthesize the small build, lay it out stage by stage and judge the sign-off figures
 pnr:
 	@test -n "$(FLOW_HOME)" -a -f "$(FLOW_HOME)/Makefile" || { echo "pnr: FLOW_HOME does not hold the flow"; exit 1; }
+	stages=
+	for stage in $(PNR_STAGES); do
+	  if [ $$stage = $(PNR_FROM) ] || [ -n "$$stages" ]; then stages+="$$stage "; fi
+	  [ $$stage != $(PNR_TO) ] || break
+	done
+	[[ " $$stages" = *" $(PNR_FROM) "* && "$$stages" = *"$(PNR_TO) " ]] || \
+	  { echo "pnr: PNR_FROM=$(PNR_FROM) and PNR_TO=$(PNR_TO) must be stages of $(PNR_STAGES), in order"; exit 1; }
 	netlist=$(SMALL_SYNTH_DIR)/$(SMALL_TOP).v
-	if [ -f $$netlist ] && [ -z "$$(find rtl dv/macros syn/pb_l2.sdc tools/synth.tcl -newer $$netlist -print -quit)" ]; then
-	  echo "pnr: $$netlist is newer than its sources, so synthesis is not run again"
-	else
-	  $(MAKE) synth-small SYNTH_SLACK_FATAL=0
-	fi
-	rm -rf $(PNR_DIR)
-	mkdir -p $(PNR_DIR)
 	log=$(PNR_DIR)/flow.log
-	echo "pnr: layout of $(SMALL_TOP) at $$(git rev-parse --short HEAD)$$(git diff --quiet HEAD -- rtl syn || echo ' with local changes'), log in $$log"
-	start=$$(date +%s)
+	times=$(PNR_DIR)/stage_times.txt
+	if [ $(PNR_FROM) = synth ]; then
+	  if [ -f $$netlist ] && [ -z "$$(find rtl dv/macros syn/pb_l2.sdc tools/synth.tcl -newer $$netlist -print -quit)" ]; then
+	    echo "pnr: $$netlist is newer than its sources, so synthesis is not run again"
+	  else
+	    $(MAKE) synth-small SYNTH_SLACK_FATAL=0
+	  fi
+	  rm -rf $(PNR_DIR)
+	  mkdir -p $(PNR_DIR)
+	  : > $$log
+	  : > $$times
+	else
+	  test -f $(PNR_RESULTS)/1_2_yosys.v || { echo "pnr: no earlier run in $(PNR_DIR) to start from $(PNR_FROM)"; exit 1; }
+	  echo "pnr: starting at $(PNR_FROM), with the results of the earlier stages in $(PNR_DIR)"
+	fi
 
-	# Run the flow to the final report
-	if ! (cd $(PNR_DIR) && $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) \
-	    NUM_CORES=$(PNR_CORES) $(PNR_UNIT_SETTINGS) $(PNR_FLOW_TOOLS) finish) > $$log 2>&1; then
-	  tail -n 30 $$log
-	  echo "pnr: flow FAILED after $$(( ($$(date +%s) - start) / 60 )) min, see $$log"
+	# Place the macros and size the die from the netlist, for the floorplan
+	if [[ " $$stages" = *" floorplan "* ]]; then
+	  $(PYTHON) syn/floorplan.py --netlist $$netlist --top $(SMALL_TOP) --lef-dir $(PLATFORM_DIR)/lef \
+	    --out $(abspath $(PNR_PLACEMENT))
+	fi
+	echo "pnr: layout of $(SMALL_TOP) at $$(git rev-parse --short HEAD)$$(git diff --quiet HEAD -- rtl syn || echo ' with local changes'), log in $$log"
+	flow_start=$$(date +%s)
+
+	# Run the flow one stage at a time, and keep the copied netlist once the first stage is done
+	for stage in $$stages; do
+	  keep=
+	  if [ $$stage != synth ]; then
+	    keep="-o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc"
+	  fi
+	  echo "pnr: $$stage started at $$(date -u +%H:%M:%S)" | tee -a $$log
+	  start=$$(date +%s)
+	  if ! (cd $(PNR_DIR) && $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) \
+	      WORK_HOME=$(abspath $(PNR_DIR)) PNR_PLACEMENT=$(abspath $(PNR_PLACEMENT)) NUM_CORES=$(PNR_CORES) \
+	      $(PNR_UNIT_SETTINGS) $(PNR_FLOW_TOOLS) $$keep $$stage) >> $$log 2>&1; then
+	    tail -n 30 $$log
+	    echo "$$stage FAILED $$(( $$(date +%s) - start ))" >> $$times
+	    echo "pnr: $$stage FAILED after $$(( ($$(date +%s) - start) / 60 )) min, see $$log"
+	    exit 1
+	  fi
+	  echo "$$stage $$(( $$(date +%s) - start ))" >> $$times
+	  echo "pnr: $$stage finished in $$(( ($$(date +%s) - start) / 60 )) min" | tee -a $$log
+	done
+	echo "pnr: flow finished in $$(( ($$(date +%s) - flow_start) / 60 )) min, stage times in $$times"
+	if [ $(PNR_TO) != finish ]; then
+	  echo "pnr: stopped after $(PNR_TO) (PNR_TO), so there are no sign-off figures"
 	  exit 1
 	fi
-	echo "pnr: flow finished in $$(( ($$(date +%s) - start) / 60 )) min"
 
 	# Judge the sign-off figures
 	$(PYTHON) syn/pnr_report.py $(PNR_REPORTS) --corners $(PNR_CORNERS)
@@ -313,26 +363,58 @@ pnr:
 PNR_NETLIST = $(PNR_DIR)/results/asap7/$(PNR_NICKNAME)/base/6_final.v
 EQUIV_DIR = $(BUILD_DIR)/equiv$(if $(PNR_UNIT),-$(PNR_UNIT))
 EQUIV_FULL ?= 0
+# The two-bank netlist is proved in pieces: each bank against its block of the netlist, and the top
+# with the banks as boxes compared at their pins. EQUIV_ONLY runs only the named pieces.
+EQUIV_BLOCK = pb_bank
+EQUIV_ONLY ?=
 
 equiv:
 	@status=0
-	runs="synthesized:$(SMALL_TOP):$(SMALL_SYNTH_DIR)/$(SMALL_TOP).v:$(FILELIST_small):$(SMALL_SYNTH_DIR)"
-	runs+=" routed:$(SMALL_TOP):$(PNR_NETLIST):$(FILELIST_small):$(SMALL_SYNTH_DIR)"
-	if [ "$(EQUIV_FULL)" = 1 ]; then
-	  runs+=" full:$(SYNTH_TOP):$(SYNTH_DIR)/$(SYNTH_TOP).v:$(FILELIST_full):$(SYNTH_DIR)"
+	mkdir -p $(EQUIV_DIR)
+	synthesized=$(SMALL_SYNTH_DIR)/$(SMALL_TOP).v
+
+	# Each run: name, RTL top, netlist, file list, synthesis folder, netlist module, overrides, boxes
+	runs=()
+	if [ -z "$(PNR_UNIT)" ] && [ -f $$synthesized ]; then
+	  blocks=$$($(PYTHON) syn/split_netlist.py $$synthesized --top $(SMALL_TOP) | grep -E '^g_bank\[[0-9]+\]\.u_bank ' || true)
+	  [ -n "$$blocks" ] || echo "equiv: the synthesized netlist has no $(EQUIV_BLOCK) blocks (synthesize with SYNTH_BLOCKS=$(EQUIV_BLOCK))"
+	  box_options=
+	  while read -r instance module; do
+	    [ -n "$$instance" ] || continue
+	    bank=$$(sed -E 's/^g_bank\[([0-9]+)\].*/\1/' <<< "$$instance")
+	    $(PYTHON) syn/split_netlist.py $$synthesized $(EQUIV_DIR)/bank$$bank.v --top $$module
+	    runs+=("bank$$bank|$(EQUIV_BLOCK)|$(EQUIV_DIR)/bank$$bank.v|$(FILELIST_small)|$(SMALL_SYNTH_DIR)|$$module|BANK_ID=$$bank|")
+	    box_options+=" --box $$module=$(EQUIV_BLOCK)"
+	  done <<< "$$blocks"
+	  if [ -n "$$blocks" ]; then
+	    $(PYTHON) syn/split_netlist.py $$synthesized $(EQUIV_DIR)/top.v --top $(SMALL_TOP) $$box_options
+	    runs+=("top|$(SMALL_TOP)|$(EQUIV_DIR)/top.v|$(FILELIST_small)|$(SMALL_SYNTH_DIR)|$(SMALL_TOP)||$(EQUIV_BLOCK)")
+	  else
+	    runs+=("synthesized|$(SMALL_TOP)|$$synthesized|$(FILELIST_small)|$(SMALL_SYNTH_DIR)|$(SMALL_TOP)||")
+	  fi
+	else
+	  runs+=("synthesized|$(SMALL_TOP)|$$synthesized|$(FILELIST_small)|$(SMALL_SYNTH_DIR)|$(SMALL_TOP)||")
 	fi
-	for run in $$runs; do
-	  IFS=: read -r name top netlist filelist synth_dir <<< "$$run"
+	runs+=("routed|$(SMALL_TOP)|$(PNR_NETLIST)|$(FILELIST_small)|$(SMALL_SYNTH_DIR)|$(SMALL_TOP)||")
+	if [ "$(EQUIV_FULL)" = 1 ]; then
+	  runs+=("full|$(SYNTH_TOP)|$(SYNTH_DIR)/$(SYNTH_TOP).v|$(FILELIST_full)|$(SYNTH_DIR)|$(SYNTH_TOP)||")
+	fi
+
+	# Prove each run within its own limits
+	for run in "$${runs[@]}"; do
+	  IFS='|' read -r name top netlist filelist synth_dir net_top overrides boxes <<< "$$run"
+	  if [ -n "$(EQUIV_ONLY)" ] && ! grep -qw -- "$$name" <<< "$(EQUIV_ONLY)"; then
+	    continue
+	  fi
 	  if [ ! -f $$netlist ] || [ ! -d $$synth_dir/stages ]; then
 	    echo "equiv $$name: FAILED, $$netlist or $$synth_dir/stages is missing (run make synth-small, make pnr or make synth first)"
 	    status=1
 	    continue
 	  fi
-	  mkdir -p $(EQUIV_DIR)
 	  log=$(EQUIV_DIR)/$$name.log
-	  echo "equiv $$name: $$netlist against the RTL of $$top in $$filelist, log in $$log"
+	  echo "equiv $$name: $$net_top of $$netlist against the RTL of $$top $$overrides in $$filelist$${boxes:+ with $$boxes as boxes}, log in $$log"
 	  start=$$(date +%s)
-	  if ($(call equiv_command,$$top,$$filelist,$$netlist,$$synth_dir/stages,$(EQUIV_DIR)/$$name)) > $$log 2>&1; then
+	  if ($(call equiv_command,$$top,$$filelist,$$netlist,$$synth_dir/stages,$(EQUIV_DIR)/$$name,$$net_top,$$overrides,$$boxes)) > $$log 2>&1; then
 	    echo "equiv $$name: EQUIVALENT in $$(( $$(date +%s) - start )) s"
 	  else
 	    tail -n 5 $$log

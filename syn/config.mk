@@ -27,9 +27,24 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# Floorplan and placement
-export CORE_UTILIZATION = 40
+# Floorplan
+# make pnr writes the die, the core and the macro placement script from the netlist's macros with
+# floorplan.py, into the folder that PNR_PLACEMENT names. The macros stand in columns along the left
+# and right core edges and rows along the bottom and top, with their pins towards the middle, so the
+# automatic macro placer finds none left to place.
+ifeq ($(strip $(PNR_PLACEMENT)),)
+$(error PNR_PLACEMENT must name the folder of the generated floorplan)
+endif
+include $(PNR_PLACEMENT)/floorplan.mk
+
+# Placement
+# The two-bank build has about a million instances. Timing-driven and routability-driven global
+# placement rerun timing repair and global routing on all of them at each of several steps, which
+# takes hours and several more GB on this size, so global placement runs on wire length alone at a
+# core sized for 40 % standard cell utilization.
 export PLACE_DENSITY = 0.60
+export GPL_TIMING_DRIVEN = 0
+export GPL_ROUTABILITY_DRIVEN = 0
 
 # Hold repair aims past zero, so that routing detours keep the fast corner met, and may add more
 # buffers after clock tree synthesis than the flow's own repair
