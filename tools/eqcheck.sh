@@ -54,6 +54,32 @@ done
 gatesyn ref --top "$top" --ignore-assertions "${parameter_options[@]}" "${lib_options[@]}" "${boxes[@]}" \
   --findings "$outdir/in/findings.txt" -o "$outdir/in/ref.v" -f "$filelist"
 
+# Give each boxed instance of the netlist the box that the reference made for the same instance,
+# since the reference names a box after its parameters
+if [ ${#extra_boxes[@]} -gt 0 ]; then
+  python3 - "$outdir/in/ref.v" "$outdir/in/net.v" "${extra_boxes[@]}" <<'RENAME'
+import re, sys
+ref, net, *boxes = sys.argv[1:]
+pattern = re.compile(r"^(\s*)(\S+)(\s+)(\\\S+|\w+)(\s*\()")
+names = {}
+for line in open(ref):
+    match = pattern.match(line)
+    if match and any(match[2] == box or match[2].startswith(box + "__") for box in boxes):
+        names[match[4]] = match[2]
+lines = open(net).readlines()
+renamed = 0
+for index, line in enumerate(lines):
+    match = pattern.match(line)
+    if match and match[4] in names and match[2] != names[match[4]]:
+        lines[index] = match[1] + names[match[4]] + line[match.end(2):]
+        renamed += 1
+open(net, "w").writelines(lines)
+print(f"eqcheck: {renamed} boxed instances of the netlist take the reference's boxes")
+if renamed != len(names):
+    sys.exit(f"eqcheck: the reference boxes {len(names)} instances, the netlist {renamed}")
+RENAME
+fi
+
 # Let an x of the reference take any value where the findings name one
 golden_x=free
 if grep -qE '^(x|undriven|full_case|parallel_case)\b' "$outdir/in/findings.txt"; then
