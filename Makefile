@@ -66,8 +66,8 @@ help:
 	@echo "make synth        full-size synthesis and timing at the slow corner"
 	@echo "make synth-bank   one full-size bank (BANK_ID=0) with its own constraints"
 	@echo "make synth-small  the two-bank build that make pnr lays out"
-	@echo "make pnr          synthesis and layout of the small build, judged at both corners"
-	@echo "make equiv        equivalence of the small build's synthesized and routed netlists to the RTL"
+	@echo "make pnr          synthesis and layout of the small build, judged at both corners (PNR_FROM, PNR_TO)"
+	@echo "make equiv        equivalence of the small build's netlists to the RTL, bank by bank (EQUIV_ONLY=name ...)"
 	@echo "make gatesim      the small build's netlist from unknown values through reset and a few tests"
 	@echo "make check-tools  every tool the flow needs, with its version"
 	@echo "make format       format the RTL with Verible"
@@ -374,6 +374,7 @@ equiv:
 	synthesized=$(SMALL_SYNTH_DIR)/$(SMALL_TOP).v
 
 	# Each run: name, RTL top, netlist, file list, synthesis folder, netlist module, overrides, boxes
+	wanted() { [ -z "$(EQUIV_ONLY)" ] || grep -qw -- "$$1" <<< "$(EQUIV_ONLY)"; }
 	runs=()
 	if [ -z "$(PNR_UNIT)" ] && [ -f $$synthesized ]; then
 	  blocks=$$($(PYTHON) syn/split_netlist.py $$synthesized --top $(SMALL_TOP) | grep -E '^g_bank\[[0-9]+\]\.u_bank ' || true)
@@ -382,12 +383,16 @@ equiv:
 	  while read -r instance module; do
 	    [ -n "$$instance" ] || continue
 	    bank=$$(sed -E 's/^g_bank\[([0-9]+)\].*/\1/' <<< "$$instance")
-	    $(PYTHON) syn/split_netlist.py $$synthesized $(EQUIV_DIR)/bank$$bank.v --top $$module
+	    if wanted bank$$bank; then
+	      $(PYTHON) syn/split_netlist.py $$synthesized $(EQUIV_DIR)/bank$$bank.v --top $$module
+	    fi
 	    runs+=("bank$$bank|$(EQUIV_BLOCK)|$(EQUIV_DIR)/bank$$bank.v|$(FILELIST_small)|$(SMALL_SYNTH_DIR)|$$module|BANK_ID=$$bank|")
 	    box_options+=" --box $$module=$(EQUIV_BLOCK)"
 	  done <<< "$$blocks"
 	  if [ -n "$$blocks" ]; then
-	    $(PYTHON) syn/split_netlist.py $$synthesized $(EQUIV_DIR)/top.v --top $(SMALL_TOP) $$box_options
+	    if wanted top; then
+	      $(PYTHON) syn/split_netlist.py $$synthesized $(EQUIV_DIR)/top.v --top $(SMALL_TOP) $$box_options
+	    fi
 	    runs+=("top|$(SMALL_TOP)|$(EQUIV_DIR)/top.v|$(FILELIST_small)|$(SMALL_SYNTH_DIR)|$(SMALL_TOP)||$(EQUIV_BLOCK)")
 	  else
 	    runs+=("synthesized|$(SMALL_TOP)|$$synthesized|$(FILELIST_small)|$(SMALL_SYNTH_DIR)|$(SMALL_TOP)||")
@@ -403,9 +408,7 @@ equiv:
 	# Prove each run within its own limits
 	for run in "$${runs[@]}"; do
 	  IFS='|' read -r name top netlist filelist synth_dir net_top overrides boxes <<< "$$run"
-	  if [ -n "$(EQUIV_ONLY)" ] && ! grep -qw -- "$$name" <<< "$(EQUIV_ONLY)"; then
-	    continue
-	  fi
+	  wanted $$name || continue
 	  if [ ! -f $$netlist ] || [ ! -d $$synth_dir/stages ]; then
 	    echo "equiv $$name: FAILED, $$netlist or $$synth_dir/stages is missing (run make synth-small, make pnr or make synth first)"
 	    status=1

@@ -46,6 +46,13 @@ export PLACE_DENSITY = 0.60
 export GPL_TIMING_DRIVEN = 0
 export GPL_ROUTABILITY_DRIVEN = 0
 
+# Timing repair
+# After placement the two-bank build misses setup on tens of thousands of endpoints. Repair after
+# clock tree synthesis works on the worst path and on the worst 5 % of the failing endpoints, since
+# working through all of them on a million instances takes hours, and skips the last gasp pass.
+export TNS_END_PERCENT = 5
+export SKIP_LAST_GASP = 1
+
 # Hold repair aims past zero, so that routing detours keep the fast corner met, and may add more
 # buffers after clock tree synthesis than the flow's own repair
 export HOLD_SLACK_MARGIN = 20
