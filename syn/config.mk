@@ -39,9 +39,9 @@ include $(PNR_PLACEMENT)/floorplan.mk
 
 # Placement
 # The two-bank build has about a million instances. Timing-driven and routability-driven global
-# placement rerun timing repair and global routing on all of them at each of several steps, which
-# takes hours and several more GB on this size, so global placement runs on wire length alone at a
-# core sized for 40 % standard cell utilization.
+# placement rerun timing repair and global routing on all of them at each of several steps, so the
+# first run places on wire length alone, at a core sized for 40 % standard cell utilization, to
+# keep its run time and memory down on a shared machine.
 export PLACE_DENSITY = 0.60
 export GPL_TIMING_DRIVEN = 0
 export GPL_ROUTABILITY_DRIVEN = 0
