@@ -7,6 +7,11 @@ if [ $# -ne 5 ]; then
   exit 2
 fi
 top=$1 filelist=$2 netlist=$3 stages=$4 outdir=$5
+
+# A piece of a design names its netlist module, parameters and further boxes
+net_top=${EQ_NET_TOP:-$top}
+read -r -a parameters <<< "${EQ_PARAMETERS:-}"
+read -r -a extra_boxes <<< "${EQ_BOXES:-}"
 for name in EQ_LIBS EQ_MACROS EQ_CLOCK EQ_WALL EQ_MEMORY; do
   if [ -z "${!name:-}" ]; then
     echo "eqcheck.sh: $name is not set" >&2
@@ -37,13 +42,43 @@ for lib in $EQ_LIBS; do
 done
 
 # Write the reference from the RTL, with the macros as boxes
-echo "eqcheck: reference of $top from $filelist"
+echo "eqcheck: reference of $top ${parameters[*]} from $filelist, boxes ${extra_boxes[*]:-none} besides the macros"
 boxes=()
-for macro in $EQ_MACROS; do
+for macro in $EQ_MACROS "${extra_boxes[@]}"; do
   boxes+=(--blackbox "$macro")
 done
-gatesyn ref --top "$top" --ignore-assertions "${lib_options[@]}" "${boxes[@]}" \
+parameter_options=()
+for parameter in "${parameters[@]}"; do
+  parameter_options+=(-G "$parameter")
+done
+gatesyn ref --top "$top" --ignore-assertions "${parameter_options[@]}" "${lib_options[@]}" "${boxes[@]}" \
   --findings "$outdir/in/findings.txt" -o "$outdir/in/ref.v" -f "$filelist"
+
+# Give each boxed instance of the netlist the box that the reference made for the same instance,
+# since the reference names a box after its parameters
+if [ ${#extra_boxes[@]} -gt 0 ]; then
+  python3 - "$outdir/in/ref.v" "$outdir/in/net.v" "${extra_boxes[@]}" <<'RENAME'
+import re, sys
+ref, net, *boxes = sys.argv[1:]
+pattern = re.compile(r"^(\s*)(\S+)(\s+)(\\\S+|\w+)(\s*\()")
+names = {}
+for line in open(ref):
+    match = pattern.match(line)
+    if match and any(match[2] == box or match[2].startswith(box + "__") for box in boxes):
+        names[match[4]] = match[2]
+lines = open(net).readlines()
+renamed = 0
+for index, line in enumerate(lines):
+    match = pattern.match(line)
+    if match and match[4] in names and match[2] != names[match[4]]:
+        lines[index] = match[1] + names[match[4]] + line[match.end(2):]
+        renamed += 1
+open(net, "w").writelines(lines)
+print(f"eqcheck: {renamed} boxed instances of the netlist take the reference's boxes")
+if renamed != len(names):
+    sys.exit(f"eqcheck: the reference boxes {len(names)} instances, the netlist {renamed}")
+RENAME
+fi
 
 # Let an x of the reference take any value where the findings name one
 golden_x=free
@@ -59,7 +94,7 @@ input_paths:
   - ['in/ref.v', 'in/ref.v.boxes']
   - ['in/net.v', 'in/ref.v.boxes']
 verilog_design1_top: '$top'
-verilog_design2_top: '$top'
+verilog_design2_top: '$net_top'
 liberty_files: [${quoted%, }]
 mode: replace
 golden_x: $golden_x
@@ -73,7 +108,7 @@ log_file: 'eqcheck.log'
 JOB
 
 # Prove the netlist; only exit 0 is a proof
-echo "eqcheck: proving $netlist against $top, limits $EQ_WALL s and $EQ_MEMORY GB"
+echo "eqcheck: proving $net_top of $netlist against $top, limits $EQ_WALL s and $EQ_MEMORY GB"
 status=0
 (cd "$outdir" && eqcheck --config job.yaml) || status=$?
 case $status in
