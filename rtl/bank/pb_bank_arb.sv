@@ -115,6 +115,12 @@ module pb_bank_arb
   // Candidates and grants
   pb_bk_op_t                            cand_op          [    SOURCES];
   src_vec_t                             cand_ready;
+  logic          [FETCH_QUEUE_DEPTH-1:0] entry_room_ok    [CORE_QUEUES];
+  logic          [FETCH_QUEUE_DEPTH-1:0] entry_slot       [CORE_QUEUES];
+  logic          [INDEX_QUEUE_DEPTH-1:0] index_room_ok;
+  logic          [INDEX_QUEUE_DEPTH-1:0] index_slot;
+  logic                                 head_room_ok     [CORE_QUEUES];
+  logic                                 head_slot        [CORE_QUEUES];
   src_vec_t                             pick_onehot;
   src_vec_t                             done_vec;
   src_vec_t                             retry_vec;
@@ -142,6 +148,11 @@ module pb_bank_arb
   logic                                 low_any;
   logic                                 pick;
   pb_bk_op_t                            pick_op;
+  pb_bk_op_t                            urgent_op;
+  pb_bk_op_t                            demand_op;
+  pb_bk_op_t                            data_op;
+  pb_bk_op_t                            silent_op;
+  pb_bk_op_t                            low_op;
   logic                                 hold;
   logic                                 slot_busy;
   logic                                 index_drop;
@@ -429,21 +440,56 @@ module pb_bank_arb
     cand_op[SRC_COH_Q].data_slot = i_coh_req.data_slot;
   end
 
+  // Judge the lane room and slot need of every queued entry, not only of the
+  // head. The inputs are all registers, so the head's result is then a one-hot
+  // select by the queue's offer pointer, which keeps the head mux, the op decode
+  // and the room compare off the pick.
+  always_comb begin
+    for (int queue = 0; queue < CORE_QUEUES; queue++) begin
+      for (int entry = 0; entry < FETCH_QUEUE_DEPTH; entry++) begin
+        pb_bk_op_e op;
+        op = pb_bk_op_e'({1'b0, queue_entries[queue][entry].op});
+        entry_room_ok[queue][entry] = int'(lane_room(pb_core_t'(queue % NUM_CORES),
+                                                     pb_bk_resp_lane(op))) >=
+            int'(pb_bk_resp_beats(op));
+        entry_slot[queue][entry] = pb_bk_needs_slot(op);
+      end
+      head_room_ok[queue] = |(queue_offer[queue] & entry_room_ok[queue]);
+      head_slot[queue] = |(queue_offer[queue] & entry_slot[queue]);
+    end
+    for (int entry = 0; entry < INDEX_QUEUE_DEPTH; entry++) begin
+      pb_bk_op_e op;
+      op = pb_bk_op_e'({1'b0, index_entries[entry].op});
+      index_room_ok[entry] = int'(lane_room(index_entries[entry].core, pb_bk_resp_lane(op))) >=
+          int'(pb_bk_resp_beats(op));
+      index_slot[entry] = pb_bk_needs_slot(op);
+    end
+  end
+
   // Check lane room and the data slot of every candidate
   always_comb begin
     src_vec_t present;
+    src_vec_t room_ok;
+    src_vec_t slot;
     for (int queue = 0; queue < CORE_QUEUES; queue++) begin
       present[queue] = head_valid[queue];
+      room_ok[queue] = head_room_ok[queue];
+      slot[queue] = head_slot[queue];
     end
     present[SRC_INDEX_Q] = index_valid;
     present[SRC_WALK_Q]  = walk_valid;
     present[SRC_SNOOP_Q] = snoop_valid;
     present[SRC_MSHR_Q]  = i_mshr_req_valid;
     present[SRC_COH_Q]   = i_coh_req_valid;
+    room_ok[SRC_INDEX_Q] = |(index_offer & index_room_ok);
+    slot[SRC_INDEX_Q] = |(index_offer & index_slot);
+    for (int source = SRC_WALK_Q; source < SOURCES; source++) begin
+      room_ok[source] = int'(lane_room(cand_op[source].core, cand_op[source].lane)) >=
+          int'(cand_op[source].resv_beats);
+      slot[source] = cand_op[source].data_slot;
+    end
     for (int source = 0; source < SOURCES; source++) begin
-      cand_ready[source] = present[source] &&
-          (int'(lane_room(cand_op[source].core, cand_op[source].lane)) >=
-           int'(cand_op[source].resv_beats)) && !(cand_op[source].data_slot && slot_busy);
+      cand_ready[source] = present[source] && room_ok[source] && !(slot[source] && slot_busy);
     end
     for (int core = 0; core < NUM_CORES; core++) begin
       cand_ready[core] = cand_ready[core] && !fetch_blocked[core];
@@ -522,9 +568,7 @@ module pb_bank_arb
   always_comb begin
     for (int core = 0; core < NUM_CORES; core++) begin
       low_slot_wait[core] = head_valid[2*NUM_CORES+core] && low_hurry[core] &&
-          cand_op[2*NUM_CORES+core].data_slot &&
-          (int'(lane_room(cand_op[2*NUM_CORES+core].core, cand_op[2*NUM_CORES+core].lane)) >=
-           int'(cand_op[2*NUM_CORES+core].resv_beats));
+          head_slot[2*NUM_CORES+core] && head_room_ok[2*NUM_CORES+core];
     end
   end
 
@@ -543,7 +587,7 @@ module pb_bank_arb
       data_req[core] = cand_ready[NUM_CORES+core] && !head_aged[NUM_CORES+core];
       demand_req[2*NUM_CORES+core] = cand_ready[2*NUM_CORES+core] && low_hurry[core];
       low_req[core] = cand_ready[2*NUM_CORES+core] && !low_hurry[core] &&
-          !(cand_op[2*NUM_CORES+core].data_slot && fetch_held);
+          !(head_slot[2*NUM_CORES+core] && fetch_held);
     end
     demand_req[3*NUM_CORES] = cand_ready[SRC_WALK_Q] && walk_aged &&
         !(slot_busy && |low_slot_wait);
@@ -655,12 +699,55 @@ module pb_bank_arb
     end
   end
 
+  // Select each class's op by its own grant, so that the class order then
+  // chooses among five ops. Without a pick the op is not used.
   always_comb begin
-    pick_op = '0;
-    for (int source = 0; source < SOURCES; source++) begin
-      if (pick_onehot[source]) begin
-        pick_op = pick_op | cand_op[source];
+    urgent_op = '0;
+    silent_op = '0;
+    for (int offer = 0; offer < SILENT_N; offer++) begin
+      if (urgent_grant[offer]) begin
+        urgent_op = urgent_op | cand_op[SRC_MSHR_Q+offer];
       end
+      if (silent_grant[offer]) begin
+        silent_op = silent_op | cand_op[SRC_MSHR_Q+offer];
+      end
+    end
+    if (urgent_grant[2]) begin
+      urgent_op = urgent_op | cand_op[SRC_SNOOP_Q];
+    end
+
+    demand_op = demand_grant[3*NUM_CORES] ? cand_op[SRC_WALK_Q] : '0;
+    for (int queue = 0; queue < CORE_QUEUES; queue++) begin
+      if (demand_grant[queue]) begin
+        demand_op = demand_op | cand_op[queue];
+      end
+    end
+
+    data_op = '0;
+    low_op = low_grant[NUM_CORES] ? cand_op[SRC_WALK_Q] : '0;
+    for (int core = 0; core < NUM_CORES; core++) begin
+      if (data_grant[core]) begin
+        data_op = data_op | cand_op[NUM_CORES+core];
+      end
+      if (low_grant[core]) begin
+        low_op = low_op | cand_op[2*NUM_CORES+core];
+      end
+    end
+  end
+
+  always_comb begin
+    if (urgent_any) begin
+      pick_op = urgent_op;
+    end else if (first_any) begin
+      pick_op = demand_op;
+    end else if (data_any) begin
+      pick_op = data_op;
+    end else if (silent_any) begin
+      pick_op = silent_op;
+    end else if (low_any) begin
+      pick_op = low_op;
+    end else begin
+      pick_op = cand_op[SRC_INDEX_Q];
     end
   end
 
@@ -747,7 +834,7 @@ module pb_bank_arb
 
   logic unused_inputs;
   assign unused_inputs = ^{index_line, index_aged, index_promoted, index_second,
-                           index_live_mask, index_write, index_offer, index_entries[0],
+                           index_live_mask, index_write,
                            urgent_idx, demand_idx, data_idx, silent_idx, low_idx, i_fb.op,
                            i_fb.mshr, i_fb.tracker};
 
@@ -760,6 +847,37 @@ module pb_bank_arb
   assign pick_room = lane_room(pick_op.core, pick_op.lane);
 
   always_ff @(posedge i_clk) check_en_r <= i_rst_n;
+
+  // The entry-wise room and slot of each queue head equal those of its op
+  for (genvar queue = 0; queue < CORE_QUEUES; queue++) begin : g_head_check
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+        head_valid[queue] |-> head_slot[queue] == cand_op[queue].data_slot &&
+        head_room_ok[queue] == (int'(lane_room(cand_op[queue].core, cand_op[queue].lane)) >=
+                                int'(cand_op[queue].resv_beats)))
+    else $error("pb_bank_arb: room or slot of queue %0d differs from its head", queue);
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+      index_valid |-> cand_ready[SRC_INDEX_Q] ==
+      ((int'(lane_room(cand_op[SRC_INDEX_Q].core, cand_op[SRC_INDEX_Q].lane)) >=
+        int'(cand_op[SRC_INDEX_Q].resv_beats)) && !(cand_op[SRC_INDEX_Q].data_slot && slot_busy)))
+  else $error("pb_bank_arb: readiness of the index head differs from its op");
+
+  // The op taken by class is the op of the picked source
+  pb_bk_op_t onehot_op;
+
+  always_comb begin
+    onehot_op = '0;
+    for (int source = 0; source < SOURCES; source++) begin
+      if (pick_onehot[source]) begin
+        onehot_op = onehot_op | cand_op[source];
+      end
+    end
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+      pick |-> pick_op == onehot_op)
+  else $error("pb_bank_arb: op taken by class differs from the picked source");
 
   // One winner at most
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) $onehot0(pick_onehot))
