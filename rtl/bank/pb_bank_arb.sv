@@ -669,32 +669,37 @@ module pb_bank_arb
   assign pick = !hold && (urgent_any || demand_any || silent_any || low_any ||
                           cand_ready[SRC_INDEX_Q]);
 
+  // Gate each class's grant by the classes above it. A grant implies its class
+  // has a request, so the pick itself need not gate the grants.
   always_comb begin
     pick_onehot = '0;
-    if (pick) begin
-      if (urgent_any) begin
-        pick_onehot[SRC_MSHR_Q]  = urgent_grant[0];
-        pick_onehot[SRC_COH_Q]   = urgent_grant[1];
-        pick_onehot[SRC_SNOOP_Q] = urgent_grant[2];
-      end else if (first_any) begin
+    if (!hold) begin
+      pick_onehot[SRC_MSHR_Q]  = urgent_grant[0];
+      pick_onehot[SRC_COH_Q]   = urgent_grant[1];
+      pick_onehot[SRC_SNOOP_Q] = urgent_grant[2];
+      if (!urgent_any) begin
         for (int queue = 0; queue < CORE_QUEUES; queue++) begin
           pick_onehot[queue] = demand_grant[queue];
         end
         pick_onehot[SRC_WALK_Q] = demand_grant[3*NUM_CORES];
-      end else if (data_any) begin
-        for (int core = 0; core < NUM_CORES; core++) begin
-          pick_onehot[NUM_CORES+core] = data_grant[core];
+        if (!first_any) begin
+          for (int core = 0; core < NUM_CORES; core++) begin
+            pick_onehot[NUM_CORES+core] = data_grant[core];
+          end
+          if (!data_any) begin
+            pick_onehot[SRC_MSHR_Q] = silent_grant[0];
+            pick_onehot[SRC_COH_Q]  = silent_grant[1];
+            if (!silent_any) begin
+              for (int core = 0; core < NUM_CORES; core++) begin
+                pick_onehot[2*NUM_CORES+core] = low_grant[core];
+              end
+              pick_onehot[SRC_WALK_Q] = low_grant[NUM_CORES];
+              if (!low_any) begin
+                pick_onehot[SRC_INDEX_Q] = cand_ready[SRC_INDEX_Q];
+              end
+            end
+          end
         end
-      end else if (silent_any) begin
-        pick_onehot[SRC_MSHR_Q] = silent_grant[0];
-        pick_onehot[SRC_COH_Q]  = silent_grant[1];
-      end else if (low_any) begin
-        for (int core = 0; core < NUM_CORES; core++) begin
-          pick_onehot[2*NUM_CORES+core] = low_grant[core];
-        end
-        pick_onehot[SRC_WALK_Q] = low_grant[NUM_CORES];
-      end else begin
-        pick_onehot[SRC_INDEX_Q] = cand_ready[SRC_INDEX_Q];
       end
     end
   end
@@ -848,19 +853,31 @@ module pb_bank_arb
 
   always_ff @(posedge i_clk) check_en_r <= i_rst_n;
 
-  // The entry-wise room and slot of each queue head equal those of its op
+  // The entry-wise room and slot of each queue head equal those of its op.
+  // The room is found as a signal, because a function in the check would read
+  // the lane room after the edge.
+  logic head_room_ref [CORE_QUEUES];
+  logic index_ready_ref;
+
+  always_comb begin
+    for (int queue = 0; queue < CORE_QUEUES; queue++) begin
+      head_room_ref[queue] = int'(lane_room(cand_op[queue].core, cand_op[queue].lane)) >=
+          int'(cand_op[queue].resv_beats);
+    end
+    index_ready_ref = (int'(lane_room(cand_op[SRC_INDEX_Q].core, cand_op[SRC_INDEX_Q].lane)) >=
+                       int'(cand_op[SRC_INDEX_Q].resv_beats)) &&
+        !(cand_op[SRC_INDEX_Q].data_slot && slot_busy);
+  end
+
   for (genvar queue = 0; queue < CORE_QUEUES; queue++) begin : g_head_check
     assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
         head_valid[queue] |-> head_slot[queue] == cand_op[queue].data_slot &&
-        head_room_ok[queue] == (int'(lane_room(cand_op[queue].core, cand_op[queue].lane)) >=
-                                int'(cand_op[queue].resv_beats)))
+        head_room_ok[queue] == head_room_ref[queue])
     else $error("pb_bank_arb: room or slot of queue %0d differs from its head", queue);
   end
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
-      index_valid |-> cand_ready[SRC_INDEX_Q] ==
-      ((int'(lane_room(cand_op[SRC_INDEX_Q].core, cand_op[SRC_INDEX_Q].lane)) >=
-        int'(cand_op[SRC_INDEX_Q].resv_beats)) && !(cand_op[SRC_INDEX_Q].data_slot && slot_busy)))
+      index_valid |-> cand_ready[SRC_INDEX_Q] == index_ready_ref)
   else $error("pb_bank_arb: readiness of the index head differs from its op");
 
   // The op taken by class is the op of the picked source
