@@ -253,8 +253,12 @@ module pb_bank_req_queue
   end
 
   // Store lines only where the queue carries them
+  // Select the head's line by a one-hot copy of the read pointer. The line is
+  // wide, and its select on the read pointer itself slowed the head's offer
+  // into the arbiter.
   if (HAS_LINE) begin : g_line
-    pb_line_t line_r[DEPTH];
+    pb_line_t         line_r[DEPTH];
+    logic [DEPTH-1:0] line_sel_r;
 
     always_ff @(posedge i_clk) begin
       if (i_push) begin
@@ -262,7 +266,22 @@ module pb_bank_req_queue
       end
     end
 
-    assign o_head_line = line_r[rd_ptr_r];
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        line_sel_r <= DEPTH'(1);
+      end else if (first_done) begin
+        line_sel_r <= DEPTH'(1) << (second_decided_r ? ptr_next(second_ptr) : second_ptr);
+      end
+    end
+
+    always_comb begin
+      o_head_line = '0;
+      for (int entry = 0; entry < DEPTH; entry++) begin
+        if (line_sel_r[entry]) begin
+          o_head_line = o_head_line | line_r[entry];
+        end
+      end
+    end
   end else begin : g_no_line
     logic unused_line;
     assign unused_line = ^i_line;
@@ -281,6 +300,13 @@ module pb_bank_req_queue
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) i_issue |-> o_head_valid)
   else $error("pb_bank_req_queue: issue of a head that is not eligible");
+
+  // The line select follows the read pointer
+  if (HAS_LINE) begin : g_line_check
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+        g_line.line_sel_r == (DEPTH'(1) << rd_ptr_r))
+    else $error("pb_bank_req_queue: line select differs from the read pointer");
+  end
 
   // Count bounds
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) int'(count_r) <= DEPTH)
