@@ -531,6 +531,15 @@ when A picks the operation, and the lanes take the reservation a cycle later.
 The room that the arbiter and the snoop check see already counts a
 reservation on its way.
 
+To keep the pick within the cycle, the arbiter finds the lane room and the
+slot need of every entry of a queue, not only of its head, from the entries,
+the room and the reservation on its way, which are all registers. The queue's
+offer pointer then selects the head's result. Each class also selects the
+operation of its own winner, and the class order only chooses among those five
+operations. The pick is the same in every cycle as with a check of the head
+alone, and assertions compare the two. A queue selects its head's line by a
+one-hot copy of its read pointer.
+
 Queue heads
 ~~~~~~~~~~~
 
