@@ -268,9 +268,9 @@ module pb_bank_req_queue
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
-        line_sel_r <= DEPTH'(1);
+        line_sel_r <= DEPTH'(1'b1);
       end else if (first_done) begin
-        line_sel_r <= DEPTH'(1) << (second_decided_r ? ptr_next(second_ptr) : second_ptr);
+        line_sel_r <= DEPTH'(1'b1) << (second_decided_r ? ptr_next(second_ptr) : second_ptr);
       end
     end
 
@@ -304,7 +304,7 @@ module pb_bank_req_queue
   // The line select follows the read pointer
   if (HAS_LINE) begin : g_line_check
     assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
-        g_line.line_sel_r == (DEPTH'(1) << rd_ptr_r))
+        g_line.line_sel_r == (DEPTH'(1'b1) << rd_ptr_r))
     else $error("pb_bank_req_queue: line select differs from the read pointer");
   end
 
