@@ -499,15 +499,18 @@ module pb_bank_arb
   // Hold a fetch behind any data request of its own core for the same line.
   // Each fetch entry is compared a cycle ahead with every data entry live or
   // being pushed, which keeps the compare off the pick. A data request that
-  // has just left still holds the fetch for that cycle.
+  // has just left still holds the fetch for that cycle. The pushes are taken
+  // without the reset term of the ready, to keep the reset input off the
+  // compare. A match made in reset only holds an entry that is not yet live.
   always_ff @(posedge i_clk) begin
     for (int core = 0; core < NUM_CORES; core++) begin
       for (int entry = 0; entry < FETCH_QUEUE_DEPTH; entry++) begin
         pb_line_addr_t fetch_addr;
         logic match;
-        fetch_addr = (queue_push[core] && queue_write[core][entry]) ? i_fetch_req[core].addr :
-            queue_entries[core][entry].addr;
-        match = queue_push[NUM_CORES+core] && i_data_req[core].addr == fetch_addr;
+        fetch_addr = (i_fetch_valid[core] && !queue_full[core] && queue_write[core][entry]) ?
+            i_fetch_req[core].addr : queue_entries[core][entry].addr;
+        match = i_data_valid[core] && !queue_full[NUM_CORES+core] &&
+            i_data_req[core].addr == fetch_addr;
         for (int data = 0; data < DATA_QUEUE_DEPTH; data++) begin
           match = match || (queue_live[NUM_CORES+core][data] &&
                             queue_entries[NUM_CORES+core][data].addr == fetch_addr);
