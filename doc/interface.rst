@@ -1232,8 +1232,10 @@ reads the next log lines of the share as it goes. It pauses after an entry
 whose hit bit is clear until that block is used. A logged line that the SVB
 already holds, or that is among the last 16 lines the core has asked for
 (demand and next-line fetches alike, counted as they are looked up in the
-SVB), is skipped and not prefetched. A skipped line among those 16 counts as
-used, so the stream does not pause on it. A skipped line that only the SVB
+SVB), is skipped and not prefetched. A line leaves those 16 when an
+InvalidateI for it enters the core's ordered instruction-side queue, because
+the L1-I no longer holds it, so a stream prefetches it again. A skipped line
+among those 16 counts as used, so the stream does not pause on it. A skipped line that only the SVB
 holds pauses the stream if its hit bit is clear, until the core looks that
 line up. A stream ends silently when
 a check fails, so a stale pointer into an overwritten or resized log, or a
