@@ -166,6 +166,8 @@ class pb_top_core;
   int fetches_sent;
   // Lines of the last fetches sent, newest last, as the stream engine's filter keeps them
   pb_line_addr_t recent_fetches[$];
+  // Set where an InvalidateI took the line out of the filter, which keeps its slot
+  bit recent_removed[$];
   int data_sent;
   int demand_misses;
   int streamed_responses;
@@ -221,6 +223,7 @@ class pb_top_core;
     fetch_out.delete();
     fetch_by_addr.delete();
     recent_fetches.delete();
+    recent_removed.delete();
     data_q.delete();
     data_out.delete();
     data_beat1_pending = 0;
@@ -707,6 +710,7 @@ class pb_top_core;
     case (snoop.kind)
       SNP_INVALIDATE_I: begin
         l1i_drop(snoop.addr);
+        foreach (recent_fetches[i]) if (recent_fetches[i] == snoop.addr) recent_removed[i] = 1;
         ref_model.streams.on_invalidate(index, snoop.addr, now);
       end
       SNP_SHARED: begin
@@ -881,7 +885,11 @@ class pb_top_core;
         fetch_credits--;
         fetches_sent++;
         recent_fetches.push_back(ask.addr);
-        if (recent_fetches.size() > RECENT_FETCHES) void'(recent_fetches.pop_front());
+        recent_removed.push_back(0);
+        if (recent_fetches.size() > RECENT_FETCHES) begin
+          void'(recent_fetches.pop_front());
+          void'(recent_removed.pop_front());
+        end
         if (first_fetch_sent < 0) first_fetch_sent = now + 1;
       end
     end

@@ -768,7 +768,8 @@ class pb_top_stream_ref;
   function bit recently_fetched(int core, pb_line_addr_t addr);
     if (ref_model.cores[core] == null) return 0;
     foreach (ref_model.cores[core].recent_fetches[i]) begin
-      if (ref_model.cores[core].recent_fetches[i] == addr) return 1;
+      if (ref_model.cores[core].recent_fetches[i] == addr && !ref_model.cores[core].recent_removed[i])
+        return 1;
     end
     return 0;
   endfunction
