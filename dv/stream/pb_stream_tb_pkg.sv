@@ -325,6 +325,7 @@ package pb_stream_tb_pkg;
     longint present_until[pb_line_addr_t];
     // Lines of the last lookups, which the engine skips, and when each left that window
     pb_line_addr_t recent_lookups[$];
+    bit recent_removed[$];
     longint recent_until[pb_line_addr_t];
 
     // Stream state
@@ -457,6 +458,7 @@ package pb_stream_tb_pkg;
       seen_ends.delete();
       present_until.delete();
       recent_lookups.delete();
+      recent_removed.delete();
       recent_until.delete();
       for (int s = 0; s < STREAMS; s++) begin
         if (occ_by_stream[s] != null) leftover(occ_by_stream[s]);
@@ -516,14 +518,14 @@ package pb_stream_tb_pkg;
     // The line was in the SVB at some time since the cycle given
     function bit skippable(pb_line_addr_t addr, longint since);
       if (line_present(addr)) return 1;
-      foreach (recent_lookups[i]) if (recent_lookups[i] == addr) return 1;
+      foreach (recent_lookups[i]) if (recent_lookups[i] == addr && !recent_removed[i]) return 1;
       if (recent_until.exists(addr) && recent_until[addr] >= since - 1) return 1;
       return present_until.exists(addr) && present_until[addr] >= since - 1;
     endfunction
 
     // The core looked the line up since the cycle given, or it is still in the filter
     function bit looked_up_since(pb_line_addr_t addr, longint since);
-      foreach (recent_lookups[i]) if (recent_lookups[i] == addr) return 1;
+      foreach (recent_lookups[i]) if (recent_lookups[i] == addr && !recent_removed[i]) return 1;
       return recent_until.exists(addr) && recent_until[addr] >= since - 1;
     endfunction
 
@@ -539,8 +541,20 @@ package pb_stream_tb_pkg;
     // Keep the lines of the last lookups as the engine's filter of recent fetches does
     function void note_lookup(pb_line_addr_t addr);
       recent_lookups.push_back(addr);
+      recent_removed.push_back(0);
       if (recent_lookups.size() > pb_stream_pkg::RECENT_FETCHES) begin
-        recent_until[recent_lookups.pop_front()] = pb_stream_report::cycle;
+        if (!recent_removed.pop_front()) recent_until[recent_lookups.pop_front()] = pb_stream_report::cycle;
+        else void'(recent_lookups.pop_front());
+      end
+    endfunction
+
+    // A kill takes the line out of the filter, keeping its slot
+    function void note_kill(pb_line_addr_t addr);
+      foreach (recent_lookups[i]) begin
+        if (recent_lookups[i] == addr && !recent_removed[i]) begin
+          recent_removed[i] = 1;
+          recent_until[addr] = pb_stream_report::cycle;
+        end
       end
     endfunction
 
@@ -662,6 +676,7 @@ package pb_stream_tb_pkg;
       // Apply the kill first
       kill_entry = -1;
       if (c.kill_valid) begin
+        note_kill(c.kill_addr);
         kill_entry = find_entry(c.kill_addr);
         if (kill_entry >= 0) begin
           touch(kill_entry);
