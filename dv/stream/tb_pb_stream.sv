@@ -111,6 +111,8 @@ module tb_pb_stream #(
       .i_fetch_ptr      (fetch_ptr),
       .i_lookup_valid   (lookup_valid),
       .i_lookup_addr    (lookup_addr),
+      .i_inval_valid    (kill_valid),
+      .i_inval_addr     (kill_addr),
       .i_pf_valid       (pf_valid),
       .i_pf_beat        (pf_beat),
       .o_low_valid      (low_valid),

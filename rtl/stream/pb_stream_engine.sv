@@ -24,6 +24,10 @@ module pb_stream_engine
     input logic          i_lookup_valid,
     input pb_line_addr_t i_lookup_addr,
 
+    // InvalidateI entering the core's ordered queue
+    input logic          i_inval_valid,
+    input pb_line_addr_t i_inval_addr,
+
     // Prefetch lane
     input logic          i_pf_valid,
     input pb_lane_beat_t i_pf_beat,
@@ -332,6 +336,8 @@ module pb_stream_engine
       .i_rst_n      (i_rst_n),
       .i_fetch_valid(i_lookup_valid),
       .i_fetch_addr (i_lookup_addr),
+      .i_inval_valid(i_inval_valid),
+      .i_inval_addr (i_inval_addr),
       .i_probe_addr (probe_entry_r.addr),
       .o_probe_hit  (probe_recent)
   );

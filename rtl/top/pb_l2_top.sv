@@ -337,6 +337,8 @@ module pb_l2_top
         .i_fetch_ptr      (fetch_ptr),
         .i_lookup_valid   (svb_lookup_valid),
         .i_lookup_addr    (svb_lookup_addr),
+        .i_inval_valid    (svb_kill_valid),
+        .i_inval_addr     (svb_kill_addr),
         .i_pf_valid       (pf_valid),
         .i_pf_beat        (pf_beat),
         .o_low_valid      (engine_low_valid),
