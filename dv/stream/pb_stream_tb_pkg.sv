@@ -280,6 +280,7 @@ package pb_stream_tb_pkg;
     int paused_entry;
     bit paused_for_good;
     bit range_possible;
+    bit draining;
     int issued;
     pb_stream_occ replaced_by;
     longint range_cycle;
@@ -296,6 +297,7 @@ package pb_stream_tb_pkg;
       paused = 0;
       paused_for_good = 0;
       range_possible = 0;
+      draining = 0;
       issued = 0;
       range_cycle = -1000;
     endfunction
@@ -1529,6 +1531,11 @@ package pb_stream_tb_pkg;
                                           req.log_line, occ.name()));
         return;
       end
+      if (occ.draining) begin
+        pb_stream_report::error($sformatf("log read of line %0d by %s, which found it unreadable",
+                                          req.log_line, occ.name()));
+        return;
+      end
       if (occ.read_outstanding) begin
         pb_stream_report::error($sformatf("%s: second log read (line %0d) before the first returned",
                                           occ.name(), req.log_line));
@@ -1563,6 +1570,10 @@ package pb_stream_tb_pkg;
       int unskipped;
       int next;
       if (occ.phase != OCC_RUN || occ.read_needed || occ.read_outstanding) return;
+      if (occ.draining) begin
+        end_drained(occ);
+        return;
+      end
       remaining = 0;
       unskipped = 0;
       foreach (occ.fifo[i]) begin
@@ -1588,17 +1599,31 @@ package pb_stream_tb_pkg;
         occ.read_offset = next;
         occ.read_line = occ.base + next;
         occ.read_lap = (next == 0) ? !occ.expected_lap : occ.expected_lap;
-      end else if (occ.paused) begin
-        if (!occ.range_possible) n_range_possible++;
-        occ.range_possible = 1;
-        pb_stream_report::note($sformatf("model: %s may end while paused", occ.name()));
       end else begin
+        occ.draining = 1;
+        pb_stream_report::note($sformatf("model: %s issues what it holds, next line unreadable:%s",
+                                         occ.name(), fifo_text(occ)));
+        end_drained(occ);
+      end
+    endfunction
+
+    // A stream that found its next line unreadable ends once it holds no entry. Entries it may
+    // have skipped leave the model's FIFO only at a later issue, so with those left it may end.
+    function void end_drained(pb_stream_occ occ);
+      int unskipped;
+      unskipped = 0;
+      foreach (occ.fifo[i]) if (!skippable(occ.fifo[i].addr, occ.fifo[i].push_cycle)) unskipped++;
+      if (occ.fifo.size() == 0) begin
         if (occ.range_possible) n_range_possible--;
         occ.range_possible = 0;
         n_end_range++;
         occ.phase = OCC_ENDED;
         occ.range_cycle = pb_stream_report::cycle;
         pb_stream_report::note($sformatf("model: %s ends, next line unreadable", occ.name()));
+      end else if (unskipped == 0 && !occ.range_possible) begin
+        n_range_possible++;
+        occ.range_possible = 1;
+        pb_stream_report::note($sformatf("model: %s may end, only skipped entries left", occ.name()));
       end
     endfunction
 
