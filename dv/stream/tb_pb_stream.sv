@@ -972,6 +972,29 @@ module tb_pb_stream #(
     finish();
   endtask
 
+  task automatic tc_stream_range_drain();
+    int expected;
+    $display("[%0d] stream issues the entries it holds, then ends on the line being packed", cycle);
+    standard_logs();
+    bank.latency_min = 4;
+    bank.latency_max = 16;
+    start_stream(64 + 17, 2);
+    consume(30);
+    step(3000);
+    quiet_port();
+    wait_idle();
+
+    // Check every entry up to the packed line was prefetched, with one range end
+    expected = (LOG_ENTRIES_PER_LINE - 3) + 2 * LOG_ENTRIES_PER_LINE;
+    $display("[%0d] %0d prefetches, %0d expected; %0d range ends", cycle, ref_model.n_prefetch, expected,
+             ref_model.n_end_range);
+    if (ref_model.n_prefetch != expected || ref_model.n_end_range != 1) begin
+      pb_stream_report::error($sformatf("%0d prefetches and %0d range ends, expected %0d and 1",
+                                        ref_model.n_prefetch, ref_model.n_end_range, expected));
+    end
+    finish();
+  endtask
+
   task automatic tc_stream_pause();
     int issued;
     pb_line_addr_t paused_line;
@@ -1634,6 +1657,7 @@ module tb_pb_stream #(
       "tc_svb_fill_and_hit": tc_svb_fill_and_hit();
       "tc_stream_follow": tc_stream_follow();
       "tc_stream_pause": tc_stream_pause();
+      "tc_stream_range_drain": tc_stream_range_drain();
       "tc_stream_check_fail": tc_stream_check_fail();
       "tc_stream_wrap": tc_stream_wrap();
       "tc_stream_generation": tc_stream_generation();

@@ -93,6 +93,8 @@ module pb_stream
   pb_line_addr_t                        pause_line_nxt;
   logic                                 setup_wait_r;
   logic                                 setup_wait_nxt;
+  logic                                 drain_r;
+  logic                                 drain_nxt;
 
   // Share and pointer
   pb_line_addr_t                        miss_addr_r;
@@ -185,7 +187,7 @@ module pb_stream
   // count.
   assign left = count_r + pb_stream_count_t'(i_held) + pb_stream_count_t'(i_staged);
   assign need = (state_r == STREAM_STREAMING || state_r == STREAM_PAUSED) && !read_req_r &&
-      !read_wait_r && (left <= REFILL_COUNT);
+      !read_wait_r && !drain_r && (left <= REFILL_COUNT);
   // A window counts only while its share is the one the stream follows. A
   // writer moved to a new share publishes offsets from the new base, and an
   // active window always belongs to the share now programmed.
@@ -207,6 +209,7 @@ module pb_stream
     pause_line_on_nxt = pause_line_on_r;
     pause_line_nxt = pause_line_r;
     setup_wait_nxt = setup_wait_r;
+    drain_nxt = drain_r;
     read_line_nxt = read_line_r;
     next_offset_nxt = next_offset_r;
     next_line_nxt = next_line_r;
@@ -272,9 +275,17 @@ module pb_stream
         next_offset_nxt = offset_wrap ? '0 : offset_inc;
         next_line_nxt = offset_wrap ? base_r : next_line_r + 1'b1;
       end else begin
-        state_nxt   = STREAM_ENDED;
-        o_end_range = 1'b1;
+        drain_nxt = 1'b1;
       end
+    end
+
+    // End on an unreadable next line once the entries still held have issued.
+    // The writer may still be packing that line, and the held entries are the
+    // fetches just behind the stream's head.
+    if (((need && !next_readable) || drain_r) && (left == '0) &&
+        (state_r == STREAM_STREAMING || state_r == STREAM_PAUSED)) begin
+      state_nxt   = STREAM_ENDED;
+      o_end_range = 1'b1;
     end
 
     if (i_read_grant) begin
@@ -298,6 +309,7 @@ module pb_stream
       pause_known_nxt = 1'b0;
       pause_line_on_nxt = 1'b0;
       setup_wait_nxt = 1'b1;
+      drain_nxt = 1'b0;
       rd_ptr_nxt = '0;
       wr_ptr_nxt = '0;
       count_nxt = '0;
@@ -306,6 +318,7 @@ module pb_stream
       state_nxt = i_setup.ok ? STREAM_CHECK : STREAM_ENDED;
       read_req_nxt = i_setup.ok;
       setup_wait_nxt = 1'b0;
+      drain_nxt = 1'b0;
       read_line_nxt = i_setup.line;
       next_offset_nxt = i_setup.next_offset;
       next_line_nxt = i_setup.next_line;
@@ -345,6 +358,7 @@ module pb_stream
       pause_line_on_r <= 1'b0;
       pause_line_r    <= '0;
       setup_wait_r    <= 1'b0;
+      drain_r         <= 1'b0;
       out_r           <= '{default: '0};
       read_line_r     <= '0;
       next_offset_r   <= '0;
@@ -364,6 +378,7 @@ module pb_stream
       pause_line_on_r <= pause_line_on_nxt;
       pause_line_r    <= pause_line_nxt;
       setup_wait_r    <= setup_wait_nxt;
+      drain_r         <= drain_nxt;
       out_r           <= out_nxt;
       read_line_r     <= read_line_nxt;
       next_offset_r   <= next_offset_nxt;
