@@ -1228,7 +1228,9 @@ for its core, if streaming is enabled for it. The stream reads the log line at
 the pointer and follows it only if the entry there equals the miss address and
 the line has no uncorrectable error. It then prefetches the logged lines that
 follow into the SVB, keeping four blocks prefetched and not yet used, and
-reads the next log lines of the share as it goes. It pauses after an entry
+reads the next log lines of the share as it goes. When the next line is not
+yet written, the stream prefetches the entries it has already read and then
+ends. It pauses after an entry
 whose hit bit is clear until that block is used. A logged line that the SVB
 already holds, or that is among the last 16 lines the core has asked for
 (demand and next-line fetches alike, counted as they are looked up in the
