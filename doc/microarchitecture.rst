@@ -891,8 +891,8 @@ its count of blocks ahead and a ``STREAM_GEN_W``-bit generation number.
    * - Waiting
      - The FIFO is empty and the next log line has not arrived
    * - Ended
-     - A check failed or the share has no further readable line. Issues
-       nothing until the stream is replaced
+     - A check failed, or the share has no further readable line and the
+       entries held have issued. Issues nothing until the stream is replaced
 
 When streaming is enabled for the core, a demand fetch that missed the SVB and
 returned a valid pointer replaces the least recently active stream. The new
@@ -913,7 +913,12 @@ demand and next-line fetches alike, kept in ``pb_stream_recent`` and compared
 with the probed line in the same cycle as the SVB probe. They catch a line
 that the core fetched while the stream was starting, which the L1-I would
 otherwise hold when its block arrives. The L1-I presence bits cannot serve,
-because L1-I evictions are silent.
+because L1-I evictions are silent. An InvalidateI that enters the core's
+ordered instruction-side queue (the same event that kills the SVB copy)
+clears every slot of its line, and a probe in that cycle already misses it.
+A lookup of the line in the same cycle is kept, because its answer reaches the
+L1-I behind the InvalidateI. The cleared slot stays in the ring and is
+overwritten in turn.
 
 Replacing a stream increments its generation and clears its count of blocks
 ahead. Prefetch and log read IDs (``pb_prefetch_id_t``) carry the stream,
@@ -936,7 +941,9 @@ windows and log capacity are sampled when the pointer arrives, and the first
 log read leaves about four cycles later. The next log line is read once four
 or fewer entries remain, counting entries taken from the FIFO that have no SVB
 entry yet, and this holds while paused too. If that line is not readable, the
-stream ends there and its last entries are never issued. While streaming is
+stream reads no further line, issues the entries it still holds (skips and
+pauses apply as usual), and ends once none is left. These are the fetches just
+behind the head of a log that the writer is still packing. While streaming is
 disabled, log reads and SVB requests wait. An ending counts only if that SVB
 entry still holds one of the stream's blocks, because a 2-bit generation
 repeats after four replacements. A waiting SVB request whose stream was
