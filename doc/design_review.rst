@@ -68,8 +68,10 @@ Review findings
        once, and a kill or drop sends the fetch to the bank.
      - ``tc_svb_claim``, ``tc_svb_claim_drop`` and ``rt_stream_1`` to ``_4``
        (stream unit bench). ``tc_claimed_entry_accounting`` (top)
-     - Stream unit tests pass. Top test is a known issue: its training pass
-       can lose the fetches just after its head (see *Known issues*)
+     - Pass. The training pass lost the fetches just after its head, because
+       a stream that found its next log line still being packed ended without
+       issuing the entries it held. It now issues them first
+       (``tc_stream_range_drain``, stream unit bench)
    * - DR-5
      - A stream reads a log line of another share before the write of that
        line and replays the previous lap.
@@ -383,8 +385,8 @@ Review of the issue register and the filter of recent fetch lines
 The registered issue decision of the bank and the filter of each core's last
 16 fetch lines were reviewed from the requirements, *Interface* and
 *Microarchitecture* alone. RV-1, RV-2 and the wording of RV-5 were checked
-against the RTL and the documents were corrected, and RV-6 and RV-8 are fixed in
-the RTL.
+against the RTL and the documents were corrected, and RV-6, RV-7 and RV-8 are
+fixed in the RTL.
 The other findings have not yet been settled and are listed in *Known issues*.
 
 .. list-table::
@@ -458,11 +460,10 @@ The other findings have not yet been settled and are listed in *Known issues*.
        core, and a stream then skips it, so the core misses it again.
      - Low
      - Remove a line from the filter when an InvalidateI for it enters the
-       ordered queue.
+       ordered queue. *Interface*, section Streams, and both reference
+       models follow the same rule.
      - ``tc_filter_invalidated_line`` (top)
-     - Open. ``tc_filter_invalidated_line`` fails in both simulators: the
-       stream skips the line and its fetch is not streamed. *Interface*,
-       section Streams, as written allows the skip, so the fix changes it
+     - Fixed
    * - RV-8
      - A stream probes a line before the core looks it up, waits for an SVB
        entry, and allocates the line after the core has fetched it.

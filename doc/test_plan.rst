@@ -341,8 +341,7 @@ under measured targets, and DR-14 by that test and ``tc_index_drop``.
        a claim, or is written during the pass. In every round the blocks
        counted as consumed equal the streamed answers, some claims end other
        than by data, and at the end every issued block has ended once
-     - Known issue. Its training pass can lose the fetches just after its
-       head, depending on the core model's random think times
+     - Passes
    * - ``tc_log_read_behind_writer``
      - top
      - DR-5. Core 0 streams from the pointers of core 1, which logs into a
@@ -694,10 +693,9 @@ under measured targets, and DR-14 by that test and ``tc_index_drop``.
      - top
      - RV-7. Core 0 fetches a line, core 1 writes it and writes it back, and
        a stream from the head of its sequence then reaches it while it is
-       among core 0's recent fetches. The line is expected to be prefetched
-       and streamed, as the fix of RV-7 proposes, although *Interface* as
-       written lets the stream skip it
-     - Fails in both simulators, RV-7 stands. Known issue
+       among core 0's recent fetches. The InvalidateI has taken the line out
+       of the filter, so it is prefetched and streamed
+     - Passes
    * - ``tc_stream_wait_lookup``
      - top
      - RV-8. Eight streams leave 32 prefetches from memory pending for 6,000
@@ -797,6 +795,12 @@ under measured targets, and DR-14 by that test and ``tc_index_drop``.
      - stream
      - A stream follows a log four blocks ahead to the end of its share and
        ends there once
+     - Passes
+   * - ``tc_stream_range_drain``
+     - stream
+     - A stream starts three lines behind the line the writer is
+       packing. It reads no further line, issues the entries it holds, and
+       ends once on the range rule after them, 33 prefetches in all
      - Passes
    * - ``tc_stream_pause``
      - stream
