@@ -280,6 +280,7 @@ package pb_stream_tb_pkg;
     int paused_entry;
     bit paused_for_good;
     bit range_possible;
+    bit draining;
     int issued;
     pb_stream_occ replaced_by;
     longint range_cycle;
@@ -296,6 +297,7 @@ package pb_stream_tb_pkg;
       paused = 0;
       paused_for_good = 0;
       range_possible = 0;
+      draining = 0;
       issued = 0;
       range_cycle = -1000;
     endfunction
@@ -325,6 +327,7 @@ package pb_stream_tb_pkg;
     longint present_until[pb_line_addr_t];
     // Lines of the last lookups, which the engine skips, and when each left that window
     pb_line_addr_t recent_lookups[$];
+    bit recent_removed[$];
     longint recent_until[pb_line_addr_t];
 
     // Stream state
@@ -457,6 +460,7 @@ package pb_stream_tb_pkg;
       seen_ends.delete();
       present_until.delete();
       recent_lookups.delete();
+      recent_removed.delete();
       recent_until.delete();
       for (int s = 0; s < STREAMS; s++) begin
         if (occ_by_stream[s] != null) leftover(occ_by_stream[s]);
@@ -516,14 +520,14 @@ package pb_stream_tb_pkg;
     // The line was in the SVB at some time since the cycle given
     function bit skippable(pb_line_addr_t addr, longint since);
       if (line_present(addr)) return 1;
-      foreach (recent_lookups[i]) if (recent_lookups[i] == addr) return 1;
+      foreach (recent_lookups[i]) if (recent_lookups[i] == addr && !recent_removed[i]) return 1;
       if (recent_until.exists(addr) && recent_until[addr] >= since - 1) return 1;
       return present_until.exists(addr) && present_until[addr] >= since - 1;
     endfunction
 
     // The core looked the line up since the cycle given, or it is still in the filter
     function bit looked_up_since(pb_line_addr_t addr, longint since);
-      foreach (recent_lookups[i]) if (recent_lookups[i] == addr) return 1;
+      foreach (recent_lookups[i]) if (recent_lookups[i] == addr && !recent_removed[i]) return 1;
       return recent_until.exists(addr) && recent_until[addr] >= since - 1;
     endfunction
 
@@ -539,8 +543,20 @@ package pb_stream_tb_pkg;
     // Keep the lines of the last lookups as the engine's filter of recent fetches does
     function void note_lookup(pb_line_addr_t addr);
       recent_lookups.push_back(addr);
+      recent_removed.push_back(0);
       if (recent_lookups.size() > pb_stream_pkg::RECENT_FETCHES) begin
-        recent_until[recent_lookups.pop_front()] = pb_stream_report::cycle;
+        if (!recent_removed.pop_front()) recent_until[recent_lookups.pop_front()] = pb_stream_report::cycle;
+        else void'(recent_lookups.pop_front());
+      end
+    endfunction
+
+    // A kill takes the line out of the filter, keeping its slot
+    function void note_kill(pb_line_addr_t addr);
+      foreach (recent_lookups[i]) begin
+        if (recent_lookups[i] == addr && !recent_removed[i]) begin
+          recent_removed[i] = 1;
+          recent_until[addr] = pb_stream_report::cycle;
+        end
       end
     endfunction
 
@@ -662,6 +678,7 @@ package pb_stream_tb_pkg;
       // Apply the kill first
       kill_entry = -1;
       if (c.kill_valid) begin
+        note_kill(c.kill_addr);
         kill_entry = find_entry(c.kill_addr);
         if (kill_entry >= 0) begin
           touch(kill_entry);
@@ -1514,6 +1531,11 @@ package pb_stream_tb_pkg;
                                           req.log_line, occ.name()));
         return;
       end
+      if (occ.draining) begin
+        pb_stream_report::error($sformatf("log read of line %0d by %s, which found it unreadable",
+                                          req.log_line, occ.name()));
+        return;
+      end
       if (occ.read_outstanding) begin
         pb_stream_report::error($sformatf("%s: second log read (line %0d) before the first returned",
                                           occ.name(), req.log_line));
@@ -1548,6 +1570,10 @@ package pb_stream_tb_pkg;
       int unskipped;
       int next;
       if (occ.phase != OCC_RUN || occ.read_needed || occ.read_outstanding) return;
+      if (occ.draining) begin
+        end_drained(occ);
+        return;
+      end
       remaining = 0;
       unskipped = 0;
       foreach (occ.fifo[i]) begin
@@ -1573,17 +1599,31 @@ package pb_stream_tb_pkg;
         occ.read_offset = next;
         occ.read_line = occ.base + next;
         occ.read_lap = (next == 0) ? !occ.expected_lap : occ.expected_lap;
-      end else if (occ.paused) begin
-        if (!occ.range_possible) n_range_possible++;
-        occ.range_possible = 1;
-        pb_stream_report::note($sformatf("model: %s may end while paused", occ.name()));
       end else begin
+        occ.draining = 1;
+        pb_stream_report::note($sformatf("model: %s issues what it holds, next line unreadable:%s",
+                                         occ.name(), fifo_text(occ)));
+        end_drained(occ);
+      end
+    endfunction
+
+    // A stream that found its next line unreadable ends once it holds no entry. Entries it may
+    // have skipped leave the model's FIFO only at a later issue, so with those left it may end.
+    function void end_drained(pb_stream_occ occ);
+      int unskipped;
+      unskipped = 0;
+      foreach (occ.fifo[i]) if (!skippable(occ.fifo[i].addr, occ.fifo[i].push_cycle)) unskipped++;
+      if (occ.fifo.size() == 0) begin
         if (occ.range_possible) n_range_possible--;
         occ.range_possible = 0;
         n_end_range++;
         occ.phase = OCC_ENDED;
         occ.range_cycle = pb_stream_report::cycle;
         pb_stream_report::note($sformatf("model: %s ends, next line unreadable", occ.name()));
+      end else if (unskipped == 0 && !occ.range_possible) begin
+        n_range_possible++;
+        occ.range_possible = 1;
+        pb_stream_report::note($sformatf("model: %s may end, only skipped entries left", occ.name()));
       end
     endfunction
 
