@@ -531,9 +531,10 @@ module pb_stream
     i_replace |-> !setup_wait_r)
   else $error("pb_stream %0d: replaced again before its share lookup ended", STREAM_ID);
 
+  // A replacement in the same cycle takes over from the pause
   a_skip_pause_live :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
-    i_skip_pause |-> state_r inside {STREAM_STREAMING, STREAM_WAITING} && !i_block_issued && !i_replace)
+    i_skip_pause |-> state_r inside {STREAM_STREAMING, STREAM_WAITING} && !i_block_issued)
   else
     $error("pb_stream %0d: skipped entry paused the stream in state %s", STREAM_ID, state_r.name());
 
