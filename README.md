@@ -52,7 +52,7 @@ SystemVerilog for ASAP7 at 450 MHz with one clock and one synchronous active-low
 | Maintenance engine (initialization walk, set/way flush, log resizing) | Built | Unit test passes; Cbo races, flushes and log resizing under streaming tested at the top |
 | Fabric interface and 32-line writeback buffer | Built | Unit test passes |
 | Core ports and crossbar | Built | Unit tests pass |
-| Bank: arbiter with a registered issue stage, tag pipeline, data pipeline, MSHRs, coherence engine, response lanes | Built, meets 450 MHz alone | Unit tests and the bank testbench pass |
+| Bank: arbiter with a registered issue stage, two demand tiers and two heads per fetch queue, tag pipeline with a registered stall, data pipeline, MSHRs, coherence engine, response lanes | Built, meets 450 MHz alone | Unit tests and the bank testbench pass |
 | Streaming: SVB, stream engine with its filter of recent fetch lines, and log writer of each core | Built and wired at the top | The unit testbenches of the SVB, stream engine and low channel arbiter pass; top-level streaming tests listed below |
 | Top level `pb_l2_top` | Built | Top-level testbench in `make test`, in both simulators |
 | Proofs at small sizes: lane and FIFO order, SVB block endings, arbiter aging, MSHR waiters and lines, single L1-D owner, victim under a tracker | Written | `make formal` passes but for the arbiter aging proof, which runs past its time limit since the issue register |
@@ -66,8 +66,9 @@ every check that has not run, failing test and missed target. The protocol model
 pass: the message model in two scopes and the tag pipeline model, each with its planted faults
 found.
 
-This is not a release. A release passes `make pnr`, and the two-bank build has not yet been laid
-out.
+This is not a release. A release passes `make pnr`, and the two-bank build has been placed and
+given its clock tree but not yet routed. The full-size top misses 450 MHz by tens of picoseconds
+on paths from the reset input.
 
 ## Measured results
 
@@ -86,11 +87,11 @@ simulator, which print them as `FIGURE` lines, in the last `.ci/run`.
 | Opportunity misses served by the SVBs, RISC-V traces | 75.9 % (missed) | at least 80 % | `make test` (`tc_stream_coverage_riscv`) |
 | Discards, RISC-V traces | 46.2 % of fetch misses (missed) | under 30 % | `make test` (`tc_stream_coverage_riscv`) |
 | Log reads and writes against fetch traffic | 3.5 % (call graph), 10.7 % (RISC-V) | under 25 % | `make test` (`tc_stream_coverage_callgraph`, `tc_stream_coverage_riscv`) |
-| One full-size bank, worst setup slack at the slow corner, 450 MHz | +52.6 ps, no negative slack (the layout estimate gives +19 ps) | 0 ps or more | `make synth-bank` |
-| Full-size top, worst setup slack at the slow corner, 450 MHz | -256.2 ps (missed; the layout estimate gives -10 ps) | 0 ps or more | `make synth` |
-| Two-bank build, routed, setup and hold slack at both corners | not run to the end (see known issues) | 0 ps or more, all nets routed, no DRC | `make pnr` |
-| One unit (`pb_fabric_if`) of the two-bank build, routed | setup +49.8 / +257.3 ps, hold +75.8 / +37.8 ps (slow / fast), no negative slack, all nets routed, 0 DRC | as above | `make pnr PNR_UNIT=pb_fabric_if` |
-| Netlists equal to the RTL | `pb_fabric_if` synthesized and routed: equal. Two-bank synthesized: undecided (fails) | equal | `make equiv` |
+| One full-size bank, worst setup slack at the slow corner, 450 MHz | +218.5 ps, no negative slack (the layout estimate gives +24 ps), commit `d64084a` | 0 ps or more | `make synth-bank` |
+| Full-size top, worst setup slack at the slow corner, 450 MHz | -88.5 ps, total -7,171.7 ps, every failing path from the reset input, commit `51fe030` (-23.3 ps on `e039c9b`); missed, the layout estimate gives +44 ps | 0 ps or more | `make synth` |
+| Two-bank build, routed, setup and hold slack at both corners | not routed: after clock tree synthesis setup -509.9 ps (total -1,413,580 ps), hold +7.3 ps, worst of both corners; global routing stopped with 23,999 tracks overflowing | 0 ps or more, all nets routed, no DRC | `make pnr` |
+| One unit (`pb_fabric_if`) of the two-bank build, routed with the generated floorplan | setup +56.7 / +267.7 ps, hold +47.1 / +31.6 ps (slow / fast), no negative slack, all nets routed, 0 DRC | as above | `make pnr PNR_UNIT=pb_fabric_if` |
+| Netlists equal to the RTL | `pb_fabric_if` synthesized and routed: equal. Two-bank synthesized, in pieces: bank 0 equal (2,210 s); bank 1 and the top around the banks undecided within 3,600 s (fail); routed not run | equal | `make equiv` |
 | Gate-level netlist leaves reset with every control output known | `tc_reset_alone` passes; other tests not completed | every listed test | `make gatesim` |
 | Line and branch coverage of the RTL, every model, the full top included | 99.3 % of lines, 98.4 % of branches | 90 % | `make coverage` |
 | Cover points of the test plan | 123 of 131 hit, the other 8 listed with their reasons | every point | `make coverage` |
@@ -115,11 +116,12 @@ repository:
 bash .ci/run
 ```
 
-It installs the Debian packages it needs, checks every tool with `make check-tools`, runs
-`make lint`, `make test`, `make coverage`, `make elab`, `make formal` and `make mutants`, and ends
-with one line that counts the tests plus lint, coverage, elab, formal and mutants as one check
-each. It sizes the parallel runs to the machine, with `JOBS`, `VERILATOR_JOBS` and `FORMAL_JOBS`
-set to the number of cores. `make ci` runs lint, test, coverage, elab and formal without the
+It installs the Debian packages it lacks, updating the package lists only then, checks every tool
+with `make check-tools`, and starts `make formal`, and `make lint` followed by `make elab`, in the
+background. It then runs `make test`, `make coverage` and `make mutants` in turn, prints the logs of
+the background targets, and ends with one line that counts the tests plus lint, coverage, elab,
+formal and mutants as one check each. It sizes the parallel runs to the machine, with `JOBS`,
+`VERILATOR_JOBS` and `FORMAL_JOBS` set to the number of cores. `make ci` runs lint, test, coverage, elab and formal without the
 install step. You can also run each target alone. `make test` runs every test listed
 in `dv/**/tests.txt`, the top-level tests included, in both simulators. Set `TESTS` to run only
 some of them and `JOBS` to change how many run at once (the default is 4):
@@ -133,11 +135,16 @@ top of the repository and the seed. A test that ends the line with `known-issue`
 reported, but it is not counted and does not fail the target. A test passes when the simulator
 exits with 0 and its log holds the line `PASS <test name>` (or `PASS <top module>`) and no line
 that starts with `FAIL`, holds `%Error`, `%Fatal` or `Assertion failed`, or is an error line of
-the second simulator. A test that runs past 600 seconds in one simulator fails.
+the second simulator. A test that runs past 600 seconds in one simulator fails (`TEST_TIMEOUT`; CI sets 2400
+seconds, because its longest runs start at low priority while the full top is built).
 
 Verilator builds one model for each top module and file list, and every test of that pair runs
-the same binary. The tests of the largest testbenches start first, because their builds take
-longest. A build has its own limit of 1800 seconds (`BUILD_TIMEOUT`). `VERILATOR_JOBS` sets the
+the same binary. The runs start in order of their processor time in `dv/test_times.txt`, longest
+first, and the model whose build and longest run take longest is built first. A run without a
+figure takes the mean of its testbench's runs. Every `make test` writes the new figures to
+`build/test/times.txt`, which you can copy over `dv/test_times.txt` after a full run. Verilator
+writes the C++ in files of up to 120,000 statements, because every file of the full top costs
+several seconds of compiler time of its own. A build has its own limit of 1800 seconds (`BUILD_TIMEOUT`). `VERILATOR_JOBS` sets the
 compile jobs of one build (the default is 2) and `VERILATOR_BUILDS` how many builds run at once
 (the default is 2). Every build and run stays in the runner's session, and the simulation runs
 have a lower priority than the builds. The Verilator runs of a newly built model start ahead of
