@@ -19,33 +19,49 @@ Layout and netlist checks
 
    * - Issue
      - Reason
-   * - The two-bank build has not been placed or routed, so ``make pnr`` has
-       no sign-off figures for it
-     - ``make synth-small`` gives 925,849 cells and 181 macros. The one run
-       of ``make pnr`` on it was stopped by the out-of-memory killer in macro
-       placement, on a machine shared with other jobs, and it was not run
-       again. ``make pnr PNR_UNIT=pb_fabric_if`` lays out one unit from the
-       same configuration and constraints and meets every sign-off figure
-   * - The equivalence check of the two-bank synthesized netlist did not
-       decide within its limit of 3,600 s, which counts as a failure. The
-       routed two-bank netlist and the full-size netlist have not been checked
-     - The check has to be split into each bank and the top around the banks.
-       Both netlists of ``pb_fabric_if`` are proved equal to the RTL
-       (``make equiv PNR_UNIT=pb_fabric_if``)
+   * - The two-bank build has been placed and given its clock tree but not
+       routed, so ``make pnr`` has no sign-off figures for it. After clock
+       tree synthesis the worst setup slack is -509.9 ps (total -1,413,580 ps
+       on 12,148 endpoints) and hold is met, as the worst of both corners.
+       Global routing left 23,999 tracks overflowing when the run was stopped
+     - One attempt has run, with the macros placed by ``syn/floorplan.py``
+       and global placement on wire length alone to keep memory down.
+       Placement took 35 minutes and the clock tree 60 minutes at 10.5 GB on
+       a shared machine. The next attempt should place with timing-driven
+       and routability-driven placement. The worst crowding lies beside bank
+       0's tag RAM columns
+   * - Output paths lose the clock tree latency (630 to 656 ps), and every
+       input path needs hold buffers
+     - ``pb_l2.sdc`` gives the ports their delays against a clock with no
+       latency on the other side of the port, so after clock tree synthesis
+       the worst endpoints are outputs (``o_fetch_rsp``) with about 700 ps of
+       the period left, and each input reaches its registers with only its
+       50 ps minimum delay against the whole tree. The constraints should
+       give the outside clock the block's insertion delay
+   * - After placement on wire length alone, the data RAM read paths of each
+       bank miss by up to 2,206.8 ps before repair
+     - The 32 data macros of a bank stand in eight columns that span 230 um
+       by 680 um, and the logic that reads them is spread over that area.
+       Timing-driven placement, a register on the read data beside the
+       macros or a floorplan that brings each bank's lanes to its data
+       columns would shorten them
+   * - The equivalence check of the two-bank netlist, split into each bank
+       and the top around the banks, decides only for bank 0 (equal, 2,210 s).
+       Bank 1 (3,617 s) and the top (3,643 s) did not decide within their
+       limit of 3,600 s, which counts as a failure. The routed netlist has
+       not been checked
+     - The synthesis stages that guide the check hold the banks flattened,
+       so no piece can use them. Building the core ports as blocks too would
+       make the top piece smaller. Both netlists of ``pb_fabric_if`` are
+       proved equal to the RTL (``make equiv PNR_UNIT=pb_fabric_if``)
    * - At gate level only ``tc_reset_alone`` has run to the end
        (``make gatesim``). ``tc_registers`` stopped on an internal fault of the
        simulator followed by an out-of-memory kill, and
        ``tc_unloaded_latency`` was not completed
      - The two-bank netlist runs with the PDK's cell models, which take over
        6 GiB. Tests that reach the macros by their RTL paths (error
-       injection) cannot run on a netlist
-   * - Every input port's minimum delay of 50 ps sits against a clock tree of
-       about 270 ps, so every path from an input to a register needs hold
-       buffers after clock tree synthesis
-     - ``pb_fabric_if`` took about 12,500 hold buffers for 17,783 synthesized
-       cells. The constraints do not yet model the clock latency of the
-       launching side, and the hold repair of ``syn/hold_repair.tcl`` allows
-       60 % more buffers to make up for it
+       injection) cannot run on a netlist. ``make gatesim`` was not run again
+       on the current RTL
 
 Timing
 ------
@@ -56,23 +72,29 @@ Timing
 
    * - Issue
      - Reason
-   * - The full-size top misses 450 MHz at the slow corner with a worst slack
-       of -256.2 ps and a total negative slack of -159,515 ps (``make
-       synth``). The layout estimate misses by 10 ps
-     - 996 of the 1,000 worst endpoints end in the T3 row of a bank's tag
-       pipeline, on paths from the T3 allocation through the choice of a free
-       MSHR and the T2 decision, which meet the clock with +52.6 ps in the
-       bank synthesized alone. Before the issue register the top missed by
-       230.5 ps. Choosing the free MSHR a cycle ahead cleared this group in
-       the bank but failed on paths through the stall into the pick, so the
-       stall has to be taken a cycle ahead as well
-   * - One bank meets 450 MHz with +52.6 ps (``make synth-bank``), but the
-       margin is thin. A change off the worst path moved it to -79.5 ps
-     - Three groups of paths are still above 30 logic levels: the T3
-       allocation through the choice of a free MSHR and the T2 decision into
-       the T3 row, a queue head through the pick into the issue register, and
-       T1 into the T2 victim. Taking the tag pipeline's stall one cycle ahead
-       is the next step
+   * - The full-size top misses 450 MHz at the slow corner, every failing
+       endpoint on a path from the reset input. On commit ``e039c9b`` the
+       worst slack is -23.3 ps with a total negative slack of -53.6 ps on
+       seven endpoints, and on ``51fe030``, which takes the reset term of the
+       queue ready out of the fetch's same-line compare, -88.5 ps with
+       -7,171.7 ps (``make synth``). The layout estimate meets the clock with
+       +73 ps and +44 ps
+     - A bank's queue ready is the reset input ANDed with room, and it feeds
+       the request paths of the crossbar, the core ports and the SVBs, so the
+       reset reaches an SVB's block endings and read queue through 28 levels.
+       The worst path that does not start at the reset ends in a bank's T3
+       row with +32.9 ps (``e039c9b``). A registered reset term for the
+       readies cuts these paths but lets a queue be ready in the first cycle
+       of a reset, which the bank's reset assertion and the arbiter bench's
+       model refuse. It was tried and not kept
+   * - One bank meets 450 MHz with +218.5 ps (``make synth-bank``, commit
+       ``d64084a``), but its figure has moved by up to 300 ps between runs of
+       nearly the same RTL
+     - The worst group ends in the tag pipeline's event outputs from T2 (28
+       levels), and the layout estimate gives +24 ps on a path from the
+       reservation registers through the pick to the bank's event outputs.
+       Where one path misses by far, synthesis relaxes the whole clock, so a
+       change off the worst path moves every group
 
 Missed targets
 --------------
@@ -85,38 +107,39 @@ Each figure is the best measured in the design as it stands.
 
    * - Issue
      - Reason
-   * - Loaded latency: the 99th percentile of demand fetch hit latency is 23
-       cycles against at most 20 (``tc_loaded_latency``, seed 1, both
-       simulators). The issue register added one cycle to every bank access,
-       and the filter of recent fetch lines took some prefetches off the
-       banks
-     - The test prints where the slowest hits wait. Measured before the
-       issue register, the hits at or above the 99th percentile waited a mean
-       of 17.9 cycles in the bank fetch queue against 1 unloaded, mostly for
-       the data slot taken by the operation ahead (6.6), behind their own
-       queue's head (4.0), for urgent operations that answer a core (2.7) and
-       for demand data (2.0). With the waits of each arbitration change taken
-       out, the percentile is at best 21 with fetch ahead of data, 22 with two
-       fetch heads per queue, 23 with either of the other two changes and 19
-       with all four. No arbitration change has been built yet
-   * - Coverage and discards on the RISC-V traces: the SVBs serve 75.9 % of
-       opportunity misses (target at least 80 %) with discards at 46.2 % of
+   * - Coverage and discards on the RISC-V traces: the SVBs serve 73.7 % of
+       opportunity misses (target at least 80 %) with discards at 39.5 % of
        fetch misses (target under 30 %) (``tc_stream_coverage_riscv``, seed 1,
-       second simulator, 75.7 % and 46.1 % in Verilator)
+       second simulator, in the last ``.ci/run``)
      - These traces recur far less than the workloads of "Temporal
        Instruction Fetch Streaming" (section 4.2). 54 to 63 % of their misses
        repeat an earlier stream, against 94 %, and the median repeating
-       stream is two to three misses long. Of the discards, 55 % are blocks of
+       stream is two to three misses long. Of the discards, 54 % are blocks of
        lines that the L1-I had held, most for over 2,000 cycles, which no
-       filter can see because L1-I evictions are silent, and 31 % belong to
-       streams replaced while paused. The filter of recent fetch lines raised
-       coverage from 64.7 % and cut discards from 56.1 %. A first log read
-       sent as the pointer arrives gave 77.4 % and 45.4 % in the second
-       simulator, before the issue register, and was not kept
-   * - Discards on the call-graph traces meet the target by a small margin:
-       29.7 % of fetch misses in the second simulator and 29.4 % in Verilator,
-       against under 30 % (``tc_stream_coverage_callgraph``)
-     - A small change of timing can move the figure across the target
+       filter can see because L1-I evictions are silent, 32 % belong to
+       streams replaced while paused and 12 % to streams that ran past the
+       end of their sequence. The pause on skipped lines with a clear hit bit
+       (RV-6) cut discards from 46.2 % and cost about two points of coverage.
+       Replacing a paused or ended stream ahead of a streaming one and a new
+       stream's first log read ahead of older prefetch traffic were not built
+   * - Coverage on the call-graph traces meets its target by 2.2 to 2.9
+       points: 82.2 % in the second simulator and 82.9 % in Verilator
+       (``tc_stream_coverage_callgraph``)
+     - The pause on skipped lines cost about 2.5 points of coverage while it
+       cut discards to 27.4 % (26.8 % in Verilator)
+   * - Loaded latency: the 99th percentile of demand fetch hit latency is 20
+       cycles in the second simulator and 21 in Verilator, against at most
+       20 (``tc_loaded_latency``, seed 1), with data traffic through the whole
+       measured window
+     - The new arbitration (fetches ahead of young data requests, offers
+       that answer no core below demand, two heads per fetch queue, the slot
+       kept for a held fetch) took the figure from 26 to 20 in both
+       simulators on its own branch. The merged design offers a freed MSHR a
+       cycle later and holds an aged walker step for a low head, and the
+       Verilator figure moved to 21. The hits at or above the percentile wait
+       a mean of about 10 cycles in the bank fetch queue, most for the data
+       slot held by the operation ahead and for urgent operations that
+       answer a core
 
 Tests marked as known issues
 ----------------------------
@@ -132,25 +155,12 @@ target. A test stays marked until it has passed in both simulators.
    * - Test
      - Reason
    * - ``tc_loaded_latency``, ``tc_stream_coverage_riscv``
-     - The design misses the target, as given above.
-       ``tc_stream_coverage_riscv`` also reports, in the second simulator
-       only, a fetch of line 300e5e of core 2 that came back streamed
-       although the reference model finds no stream that could have
-       prefetched it. The report predates the filter of recent fetch lines
-       and has not been explained
+     - The design misses the target, as given above
    * - ``tc_stream_coverage``
      - It runs four cores on one trace in near lockstep, a stress test of
        shared pointers rather than one of the recurring-stream traces of the
-       target, and reaches 27.0 % coverage of opportunity misses. The newest
-       index pointer often points at the end of another core's log that is
-       not yet written
-   * - ``tc_claimed_entry_accounting``
-     - In Verilator, core 0's fetches of the first lines after the head of
-       its training pass (lines 102800, 102a00 and 102c00) are not streamed,
-       where the test expects every fetch of that pass after the first to be
-       streamed. It passed in the second simulator before the issue register
-       and the filter of recent fetch lines were merged, and has not been
-       looked into since
+       target. The newest index pointer often points at the end of another
+       core's log that is not yet written
 
 Proofs
 ------
@@ -161,26 +171,29 @@ Proofs
 
    * - Issue
      - Reason
-   * - ``pb_bank_arb_aging`` fails ``make formal``: the proof to depth 80
-       does not finish within the limit of 1,200 s since the issue register
-     - Depth 76 is reached in about 270 s, and depth 77 did not finish in
-       the next 17 minutes. The unbounded engine ran 30 minutes without
-       closing. Before the issue register the proof took 222 s. The aging
-       checker in the arbiter's unit testbench passes in both simulators
    * - The MSHR proof allocates into two of the eight entries, takes one
        request at a time and leaves out victim writebacks, Cbo and
        maintenance work. The owner proof decides one operation a cycle on one
        set with one way and one MSHR, without the tag pipeline's interlock
        and forwarding, Cbo operations or walker steps, and starts registers
-       without a reset at zero. The SVB, arbiter aging and victim proofs are
-       bounded, at 14, 80 and 16 cycles
+       without a reset at zero. The SVB and victim proofs are bounded, at 14
+       and 16 cycles. The arbiter aging proof is unbounded, but drives each
+       core's fetches to one line and its data requests to another, so it
+       does not cover a second fetch head or a fetch held by a data request
+       of its line, and it never retries the walker
      - The unbounded engine ran 10 minutes on eight MSHR entries and 15
-       minutes on the SVB and the arbiter without closing, and does not close
-       on the tag pipeline's rows
+       minutes on the SVB without closing, and does not close on the tag
+       pipeline's rows. ``tb_pb_bank_arb`` checks the second fetch head and
+       the held fetch against its model
    * - A failing owner or victim proof ends in ERROR without a trace
      - The witness conversion of SymbiYosys stops on these models after the
        engine reports the failing assertion and cycle. The runner counts the
        ERROR as a failure
+   * - Proof run times depend on the load of the machine, against a wall
+       clock limit of 1,200 s each
+     - On a machine at a load of about 47, ``pb_coh_owner`` ran past the
+       limit once and passed in 182 s alone. ``make formal`` now runs beside
+       ``make test`` in CI
 
 Coverage
 --------
@@ -191,15 +204,16 @@ Coverage
 
    * - Issue
      - Reason
-   * - Six cover points are known gaps and two cannot happen in this design
-       (``dv/coverage/exclusions.txt``)
-     - The gaps list the tests that tried them. A fetch or prefetch lane of a
-       bank fills only when four lines of that bank's answers to one core
-       wait in the crossbar, and a full bank index queue drops the update
-       itself, so the log writer's queue never fills. A reset of a stream in
-       its log check or while paused, and a dropped retire report, were hit
-       before the issue register and the filter of recent fetch lines
-       changed the timing of the tests, and no directed test reaches them yet
+   * - Three cover points are known gaps and two cannot happen in this
+       design (``dv/coverage/exclusions.txt``)
+     - The gaps list the tests that tried them. A prefetch lane of a bank
+       fills only when four lines of that bank's answers to one core wait in
+       the crossbar, a full bank index queue drops the update itself, so the
+       log writer's queue never fills, and a reset of a stream in its log
+       check was hit before the issue register and the filter of recent
+       fetch lines changed the timing of the tests. The fetch lane full, the
+       reset of a paused stream and a dropped retire report are hit again and
+       left the list
    * - ``rt_top_coherence_small``, the one test of the reduced top, adds its
        coverage only when it runs. Its run time on the instrumented reduced
        top has not been measured on its own
@@ -214,13 +228,21 @@ CI
 
    * - Issue
      - Reason
-   * - The last ``.ci/run`` took 75 minutes on an eight-core machine,
+   * - The last ``.ci/run`` took 54 minutes on an eight-core machine,
        against an aim of half an hour
-     - The test step took about 50 minutes. Most of its processor time goes
-       to the top-level tests in the second simulator, and the full top's
-       instrumented Verilator build took 797 s. The formal step waits
-       1,200 s for the aging proof to run out of time. Full-size synthesis
-       ran beside the first half of the run
+     - The test step used 20,863 s of processor time (Verilator builds
+       4,275 s, second simulator runs 7,559 s, Verilator runs 9,029 s), which
+       is 43 minutes of eight cores, and the full top's
+       runs take 97 % of the run time. A profile of a full-top Verilator run
+       puts 84 to 87 % in the design's own evaluation. Every top-level test
+       repeats the reset and the initialization walk, about 3,000 s of
+       processor time in all. The proofs, lint and elab now run beside the
+       test step, the longest runs start first, and each model's C++ is
+       compiled in fewer, larger files
+   * - Every limit of the runners is a wall clock limit (tests 600 s,
+       mutants 300 s, proofs 1,200 s), so a verdict can depend on the load
+       of the machine
+     - A run that passes its limit fails; it is never counted as a pass
 
 Mutants
 -------
@@ -263,22 +285,60 @@ Found by probes
        state that the design reads is exposed
    * - A registered MSHR offer holds until it is taken, so a prefetch offer
        that waits for lane room keeps a newly ready demand MSHR waiting
-       behind it
-     - The next offer is picked among the other entries only while one
-       waits to be taken. The prefetch and maintenance limits also count an
-       MSHR freed in a cycle as taken for one more cycle
-   * - ``tc_loaded_latency`` issues its data traffic for the first 10,815 of
-       its 25,000 measured cycles, so the later part of its window carries
-       fetch and streaming traffic alone
-     - Every slow bank hit falls in the part with data traffic. A load with
-       data traffic through the whole window would be heavier and is the
-       next change of the test
-   * - The loaded latency monitor and the stream probe of the top-level
-       testbench read bank and stream engine signals by their instance
-       names, and the bank's cover points bind to them in the same way
-     - Renaming those signals breaks the testbench. The loaded latency
-       monitor watches the registered issue stage, so its split of queue and
-       pipeline time is one cycle off since the issue register
+       behind it (RV-4)
+     - ``tc_demand_offer_first`` passes in both simulators, but it sees only
+       the pins and cannot show the wait. The next offer is picked among the
+       other entries only while one waits to be taken
+   * - An MSHR freed in a cycle is offered to the tag pipeline one cycle
+       later
+     - The two lowest free entries are registered a cycle ahead to take the
+       choice off the T2 path. Its effect on the loaded latency was not
+       measured on its own
+   * - An aged data head that waits only for the data slot can be passed by
+       the round robin of its tier, as an aged prefetch could before the
+       walker hold
+     - The arbiter's own data age assertion restarts its count when the head
+       is not ready, so it does not flag this. The hold that keeps an aged
+       walker step back for a low head does not cover data heads
+   * - A fetch waits for any queued data request of its own core to its
+       line, plus one cycle after that request leaves, and no assertion
+       bounds the wait if the core keeps queueing data to that line
+     - The data tier's age bound of 32 cycles serves each such request, so
+       the wait ends, but the bound is not checked
+   * - A stream paused on a line that the L1-I still holds stays paused until
+       it is replaced
+     - The core never looks that line up again, so nothing releases the
+       pause. This holds for the pause on skipped lines too
+   * - The stream reference model takes an SVB entry as free whenever a
+       stream issues, where *Interface* says that pending and claimed
+       entries are never taken and the stream waits
+     - ``tc_stream_wait_lookup`` therefore does not judge the model's
+       predicted blocks. The fix changes how every streaming test is judged
+   * - Where *Interface* is silent, the stream model takes a choice: the
+       filter counts every fetch, repeats included, when it is sent, and is
+       cleared at reset but not on a change of ``STREAM_EN`` or of the
+       shares; a demand fetch whose claimed entry was killed or dropped starts
+       a stream; a paused stream resumes when a fetch overtook its paused
+       block. The model accepts either grant of ReadShared
+     - These rules are not yet written in *Interface*
+   * - The top-level stream model marks a stream that ends on an unwritten
+       log line as not strict, so it does not yet hold the drain of the
+       entries the stream holds to account, and it takes a line out of the
+       recent fetch lines when the InvalidateI reaches the pins rather than
+       when it enters the ordered queue
+     - The unit bench's model checks the drain (``tc_stream_range_drain``).
+       The top model's slack covers the difference of the InvalidateI
+   * - The proof runner, when it is stopped, leaves the proofs it started
+       running
+     - It ends a proof's process group on that proof's time limit only
+   * - On a loaded machine, the longest top-level tests can pass the runner's
+       600 s limit in the second simulator
+     - ``tc_log_traffic`` and ``tc_stream_coverage_callgraph`` did at a load
+       of about 25 and passed with a longer limit
+   * - The loaded latency monitor, the stream probe and the aging proof's
+       harness read bank and stream engine signals by their instance names,
+       and the bank's cover points bind to them in the same way
+     - Renaming those signals breaks the testbench and the proof
 
 Open review findings
 --------------------
@@ -289,20 +349,11 @@ Open review findings
 
    * - Issue
      - Reason
-   * - A stream skips a logged line with a clear hit bit that another stream
-       already holds in the SVB, and does not pause there (RV-6 in *Design
-       review*), which bends the rule that a stream pauses at the first entry
-       whose hit bit is clear
-     - The fix, a pause on such an entry unless the line is among the recent
-       fetch lines, changes *Interface*, section Streams, and the reference
-       model, and has not been made
-   * - RV-4, RV-7, RV-8 and RV-9 of *Design review*: a waiting prefetch MSHR
-       offer holds back a ready demand MSHR, the filter keeps a line that an
-       InvalidateI removed from the L1-I, a stream can allocate a line that
-       the core fetched while the stream waited for an SVB entry, and the two
-       documents word the skip rule differently
-     - Each costs a covered miss or a discard, never data. None has been
-       fixed yet
+   * - RV-9 of *Design review*: *Interface* and *Microarchitecture* word the
+       skip rule differently
+     - ``tc_skip_rule`` passes in both simulators on the cases that
+       *Interface* settles. Repeated lookups of one line, claimed entries and
+       the reset of the filter are not settled there and are not tested
 
 Simulator workarounds
 ---------------------

@@ -704,7 +704,7 @@ under measured targets, and DR-14 by that test and ``tc_index_drop``.
        allocated once the entries are filled. The stream model takes an SVB
        entry as free whenever a stream issues, so the test does not judge
        the blocks it predicts
-     - Fails in both simulators, RV-8 stands. Known issue
+     - Passes in both simulators since the fix of RV-8
    * - ``tc_demand_offer_first``
      - top
      - RV-4. Core 0 streams four sequences in bursts of SVB hits, two of them

@@ -55,7 +55,7 @@ SystemVerilog for ASAP7 at 450 MHz with one clock and one synchronous active-low
 | Bank: arbiter with a registered issue stage, two demand tiers and two heads per fetch queue, tag pipeline with a registered stall, data pipeline, MSHRs, coherence engine, response lanes | Built, meets 450 MHz alone | Unit tests and the bank testbench pass |
 | Streaming: SVB, stream engine with its filter of recent fetch lines, and log writer of each core | Built and wired at the top | The unit testbenches of the SVB, stream engine and low channel arbiter pass; top-level streaming tests listed below |
 | Top level `pb_l2_top` | Built | Top-level testbench in `make test`, in both simulators |
-| Proofs at small sizes: lane and FIFO order, SVB block endings, arbiter aging, MSHR waiters and lines, single L1-D owner, victim under a tracker | Written | `make formal` passes but for the arbiter aging proof, which runs past its time limit since the issue register |
+| Proofs at small sizes: lane and FIFO order, SVB block endings, arbiter aging, MSHR waiters and lines, single L1-D owner, victim under a tracker | Written | `make formal` passes all seven, the arbiter aging proof unbounded by k-induction (36 s) |
 
 Temporal streaming runs end to end: a core's retired misses are logged into its share of the log
 ways, index updates set each line's pointer, a later demand miss starts a stream from the pointer,
@@ -73,7 +73,15 @@ on paths from the reset input.
 ## Measured results
 
 The latency and streaming figures come from the top-level tests at seed 1 in the second
-simulator, which print them as `FIGURE` lines, in the last `.ci/run`.
+simulator, which print them as `FIGURE` lines, in the last `.ci/run`. That run, on a clean clone
+of commit `cc7082a`, took 54 minutes and ended with 165 passed, 3 failed: lint, elab, formal (seven
+proofs) and mutants (84 of 84) passed, and 161 tests passed. `tc_loaded_latency` failed in Verilator
+at 21 cycles and is marked as a known issue again, `tc_flush_range_streaming` failed in Verilator on
+a stream assertion that refused a replacement in the cycle of a skip pause, which the design lets
+take over (the assertion is corrected in `1c1a110`, and the test then passed in both simulators),
+and coverage failed because these two runs left no coverage files (99.3 % of lines, 98.6 % of
+branches, 134 of 139 cover points, no point missed). `.ci/run` has not been repeated on the final
+commit.
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
@@ -81,20 +89,20 @@ simulator, which print them as `FIGURE` lines, in the last `.ci/run`.
 | SVB hits fetched back to back, cycles per line at the core pins | 2.00 | one line every two cycles | `make test` (`tc_svb_full_rate`) |
 | L2-hit fetch, request to first beat at the core pins, unloaded | 11 cycles | 14 cycles | `make test` (`tc_unloaded_latency`) |
 | L2-hit fetch, bank fetch queue to first beat on the bank's lane | 8 cycles | part of the 14-cycle budget above | `make test` (`tc_bank_hit_latency`) |
-| 99th-percentile demand fetch hit latency, four cores streaming with data traffic | 23 cycles (missed) | at most 20 cycles | `make test` (`tc_loaded_latency`) |
-| Opportunity misses served by the SVBs, call-graph traces | 82.8 % | at least 80 % | `make test` (`tc_stream_coverage_callgraph`) |
-| Discards, call-graph traces | 29.7 % of fetch misses (29.4 % in Verilator) | under 30 % | `make test` (`tc_stream_coverage_callgraph`) |
-| Opportunity misses served by the SVBs, RISC-V traces | 75.9 % (missed) | at least 80 % | `make test` (`tc_stream_coverage_riscv`) |
-| Discards, RISC-V traces | 46.2 % of fetch misses (missed) | under 30 % | `make test` (`tc_stream_coverage_riscv`) |
-| Log reads and writes against fetch traffic | 3.5 % (call graph), 10.7 % (RISC-V) | under 25 % | `make test` (`tc_stream_coverage_callgraph`, `tc_stream_coverage_riscv`) |
+| 99th-percentile demand fetch hit latency, four cores streaming with data traffic through the whole window | 20 cycles, 21 in Verilator (missed) | at most 20 cycles | `make test` (`tc_loaded_latency`) |
+| Opportunity misses served by the SVBs, call-graph traces | 82.2 % (82.9 % in Verilator) | at least 80 % | `make test` (`tc_stream_coverage_callgraph`) |
+| Discards, call-graph traces | 27.4 % of fetch misses (26.8 % in Verilator) | under 30 % | `make test` (`tc_stream_coverage_callgraph`) |
+| Opportunity misses served by the SVBs, RISC-V traces | 73.7 % (missed) | at least 80 % | `make test` (`tc_stream_coverage_riscv`) |
+| Discards, RISC-V traces | 39.5 % of fetch misses (missed) | under 30 % | `make test` (`tc_stream_coverage_riscv`) |
+| Log reads and writes against fetch traffic | 3.5 % (call graph), 11.1 % (RISC-V) | under 25 % | `make test` (`tc_stream_coverage_callgraph`, `tc_stream_coverage_riscv`) |
 | One full-size bank, worst setup slack at the slow corner, 450 MHz | +218.5 ps, no negative slack (the layout estimate gives +24 ps), commit `d64084a` | 0 ps or more | `make synth-bank` |
 | Full-size top, worst setup slack at the slow corner, 450 MHz | -88.5 ps, total -7,171.7 ps, every failing path from the reset input, commit `51fe030` (-23.3 ps on `e039c9b`); missed, the layout estimate gives +44 ps | 0 ps or more | `make synth` |
 | Two-bank build, routed, setup and hold slack at both corners | not routed: after clock tree synthesis setup -509.9 ps (total -1,413,580 ps), hold +7.3 ps, worst of both corners; global routing stopped with 23,999 tracks overflowing | 0 ps or more, all nets routed, no DRC | `make pnr` |
 | One unit (`pb_fabric_if`) of the two-bank build, routed with the generated floorplan | setup +56.7 / +267.7 ps, hold +47.1 / +31.6 ps (slow / fast), no negative slack, all nets routed, 0 DRC | as above | `make pnr PNR_UNIT=pb_fabric_if` |
 | Netlists equal to the RTL | `pb_fabric_if` synthesized and routed: equal. Two-bank synthesized, in pieces: bank 0 equal (2,210 s); bank 1 and the top around the banks undecided within 3,600 s (fail); routed not run | equal | `make equiv` |
 | Gate-level netlist leaves reset with every control output known | `tc_reset_alone` passes; other tests not completed | every listed test | `make gatesim` |
-| Line and branch coverage of the RTL, every model, the full top included | 99.3 % of lines, 98.4 % of branches | 90 % | `make coverage` |
-| Cover points of the test plan | 123 of 131 hit, the other 8 listed with their reasons | every point | `make coverage` |
+| Line and branch coverage of the RTL, every model, the full top included | 99.3 % of lines, 98.6 % of branches | 90 % | `make coverage` |
+| Cover points of the test plan | 134 of 139 hit, the other 5 listed with their reasons | every point | `make coverage` |
 | Mutants killed | 83 of 84 killed, M11 proved equivalent, none waived | every row, at most two waived | `make mutants` |
 
 The traces come from two sources kept in `dv/cases`: a call-graph generator with hammocks, traps
