@@ -110,7 +110,8 @@ Each figure is the best measured in the design as it stands.
    * - Coverage and discards on the RISC-V traces: the SVBs serve 73.7 % of
        opportunity misses (target at least 80 %) with discards at 39.5 % of
        fetch misses (target under 30 %) (``tc_stream_coverage_riscv``, seed 1,
-       second simulator, in the last ``.ci/run``)
+       second simulator, in the last ``.ci/run``; 73.7 % and 39.8 % in
+       Verilator on commit ``1c1a110``)
      - These traces recur far less than the workloads of "Temporal
        Instruction Fetch Streaming" (section 4.2). 54 to 63 % of their misses
        repeat an earlier stream, against 94 %, and the median repeating
