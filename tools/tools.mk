@@ -9,10 +9,10 @@ POPPY_SIM := poppy sim --cache {build} --build-threads 2 --timescale 1ns/1ps -f 
   --top {top} --seed {seed} --two-state=random:{seed} --two-state-module={dut} \
   +pb_ram_seed={seed} +pb_test={name}
 POPPY_FAIL := --fail-pattern '^(ERROR|FATAL):'
-TEST_SIMULATORS := --simulator 'poppy=$(POPPY_SIM)' $(POPPY_FAIL)
+TEST_SIMULATORS := --simulator 'second=$(POPPY_SIM)' $(POPPY_FAIL)
 
 # Mutants run in the simulator that builds them in seconds
-MUTANT_SIMULATORS := --simulator 'poppy=$(POPPY_SIM)' $(POPPY_FAIL)
+MUTANT_SIMULATORS := --simulator 'second=$(POPPY_SIM)' $(POPPY_FAIL)
 
 # Synthesis lint for make elab
 # The macro models are read as trusted sources and the macros kept as black boxes, as synthesis sees them.
