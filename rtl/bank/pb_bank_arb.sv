@@ -181,6 +181,11 @@ module pb_bank_arb
     return room;
   endfunction
 
+  // Room for an op's reserved beats in its lane
+  function automatic logic has_room(pb_core_t core, pb_lane_e lane, int beats);
+    return int'(lane_room(core, lane)) >= beats;
+  endfunction
+
   // Build an op from a core request
   function automatic pb_bk_op_t req_op(pb_bank_req_t req, pb_bk_src_e kind, pb_core_t core,
                                        logic hurry);
@@ -449,9 +454,8 @@ module pb_bank_arb
       for (int entry = 0; entry < FETCH_QUEUE_DEPTH; entry++) begin
         pb_bk_op_e op;
         op = pb_bk_op_e'({1'b0, queue_entries[queue][entry].op});
-        entry_room_ok[queue][entry] = int'(lane_room(pb_core_t'(queue % NUM_CORES),
-                                                     pb_bk_resp_lane(op))) >=
-            int'(pb_bk_resp_beats(op));
+        entry_room_ok[queue][entry] = has_room(pb_core_t'(queue % NUM_CORES),
+                                               pb_bk_resp_lane(op), int'(pb_bk_resp_beats(op)));
         entry_slot[queue][entry] = pb_bk_needs_slot(op);
       end
       head_room_ok[queue] = |(queue_offer[queue] & entry_room_ok[queue]);
@@ -460,8 +464,8 @@ module pb_bank_arb
     for (int entry = 0; entry < INDEX_QUEUE_DEPTH; entry++) begin
       pb_bk_op_e op;
       op = pb_bk_op_e'({1'b0, index_entries[entry].op});
-      index_room_ok[entry] = int'(lane_room(index_entries[entry].core, pb_bk_resp_lane(op))) >=
-          int'(pb_bk_resp_beats(op));
+      index_room_ok[entry] = has_room(index_entries[entry].core, pb_bk_resp_lane(op),
+                                      int'(pb_bk_resp_beats(op)));
       index_slot[entry] = pb_bk_needs_slot(op);
     end
   end
@@ -484,8 +488,8 @@ module pb_bank_arb
     room_ok[SRC_INDEX_Q] = |(index_offer & index_room_ok);
     slot[SRC_INDEX_Q] = |(index_offer & index_slot);
     for (int source = SRC_WALK_Q; source < SOURCES; source++) begin
-      room_ok[source] = int'(lane_room(cand_op[source].core, cand_op[source].lane)) >=
-          int'(cand_op[source].resv_beats);
+      room_ok[source] = has_room(cand_op[source].core, cand_op[source].lane,
+                                 int'(cand_op[source].resv_beats));
       slot[source] = cand_op[source].data_slot;
     end
     for (int source = 0; source < SOURCES; source++) begin
@@ -864,11 +868,11 @@ module pb_bank_arb
 
   always_comb begin
     for (int queue = 0; queue < CORE_QUEUES; queue++) begin
-      head_room_ref[queue] = int'(lane_room(cand_op[queue].core, cand_op[queue].lane)) >=
-          int'(cand_op[queue].resv_beats);
+      head_room_ref[queue] = has_room(cand_op[queue].core, cand_op[queue].lane,
+                                      int'(cand_op[queue].resv_beats));
     end
-    index_ready_ref = (int'(lane_room(cand_op[SRC_INDEX_Q].core, cand_op[SRC_INDEX_Q].lane)) >=
-                       int'(cand_op[SRC_INDEX_Q].resv_beats)) &&
+    index_ready_ref = has_room(cand_op[SRC_INDEX_Q].core, cand_op[SRC_INDEX_Q].lane,
+                               int'(cand_op[SRC_INDEX_Q].resv_beats)) &&
         !(cand_op[SRC_INDEX_Q].data_slot && slot_busy);
   end
 
