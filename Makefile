@@ -28,6 +28,7 @@ TEST_TIMEOUT ?= 600
 BUILD_TIMEOUT ?= 1800
 TESTS ?=
 TEST_LISTS ?=
+TEST_OPTIONS ?=
 
 # Formal proofs at a time, and the limit of one proof in seconds
 FORMAL_JOBS ?= 2
@@ -52,12 +53,13 @@ OPEN_TOOLS := $(VERILATOR) $(VERILATOR_COVERAGE) $(SLANG) $(VERIBLE_FORMAT) $(PY
 
 include tools/tools.mk
 
-.PHONY: help ci lint test coverage elab mutants model synth synth-bank synth-small pnr equiv gatesim check-tools format clean formal
+.PHONY: help ci lint test regress coverage elab mutants model synth synth-bank synth-small pnr equiv gatesim check-tools format clean formal
 
 help:
 	@echo "make ci           lint, test, coverage, elab and formal, as CI runs them"
 	@echo "make lint         Verilator and slang on the full and small builds"
-	@echo "make test         every test in dv/**/tests.txt in both simulators (JOBS=$(JOBS), TESTS=name ...)"
+	@echo "make test         every test in dv/**/tests.txt, each line marked regress in Verilator alone (JOBS=$(JOBS), TESTS=name ...)"
+	@echo "make regress      every test in dv/**/tests.txt in both simulators, before a release"
 	@echo "make coverage     line, branch and cover point coverage of the RTL against the $(COVERAGE_GOAL) % goal"
 	@echo "make elab         synthesis lint of every top in $(ELAB_TOPS)"
 	@echo "make formal       every proof in dv/formal/*.sby (FORMAL_JOBS=$(FORMAL_JOBS))"
@@ -122,7 +124,11 @@ test:
 	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --build-timeout $(BUILD_TIMEOUT) --build-dir $(BUILD_DIR)/test \
 	  --verilator $(VERILATOR) --verilator-jobs $(VERILATOR_JOBS) --builds $(VERILATOR_BUILDS) \
 	  --save-times $(BUILD_DIR)/test/times.txt \
-	  $(TEST_SIMULATORS) $(addprefix --list ,$(TEST_LISTS)) $(TESTS)
+	  $(TEST_SIMULATORS) $(TEST_OPTIONS) $(addprefix --list ,$(TEST_LISTS)) $(TESTS)
+
+# Run every listed test in both simulators, the lines that make test runs in Verilator alone too
+regress:
+	@$(MAKE) test TEST_OPTIONS=--regress
 
 # Run the tests of the instrumented models, then merge and judge their coverage
 coverage:

@@ -19,6 +19,10 @@ import time
 
 DEFAULT_LISTS = "dv/**/tests.txt"
 KNOWN_ISSUE = "known-issue"
+# A line marked so runs in Verilator alone unless the runner gets --regress, which runs every
+# test in every simulator
+REGRESS_ONLY = "regress"
+FLAGS = (KNOWN_ISSUE, REGRESS_ONLY)
 FAIL_PATTERNS = [r"^\s*FAIL\b", r"%Error", r"%Fatal", r"Assertion failed"]
 
 # Result line of one run, which the mutant runner reads as well
@@ -71,6 +75,7 @@ class Test:
     seed: int
     known_issue: bool
     origin: str
+    regress_only: bool = False
 
 
 @dataclasses.dataclass
@@ -129,6 +134,8 @@ def parse_arguments():
                         help="with --coverage, take the coverage file of a passing run in DIR "
                              "(the folder of make test) that is newer than its model, and run "
                              "only the other tests")
+    parser.add_argument("--regress", action="store_true",
+                        help=f"run the lines marked {REGRESS_ONLY} in every simulator too")
     parser.add_argument("--times", default=TIMES_FILE, metavar="FILE",
                         help="CPU seconds of earlier runs and builds, which start longest first "
                              f"(default: {TIMES_FILE})")
@@ -152,7 +159,9 @@ def read_lists(paths):
                     continue
 
                 # Check the fields of one line
-                if len(words) not in (4, 5) or (len(words) == 5 and words[4] != KNOWN_ISSUE):
+                flags = words[4:]
+                if len(words) < 4 or any(flag not in FLAGS for flag in flags) or \
+                        len(set(flags)) != len(flags):
                     errors.append((origin, f"cannot parse '{line.strip()}'"))
                     continue
                 try:
@@ -160,7 +169,8 @@ def read_lists(paths):
                 except ValueError:
                     errors.append((origin, f"seed '{words[3]}' is not a number"))
                     continue
-                tests.append(Test(words[0], words[1], words[2], seed, len(words) == 5, origin))
+                tests.append(Test(words[0], words[1], words[2], seed, KNOWN_ISSUE in flags, origin,
+                                  REGRESS_ONLY in flags))
 
     # Name each test once, because its folder and its verdict go by its name
     first = {}
@@ -639,14 +649,24 @@ def main():
         raise KeyboardInterrupt
 
     signal.signal(signal.SIGTERM, terminate)
+    # Give each test its simulators. A line marked regress runs in Verilator alone, unless the
+    # run is a regression, Verilator is left out, or the test is named on the command line.
+    def simulators_of(test):
+        if test.regress_only and not arguments.regress and not arguments.tests and \
+                any(template is None for _, template in simulators):
+            return [(label, template) for label, template in simulators if template is None]
+        return simulators
+
+    runs = {test.name: simulators_of(test) for test in tests}
+    one = sum(1 for test in tests if len(runs[test.name]) < len(simulators))
     print(f"running {len(tests)} tests in {len(simulators)} simulators, "
-          f"{arguments.jobs} at a time", flush=True)
+          f"{one} of them in Verilator alone, {arguments.jobs} at a time", flush=True)
     results = {test.name: [] for test in tests}
     build_cpu = 0.0
     run_cpu = {}
     measured = {}
     done = 0
-    total = len(tests) * len(simulators)
+    total = sum(len(runs[test.name]) for test in tests)
     pool = concurrent.futures.ThreadPoolExecutor(max_workers=max(1, arguments.jobs))
     builder = concurrent.futures.ThreadPoolExecutor(max_workers=max(1, arguments.builds))
     # Queue the runs that may start, longest first, so that the last runs to end are short ones.
@@ -675,7 +695,7 @@ def main():
         # run holds a slot while it waits.
         builds = {}
         for test in order:
-            for label, template in simulators:
+            for label, template in runs[test.name]:
                 if template is not None:
                     queue(test, label, template)
         start_runs()

@@ -199,7 +199,7 @@ class Runner:
         words = self.tests.get(test)
         if words is None:
             return f"test {test} is not listed in a tests.txt under dv/"
-        if len(words) == 5:
+        if "known-issue" in words[4:]:
             return f"test {test} is a known issue, so it cannot judge a mutant"
         return None
 
