@@ -5,12 +5,19 @@ class pb_tb_log;
   static int errors = 0;
   static longint cycle = 0;
   static int max_errors_shown = 40;
+  static int max_errors = 200;
   static bit verbose = 0;
 
   static function void error(string text);
     errors++;
     if (errors <= max_errors_shown) $display("ERROR %0d @%0d: %s", errors, cycle, text);
     if (errors == max_errors_shown) $display("further errors are counted but not shown");
+
+    // Stop a run that has failed many times over, which a planted fault otherwise keeps going
+    if (errors == max_errors) begin
+      $display("FAIL: stopped after %0d errors, the first is shown above", errors);
+      $fatal(1, "stopped after %0d errors", errors);
+    end
   endfunction
 
   static function void info(string text);

@@ -9,6 +9,7 @@ package pb_stream_tb_pkg;
 
   localparam int LINES_PER_LOG_WAY = NUM_BANKS * SETS_PER_BANK;
   localparam int MAX_REPORTS = 40;
+  localparam int MAX_ERRORS = 200;
   localparam int END_WINDOW = 8;
   localparam int ENABLE_SLACK = 3;
   localparam int READ_SLACK = 2;
@@ -34,6 +35,12 @@ package pb_stream_tb_pkg;
       errors++;
       if (errors <= MAX_REPORTS) begin
         $display("ERROR %0t cycle %0d: %s", $time, cycle, message);
+      end
+
+      // Stop a run that has failed many times over, which a planted fault otherwise keeps going
+      if (errors == MAX_ERRORS) begin
+        $display("FAIL: stopped after %0d errors, the first is shown above", errors);
+        $fatal(1, "stopped after %0d errors", errors);
       end
     endfunction
 
