@@ -4,10 +4,11 @@ TEAM_TOOLS := gatesyn laypnr poppy eqcheck
 
 # Second simulator for make test
 # Every design module of the bench starts from a random two-state value drawn from the seed.
-# Its own messages end a run too, because the runner only knows the generic ones.
+# Its own messages end a run too, because the runner only knows the generic ones. The 200th
+# error ends the run, since a failed assertion is reported every cycle and the run goes on.
 POPPY_SIM := poppy sim --cache {build} --build-threads 2 --timescale 1ns/1ps -f {filelist} \
   --top {top} --seed {seed} --two-state=random:{seed} --two-state-module={dut} \
-  +pb_ram_seed={seed} +pb_test={name}
+  --stop-after-errors 200 +pb_ram_seed={seed} +pb_test={name}
 POPPY_FAIL := --fail-pattern '^(ERROR|FATAL):'
 TEST_SIMULATORS := --simulator 'second=$(POPPY_SIM)' $(POPPY_FAIL)
 
