@@ -23,7 +23,7 @@ BUILD_DIR := build
 JOBS ?= 4
 VERILATOR_JOBS ?= 2
 VERILATOR_BUILDS ?= 2
-TEST_TIMEOUT ?= 600
+TEST_TIMEOUT ?= 1200
 # A Verilator build has its own limit, since the instrumented full top takes longest
 BUILD_TIMEOUT ?= 1800
 TESTS ?=

@@ -55,6 +55,11 @@ OPTIMIZE_RUNTIME = "-O2"
 CCACHE = "ccache"
 CCACHE_MAKEFILE = os.path.abspath("dv/runtime_cache.mk")
 
+# A run's limit counts the processor time of each simulator process, so that a run that passes
+# on an idle machine passes on a loaded one with fewer cores. The wall clock stops a run that
+# waits on something else at this many times the limit.
+WALL_FACTOR = 4
+
 # Niceness of the simulation runs. The Verilator builds keep the CPU they need while runs
 # fill the rest, because the full top's build and then its runs set the length of the
 # regression.
@@ -111,7 +116,9 @@ def parse_arguments():
                         help=f"test list to read (default: {DEFAULT_LISTS})")
     parser.add_argument("--jobs", type=int, default=4, help="runs in parallel")
     parser.add_argument("--timeout", type=float, default=600.0,
-                        help="wall-clock limit in seconds for one test in one simulator")
+                        help="limit of processor seconds for one test in one simulator, which "
+                             f"also ends a run after {WALL_FACTOR} times as many seconds of wall "
+                             "clock")
     parser.add_argument("--build-timeout", type=float, default=1200.0,
                         help="wall-clock limit in seconds for one Verilator model build")
     parser.add_argument("--build-dir", default="build/test")
@@ -326,7 +333,7 @@ class Runner:
         self.cpu = threading.local()
         self.stopping = False
 
-    def call(self, command, log_path, deadline, limit=None, nice=False):
+    def call(self, command, log_path, deadline, limit=None, nice=False, cpu_limit=None):
         # Run one command in its own process group so a time-out can end all of it. The group
         # stays in the runner's session, because a kernel that groups the scheduling of each
         # session would give every build and run an equal share of the CPU whatever its jobs
@@ -337,6 +344,10 @@ class Runner:
             return "timeout"
         if nice and shutil.which(command[0]) and shutil.which("nice"):
             command = ["nice", "-n", str(RUN_NICENESS)] + command
+
+        # Limit the processor time of every process of the run through the shell
+        if cpu_limit is not None:
+            command = ["sh", "-c", f'ulimit -t {int(cpu_limit)} && exec "$@"', "run"] + command
         with open(log_path, "w", encoding="utf-8") as log:
             log.write("$ " + shlex.join(command) + "\n")
             log.flush()
@@ -355,7 +366,11 @@ class Runner:
                     return f"cannot execute {command[0]}"
                 self.processes.add(process)
             try:
-                return self.wait(process, remaining)
+                status = self.wait(process, remaining)
+                if cpu_limit is not None and status in (-signal.SIGXCPU, -signal.SIGKILL):
+                    log.write(f"\nstopped after {cpu_limit:.0f} s of processor time\n")
+                    return "processor timeout"
+                return status
             except subprocess.TimeoutExpired:
                 os.killpg(process.pid, signal.SIGKILL)
                 self.wait(process, None)
@@ -398,6 +413,9 @@ class Runner:
         limit = self.arguments.timeout if limit is None else limit
         if status == "timeout":
             return f"{what} timed out after {limit:.0f} s, see {log_path}"
+        if status == "processor timeout":
+            return f"{what} took more than {self.arguments.timeout:.0f} s of processor time, " \
+                   f"see {log_path}"
         if isinstance(status, str):
             return status
         if status != 0:
@@ -469,7 +487,10 @@ class Runner:
         if os.path.exists(data):
             os.remove(data)
         run.append(f"+verilator+coverage+file+{data}")
-        failure = self.result(self.call(run, run_log, deadline, nice=True), run_log, "simulation")
+        wall = WALL_FACTOR * self.arguments.timeout
+        status = self.call(run, run_log, deadline, limit=wall, nice=True,
+                           cpu_limit=self.arguments.timeout)
+        failure = self.result(status, run_log, "simulation", wall)
         return failure or self.check(run_log, test)
 
     def run_template(self, test, directory, template, label, deadline):
@@ -489,8 +510,10 @@ class Runner:
                 return f"no design module found in {test.top} of {test.filelist}"
             command += [word.format(dut=module, **fields) for module in modules]
         log_path = os.path.join(directory, f"{label}.log")
-        failure = self.result(self.call(command, log_path, deadline, nice=True), log_path,
-                              "simulation")
+        wall = WALL_FACTOR * self.arguments.timeout
+        status = self.call(command, log_path, deadline, limit=wall, nice=True,
+                           cpu_limit=self.arguments.timeout)
+        failure = self.result(status, log_path, "simulation", wall)
         return failure or self.check(log_path, test)
 
     def check(self, log_path, test):
@@ -500,7 +523,7 @@ class Runner:
     def run(self, test, label, template, build_failure=None):
         start = time.monotonic()
         self.take_cpu()
-        deadline = start + self.arguments.timeout
+        deadline = start + WALL_FACTOR * self.arguments.timeout
         directory = os.path.join(self.arguments.coverage or self.arguments.build_dir, test.name)
         try:
             os.makedirs(directory, exist_ok=True)

@@ -61,7 +61,8 @@ def parse_arguments():
     parser.add_argument("--build-threads", type=int, default=2,
                         help="Verilator build threads per mutant")
     parser.add_argument("--timeout", type=float, default=300.0,
-                        help="wall-clock limit in seconds for one mutant's build and run")
+                        help="limit of processor seconds for one mutant's run, which the test "
+                             "runner enforces, and of wall-clock seconds for a proof")
     parser.add_argument("--build-dir", default="build/mutants")
     parser.add_argument("--verilator", default="verilator", help="Verilator command")
     parser.add_argument("--optimize", action="store_true",
@@ -298,7 +299,8 @@ class Runner:
                 command += ["--simulator", entry]
             for pattern in self.arguments.fail_pattern:
                 command += ["--fail-pattern", pattern]
-        _, output = self.call(command, work, 2 * self.arguments.timeout + 60)
+        _, output = self.call(command, work,
+                              (run_tests.WALL_FACTOR + 1) * self.arguments.timeout + 60)
         with open(os.path.join(work, "run.log"), "w", encoding="utf-8") as log:
             log.write(output)
         verdict, detail = judge(output, test)
