@@ -25,23 +25,40 @@ and every such test is listed in *Known issues*. A test that fails when it is
 first written stays in its list with that mark.
 
 ``make test`` runs ``dv/run_tests.py`` on every list. The runner builds each
-top and file list once per simulator and runs every test on it in both
-simulators, Verilator 5.052 and the second simulator given in the tools
-folder, with assertions on. It passes ``+pb_test=<name>`` and
-``+pb_ram_seed=<seed>`` to both, so one testbench top serves all the tests of
-the bank and all those of the top level. The seed drives the stimulus and
-the start contents of the RAM models, and in Verilator every variable starts
-from a random value drawn from it, so no test relies on initial values. A test
-passes in a simulator when the simulator exits with 0 and the log holds its
-``PASS`` line and no failure line. A test that runs past 600 seconds fails.
-Set ``TESTS`` to run some tests only and ``JOBS`` to change how many run at
-once.
+top and file list once per simulator and runs each test on it with assertions
+on, in Verilator 5.052 and in the second simulator given in the tools folder.
+Every unit test runs in both simulators. Of the top-level tests, those that
+measure a target, reset the block or run the random mix run in both, and the
+others, marked ``regress`` in ``dv/top/tests.txt``, run in Verilator alone,
+whose instrumented model also gives their coverage. ``make regress`` runs
+every listed test in both simulators, and a release passes it. The runner
+passes ``+pb_test=<name>`` and ``+pb_ram_seed=<seed>`` to both simulators, so
+one testbench top serves all the tests of the bank and all those of the top
+level. The seed drives the stimulus and the start contents of the RAM models,
+and in Verilator every variable starts from a random value drawn from it, so
+no test relies on initial values. A test passes in a simulator when the
+simulator exits with 0 and the log holds its ``PASS`` line and no failure
+line. A test that runs past 600 seconds fails, and a run of the bank or stream
+testbench, or of the second simulator, ends at its 200th error. Set ``TESTS``
+to run some tests only, each in both simulators, and ``JOBS`` to change how
+many run at once.
+
+The top-level tests run on the full top or on the two-bank build of the same
+RTL (``dv/top/tb_pb_l2_small.f``), as their lines say. A test runs on the
+two-bank build when it measures no target and passes there unchanged, because
+its lines, sets and log shares do not depend on the full geometry. There the
+same traffic meets two banks instead of eight, which is a heavier load on each
+bank, and each Verilator cycle costs about a quarter of the full top's. The
+target tests, the tests whose lines are laid out for eight banks of 512 sets
+(the conflict-set and log share tests of streaming, the error counters, the
+exact MSHR count) and one test each of the random mix and of reset stay on the
+full top.
 
 Status
 ------
 
 The table gives the state of each test list. "Passes" means every test of the
-list passed at its listed seed in both simulators.
+list passed at its listed seed in the simulators that ``make test`` runs it in.
 
 .. list-table::
    :header-rows: 1

@@ -117,8 +117,8 @@ print this beside their figures.
 
 ## Running the tests
 
-CI runs the lint, simulation, elaboration and mutant checks with one command from the top of the
-repository:
+CI runs the lint, simulation, coverage, elaboration, proof and mutant checks with one command from
+the top of the repository:
 
 ```
 bash .ci/run
@@ -127,24 +127,36 @@ bash .ci/run
 It installs the Debian packages it lacks, updating the package lists only then, checks every tool
 with `make check-tools`, and starts `make formal`, and `make lint` followed by `make elab`, in the
 background. It then runs `make test`, `make coverage` and `make mutants` in turn, prints the logs of
-the background targets, and ends with one line that counts the tests plus lint, coverage, elab,
-formal and mutants as one check each. It sizes the parallel runs to the machine, with `JOBS`,
-`VERILATOR_JOBS` and `FORMAL_JOBS` set to the number of cores. `make ci` runs lint, test, coverage, elab and formal without the
-install step. You can also run each target alone. `make test` runs every test listed
-in `dv/**/tests.txt`, the top-level tests included, in both simulators. Set `TESTS` to run only
-some of them and `JOBS` to change how many run at once (the default is 4):
+the background targets, prints its wall time and processor time, and ends with one line that counts
+the tests plus lint, coverage, elab, formal and mutants as one check each. It sizes the parallel
+runs to the machine, with `JOBS`, `VERILATOR_JOBS` and `FORMAL_JOBS` set to the number of cores.
+`make ci` runs lint, test, coverage, elab and formal without the install step. You can also run
+each target alone.
+
+`make test` runs every test listed in `dv/**/tests.txt`. Every unit test, and the top-level tests
+that measure the targets, reset the block or run the random mix, run in both simulators. The other
+top-level tests are marked `regress` in `dv/top/tests.txt` and run in Verilator alone, whose
+instrumented model also gives their coverage. `make regress` runs every listed test in both
+simulators, and a release passes it. Set `TESTS` to run only some tests (a test named this way runs
+in both simulators) and `JOBS` to change how many run at once (the default is 4):
 
 ```
 make test TESTS="tb_pb_fifo tb_pb_lru" JOBS=2
 ```
 
 Each line of a `tests.txt` gives the test name, the top module, the file list relative to the
-top of the repository and the seed. A test that ends the line with `known-issue` is run and
-reported, but it is not counted and does not fail the target. A test passes when the simulator
-exits with 0 and its log holds the line `PASS <test name>` (or `PASS <top module>`) and no line
-that starts with `FAIL`, holds `%Error`, `%Fatal` or `Assertion failed`, or is an error line of
-the second simulator. A test that runs past 600 seconds in one simulator fails (`TEST_TIMEOUT`; CI sets 2400
-seconds, because its longest runs start at low priority while the full top is built).
+top of the repository and the seed, and may end with the marks `known-issue` and `regress`. A
+`known-issue` test is run and reported, but it is not counted and does not fail the target. A test
+passes when the simulator exits with 0 and its log holds the line `PASS <test name>` (or
+`PASS <top module>`) and no line that starts with `FAIL`, holds `%Error`, `%Fatal` or
+`Assertion failed`, or is an error line of the second simulator. A test that runs past 600 seconds
+in one simulator fails (`TEST_TIMEOUT`; CI sets 2400 seconds, because on two cores the second
+simulator's runs start at low priority beside the Verilator builds).
+
+The top-level tests that measure no target and do not depend on the full geometry run on the
+two-bank build (`dv/top/tb_pb_l2_small.f`), whose Verilator model evaluates a quarter of the banks
+each cycle. The tests whose lines, sets or log shares are laid out for the full size, the target
+tests and a few of the random and reset tests run on the full top.
 
 Verilator builds one model for each top module and file list, and every test of that pair runs
 the same binary. The runs start in order of their processor time in `dv/test_times.txt`, longest
@@ -152,12 +164,12 @@ first, and the model whose build and longest run take longest is built first. A 
 figure takes the mean of its testbench's runs. Every `make test` writes the new figures to
 `build/test/times.txt`, which you can copy over `dv/test_times.txt` after a full run. Verilator
 writes the C++ in files of up to 120,000 statements, because every file of the full top costs
-several seconds of compiler time of its own. A build has its own limit of 1800 seconds (`BUILD_TIMEOUT`). `VERILATOR_JOBS` sets the
-compile jobs of one build (the default is 2) and `VERILATOR_BUILDS` how many builds run at once
-(the default is 2). Every build and run stays in the runner's session, and the simulation runs
-have a lower priority than the builds. The Verilator runs of a newly built model start ahead of
-the second simulator's queued runs. Only Verilator's runtime library goes through the compiler
-cache.
+several seconds of compiler time of its own. A build has its own limit of 1800 seconds
+(`BUILD_TIMEOUT`, 3600 in CI). `VERILATOR_JOBS` sets the compile jobs of one build (the default
+is 2) and `VERILATOR_BUILDS` how many builds run at once (the default is 2). Every build and run
+stays in the runner's session, and the simulation runs have a lower priority than the builds. The
+Verilator runs of a newly built model start ahead of the second simulator's queued runs. Only
+Verilator's runtime library goes through the compiler cache.
 
 Both simulators get the plusargs `+pb_ram_seed=<seed>` and `+pb_test=<test name>`, so one
 testbench top can serve several tests. Both start the design from a random state drawn from the
