@@ -38,8 +38,9 @@ level. The seed drives the stimulus and the start contents of the RAM models,
 and in Verilator every variable starts from a random value drawn from it, so
 no test relies on initial values. A test passes in a simulator when the
 simulator exits with 0 and the log holds its ``PASS`` line and no failure
-line. A test that runs past 600 seconds fails, and a run of the bank or stream
-testbench, or of the second simulator, ends at its 200th error. Set ``TESTS``
+line. A test that takes more than 1200 s of processor time, or four times that on
+the clock, fails. A run of the bank or stream testbench, or of the second
+simulator, ends at its 200th error. Set ``TESTS``
 to run some tests only, each in both simulators, and ``JOBS`` to change how
 many run at once.
 

@@ -149,9 +149,10 @@ top of the repository and the seed, and may end with the marks `known-issue` and
 `known-issue` test is run and reported, but it is not counted and does not fail the target. A test
 passes when the simulator exits with 0 and its log holds the line `PASS <test name>` (or
 `PASS <top module>`) and no line that starts with `FAIL`, holds `%Error`, `%Fatal` or
-`Assertion failed`, or is an error line of the second simulator. A test that runs past 600 seconds
-in one simulator fails (`TEST_TIMEOUT`; CI sets 2400 seconds, because on two cores the second
-simulator's runs start at low priority beside the Verilator builds).
+`Assertion failed`, or is an error line of the second simulator. A test that takes more than 1200 s of
+processor time in one simulator fails (`TEST_TIMEOUT`), and so does one that runs four times that
+long on the clock. The limit counts processor time because on two cores the runs start at low
+priority beside the Verilator builds and get little of the CPU until those end.
 
 The top-level tests that measure no target and do not depend on the full geometry run on the
 two-bank build (`dv/top/tb_pb_l2_small.f`), whose Verilator model evaluates a quarter of the banks
