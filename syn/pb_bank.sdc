@@ -18,7 +18,9 @@ set output_min_delay -20
 # The configuration comes straight from the register block, so it needs only clock-to-Q and the wire
 set config_max_share 0.15
 
-# Constrain every port but the clock, reset included
+# Constrain every port but the clock, reset included. In the top the reset comes from the reset
+# register, whose paths the top's constraints leave untimed before placement. The bank still times
+# them with the budget of a request input, so its own figures cover the reset paths inside it.
 set data_inputs [all_inputs -no_clocks]
 set_input_delay -clock core_clock -max [expr {$clock_period * $input_max_share}] $data_inputs
 set_input_delay -clock core_clock -min $input_min_delay $data_inputs

@@ -1,6 +1,7 @@
 rtl/common/pb_secded_pkg.sv
 rtl/common/pb_ram_pkg.sv
 rtl/common/pb_fifo.sv
+rtl/common/pb_reset_reg.sv
 rtl/common/pb_rr_arb.sv
 rtl/common/pb_lru.sv
 rtl/common/pb_secded_enc.sv

@@ -61,6 +61,14 @@ module pb_l2_top
   // Top-level error sources besides the banks
   localparam int TOP_ERR_FABRIC = 0;
 
+  // Registered reset, and the readies and credits that the pin shuts
+  logic                                 rst_n;
+  logic                                 ports_open;
+  logic                                 fabric_snp_ready;
+  logic                                 fabric_din_ready;
+  logic                                 fabric_comp_ready;
+  logic                                 apb_ready;
+
   // Maintenance and configuration
   logic                                 init_done;
   pb_cfg_t                              cfg;
@@ -161,6 +169,20 @@ module pb_l2_top
   logic               [NUM_TOP_ERR-1:0] top_err_valid;
   pb_err_rec_t                          top_err             [NUM_TOP_ERR];
 
+  // Register the reset pin, which resets every unit
+  pb_reset_reg u_reset_reg (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .o_rst_n     (rst_n),
+      .o_ports_open(ports_open)
+  );
+
+  // Shut every ready and credit at the pins while the pin or the registered reset is low
+  assign o_fab_snp_ready  = fabric_snp_ready && ports_open;
+  assign o_fab_din_ready  = fabric_din_ready && ports_open;
+  assign o_fab_comp_ready = fabric_comp_ready && ports_open;
+  assign o_pready         = apb_ready && ports_open;
+
   // Log shares as the stream engines take them
   always_comb begin
     for (int core = 0; core < NUM_CORES; core++) begin
@@ -222,20 +244,24 @@ module pb_l2_top
     pb_core_events_t                      engine_events;
     pb_core_events_t                      writer_events;
 
+    // Credits ahead of the pin gating
+    logic                                 fetch_credit;
+    logic                                 data_credit;
+
     pb_core_port #(
         .CORE_ID(core)
     ) u_port (
         .i_clk                 (i_clk),
-        .i_rst_n               (i_rst_n),
+        .i_rst_n               (rst_n),
         .i_accept              (init_done),
         .i_fetch_valid         (i_fetch_valid[core]),
         .i_fetch_req           (i_fetch_req[core]),
-        .o_fetch_credit        (o_fetch_credit[core]),
+        .o_fetch_credit        (fetch_credit),
         .o_fetch_rsp_valid     (o_fetch_rsp_valid[core]),
         .o_fetch_rsp           (o_fetch_rsp[core]),
         .i_data_valid          (i_data_valid[core]),
         .i_data_req            (i_data_req[core]),
-        .o_data_credit         (o_data_credit[core]),
+        .o_data_credit         (data_credit),
         .o_data_rsp_valid      (o_data_rsp_valid[core]),
         .o_data_rsp            (o_data_rsp[core]),
         .o_snoop_valid         (o_snoop_valid[core]),
@@ -292,7 +318,7 @@ module pb_l2_top
         .CORE_ID(core)
     ) u_svb (
         .i_clk             (i_clk),
-        .i_rst_n           (i_rst_n),
+        .i_rst_n           (rst_n),
         .i_lookup_valid    (svb_lookup_valid),
         .i_lookup_id       (svb_lookup_id),
         .i_lookup_addr     (svb_lookup_addr),
@@ -327,7 +353,7 @@ module pb_l2_top
         .CORE_ID(core)
     ) u_stream_engine (
         .i_clk            (i_clk),
-        .i_rst_n          (i_rst_n),
+        .i_rst_n          (rst_n),
         .i_stream_en      (cfg.stream_en[core]),
         .i_shares         (log_shares),
         .i_log_ways       (cfg.log_ways),
@@ -361,7 +387,7 @@ module pb_l2_top
         .CORE_ID(core)
     ) u_log_writer (
         .i_clk         (i_clk),
-        .i_rst_n       (i_rst_n),
+        .i_rst_n       (rst_n),
         .i_log_en      (cfg.log_en[core]),
         .i_share       (cfg.log_share[core]),
         .i_log_ways    (cfg.log_ways),
@@ -385,7 +411,7 @@ module pb_l2_top
         .CORE_ID(core)
     ) u_low_arb (
         .i_clk             (i_clk),
-        .i_rst_n           (i_rst_n),
+        .i_rst_n           (rst_n),
         .i_writer_valid    (writer_low_valid),
         .i_writer_req      (writer_low_req),
         .i_writer_line     (writer_low_line),
@@ -399,13 +425,16 @@ module pb_l2_top
         .i_low_ready       (low_ready[core])
     );
 
+    assign o_fetch_credit[core] = fetch_credit && ports_open;
+    assign o_data_credit[core]  = data_credit && ports_open;
+
     assign core_events[core] = port_events | svb_events | engine_events | writer_events;
   end
 
   // Crossbar
   pb_xbar u_xbar (
       .i_clk                 (i_clk),
-      .i_rst_n               (i_rst_n),
+      .i_rst_n               (rst_n),
       .i_port_fetch_valid    (port_fetch_valid),
       .i_port_fetch_req      (port_fetch_req),
       .o_port_fetch_ready    (port_fetch_ready),
@@ -458,7 +487,7 @@ module pb_l2_top
         .BANK_ID(bank)
     ) u_bank (
         .i_clk                (i_clk),
-        .i_rst_n              (i_rst_n),
+        .i_rst_n              (rst_n),
         .i_cfg                (cfg),
         .i_fetch_valid        (bank_fetch_valid[bank]),
         .o_fetch_ready        (bank_fetch_ready[bank]),
@@ -515,7 +544,7 @@ module pb_l2_top
   // Fabric interface and writeback buffer
   pb_fabric_if u_fabric_if (
       .i_clk                (i_clk),
-      .i_rst_n              (i_rst_n),
+      .i_rst_n              (rst_n),
       .i_accept             (init_done),
       .i_bank_req_valid     (fab_req_valid),
       .o_bank_req_ready     (fab_req_ready),
@@ -542,19 +571,19 @@ module pb_l2_top
       .i_fab_req_ready      (i_fab_req_ready),
       .o_fab_req            (o_fab_req),
       .i_fab_snp_valid      (i_fab_snp_valid),
-      .o_fab_snp_ready      (o_fab_snp_ready),
+      .o_fab_snp_ready      (fabric_snp_ready),
       .i_fab_snp            (i_fab_snp),
       .o_fab_rsp_valid      (o_fab_rsp_valid),
       .i_fab_rsp_ready      (i_fab_rsp_ready),
       .o_fab_rsp            (o_fab_rsp),
       .i_fab_din_valid      (i_fab_din_valid),
-      .o_fab_din_ready      (o_fab_din_ready),
+      .o_fab_din_ready      (fabric_din_ready),
       .i_fab_din            (i_fab_din),
       .o_fab_dout_valid     (o_fab_dout_valid),
       .i_fab_dout_ready     (i_fab_dout_ready),
       .o_fab_dout           (o_fab_dout),
       .i_fab_comp_valid     (i_fab_comp_valid),
-      .o_fab_comp_ready     (o_fab_comp_ready),
+      .o_fab_comp_ready     (fabric_comp_ready),
       .i_fab_comp           (i_fab_comp),
       .o_events             (fabric_events),
       .o_err_valid          (fabric_err_valid),
@@ -564,7 +593,7 @@ module pb_l2_top
   // Maintenance engine
   pb_maint u_maint (
       .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
+      .i_rst_n         (rst_n),
       .i_cmd_valid     (maint_cmd_valid),
       .i_cmd           (maint_cmd),
       .o_status        (maint_status),
@@ -584,14 +613,14 @@ module pb_l2_top
   // Registers
   pb_regs u_regs (
       .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
+      .i_rst_n          (rst_n),
       .i_psel           (i_psel),
       .i_penable        (i_penable),
       .i_pwrite         (i_pwrite),
       .i_paddr          (i_paddr),
       .i_pwdata         (i_pwdata),
       .o_prdata         (o_prdata),
-      .o_pready         (o_pready),
+      .o_pready         (apb_ready),
       .o_pslverr        (o_pslverr),
       .o_cfg            (cfg),
       .o_maint_cmd_valid(maint_cmd_valid),
@@ -611,25 +640,37 @@ module pb_l2_top
   // Skip the first cycle after a reset, whose past values are those of the reset
   logic check_en_r;
 
-  always_ff @(posedge i_clk) check_en_r <= i_rst_n;
+  always_ff @(posedge i_clk) check_en_r <= rst_n;
+
+  // No port takes a transfer while the pin or the registered reset is low
+  for (genvar core = 0; core < NUM_CORES; core++) begin : g_core_shut
+    a_core_shut :
+    assert property (@(posedge i_clk) !i_rst_n || !rst_n |-> !o_fetch_credit[core] && !o_data_credit[core])
+    else $error("pb_l2_top: core %0d credit handed out in reset", core);
+  end
+
+  a_ports_shut :
+  assert property (@(posedge i_clk) !i_rst_n || !rst_n |->
+    !o_fab_snp_ready && !o_fab_din_ready && !o_fab_comp_ready && !o_pready)
+  else $error("pb_l2_top: fabric or APB ready in reset");
 
   // Nothing is offered to a core or taken from the fabric before the walk ends
   for (genvar core = 0; core < NUM_CORES; core++) begin : g_core_check
     a_core_closed :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+    assert property (@(posedge i_clk) disable iff (!rst_n || !check_en_r)
       !init_done |-> !o_fetch_credit[core] && !o_data_credit[core] &&
         !o_fetch_rsp_valid[core] && !o_data_rsp_valid[core] && !o_snoop_valid[core])
     else $error("pb_l2_top: core %0d port active before the initialization walk ended", core);
   end
 
   a_fabric_closed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+  assert property (@(posedge i_clk) disable iff (!rst_n || !check_en_r)
     !init_done |-> !o_fab_snp_ready && !o_fab_din_ready && !o_fab_comp_ready)
   else $error("pb_l2_top: fabric input taken before the initialization walk ended");
 
   // The banks see the log ways of the maintenance engine
   a_cfg_log_ways :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+  assert property (@(posedge i_clk) disable iff (!rst_n || !check_en_r)
     cfg.log_ways == maint_status.log_ways && cfg.log_pending == maint_status.log_pending)
   else $error("pb_l2_top: configuration log ways differ from the maintenance engine");
 
@@ -638,7 +679,7 @@ module pb_l2_top
 
     // Count walker operations each bank still owes an answer
     always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
+      if (!rst_n) begin
         walk_open <= 0;
       end else begin
         walk_open <= walk_open + int'(walk_valid[bank] && walk_ready[bank]) -
@@ -647,12 +688,12 @@ module pb_l2_top
     end
 
     a_walk_rsp_owed :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) walk_rsp_valid[bank] |-> walk_open > 0)
+    assert property (@(posedge i_clk) disable iff (!rst_n || !check_en_r) walk_rsp_valid[bank] |-> walk_open > 0)
     else $error("pb_l2_top: bank %0d answered a walker operation it was not given", bank);
 
     // Error records name the bank that made them
     a_err_bank :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+    assert property (@(posedge i_clk) disable iff (!rst_n || !check_en_r)
       bank_err_valid[bank] |-> int'(bank_err[bank].bank) == bank)
     else $error("pb_l2_top: bank %0d reported an error as bank %0d", bank, bank_err[bank].bank);
   end
