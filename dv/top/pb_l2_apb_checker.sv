@@ -10,9 +10,14 @@ module pb_l2_apb_checker (
   int edges = 0;
   always @(posedge i_clk) edges <= edges + 1;
 
-  // Quiet outputs from the first edge with reset low
+  // No PREADY while the pin or the registered reset is low
+  a_no_ready_in_reset :
+  assert property (@(posedge i_clk) edges > 0 && (!i_rst_n || !$past(i_rst_n)) |-> !i_pready)
+  else $error("PREADY while the pin or the registered reset is low");
+
+  // No interrupt from the edge after the registered reset is sampled low
   a_quiet_in_reset :
-  assert property (@(posedge i_clk) edges > 0 && !$past(i_rst_n) |-> !i_pready && !i_irq)
-  else $error("PREADY or the interrupt active while in reset");
+  assert property (@(posedge i_clk) edges > 1 && !$past(i_rst_n, 2) |-> !i_irq)
+  else $error("interrupt active while in reset");
 
 endmodule

@@ -132,12 +132,18 @@ module pb_l2_core_checker
       !(i_fetch_rsp_valid && i_snoop_valid && i_snoop.kind == SNP_INVALIDATE_I))
   else $error("core %0d: fetch beat and InvalidateI in the same cycle", CORE);
 
-  // Quiet outputs from the first edge with reset low
-  a_quiet_in_reset :
-  assert property (@(posedge i_clk) edges > 0 && !$past(
+  // No credit while the pin or the registered reset is low
+  a_no_credit_in_reset :
+  assert property (@(posedge i_clk) edges > 0 && (!i_rst_n || !$past(
       i_rst_n
-  ) |-> !i_fetch_credit && !i_fetch_rsp_valid && !i_data_credit && !i_data_rsp_valid &&
-      !i_snoop_valid)
+  )) |-> !i_fetch_credit && !i_data_credit)
+  else $error("core %0d: credit handed out while the pin or the registered reset is low", CORE);
+
+  // Quiet outputs from the edge after the registered reset is sampled low
+  a_quiet_in_reset :
+  assert property (@(posedge i_clk) edges > 1 && !$past(
+      i_rst_n, 2
+  ) |-> !i_fetch_rsp_valid && !i_data_rsp_valid && !i_snoop_valid)
   else $error("core %0d: output active while in reset", CORE);
 
   // Requests from the core models keep the rules too

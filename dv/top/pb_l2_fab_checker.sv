@@ -114,12 +114,18 @@ module pb_l2_fab_checker
       && i_dout.kind == dout_kind && i_dout.id == dout_id) : !i_dout.beat))
   else $error("data out beat %0d of %0h out of order", i_dout.beat, i_dout.id);
 
-  // Quiet outputs from the first edge with reset low
-  a_quiet_in_reset :
-  assert property (@(posedge i_clk) edges > 0 && !$past(
+  // No ready while the pin or the registered reset is low
+  a_no_ready_in_reset :
+  assert property (@(posedge i_clk) edges > 0 && (!i_rst_n || !$past(
       i_rst_n
-  ) |-> !i_req_valid && !i_dout_valid && !i_rsp_valid && !i_snp_ready && !i_din_ready &&
-      !i_comp_ready)
-  else $error("fabric output or ready active while in reset");
+  )) |-> !i_snp_ready && !i_din_ready && !i_comp_ready)
+  else $error("fabric ready while the pin or the registered reset is low");
+
+  // Quiet outputs from the edge after the registered reset is sampled low
+  a_quiet_in_reset :
+  assert property (@(posedge i_clk) edges > 1 && !$past(
+      i_rst_n, 2
+  ) |-> !i_req_valid && !i_dout_valid && !i_rsp_valid)
+  else $error("fabric output active while in reset");
 
 endmodule

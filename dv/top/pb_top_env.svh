@@ -12,6 +12,7 @@ class pb_top_env;
   virtual pb_l2_stream_if stream_vif;
 
   longint cycle;
+  bit pin_before;
   bit was_reset;
   int resets;
   longint reset_release;
@@ -72,7 +73,10 @@ class pb_top_env;
   task step();
     bit reset_now;
     cycle++;
-    reset_now = !core_vif.i_rst_n;
+
+    // Stay in reset one edge longer than the pin, as the block's registered reset does
+    reset_now = !core_vif.i_rst_n || !pin_before;
+    pin_before = core_vif.i_rst_n;
     fabric.tick(cycle, reset_now);
     for (int core = 0; core < NUM_CORES; core++) cores[core].tick(cycle, reset_now);
     if (reset_now && !was_reset) begin

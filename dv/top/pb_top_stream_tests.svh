@@ -629,6 +629,9 @@
     end
     repeat (2) @(posedge env.core_vif.i_clk);
     env.core_vif.i_rst_n <= 1'b1;
+
+    // Read CTRL in the first cycle after the edge that samples the pin high
+    @(posedge env.core_vif.i_clk);
     apb.access(1'b0, pb_regs_map_pkg::REG_CTRL, '0, value, slverr, 1'b1);
     if (slverr || value != 0) fail($sformatf("CTRL read in the first cycle after reset gave %08h", value));
     apb.wait_init();

@@ -724,7 +724,7 @@ class pb_top_tests;
       int reset_cycles;
       reset_cycles = round == 0 ? 1 : 6;
 
-      // Queue requests during reset, and release it with an APB setup phase in the same cycle
+      // Queue requests during reset, and start an APB access in the first cycle out of it
       @(posedge env.core_vif.i_clk);
       env.core_vif.i_rst_n <= 1'b0;
       @(posedge env.core_vif.i_clk);
@@ -734,6 +734,9 @@ class pb_top_tests;
       end
       repeat (reset_cycles - 1) @(posedge env.core_vif.i_clk);
       env.core_vif.i_rst_n <= 1'b1;
+
+      // Wait for the edge that samples the pin high, after which the block leaves reset
+      @(posedge env.core_vif.i_clk);
       apb.access(1'b0, pb_regs_map_pkg::REG_ID, '0, value, slverr, 1'b1);
       if (slverr || value != pb_regs_map_pkg::ID_RESET) begin
         fail($sformatf(

@@ -158,7 +158,7 @@ module tb_pb_l2;
         .BANK(bank)
     ) u_monitor (
         .i_clk            (clk),
-        .i_rst_n          (core_if.i_rst_n),
+        .i_rst_n          (u_dut.g_bank[bank].u_bank.i_rst_n),
         .i_fetch_valid    (u_dut.g_bank[bank].u_bank.i_fetch_valid),
         .i_fetch_ready    (u_dut.g_bank[bank].u_bank.o_fetch_ready),
         .i_fetch_req      (u_dut.g_bank[bank].u_bank.i_fetch_req),
