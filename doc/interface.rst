@@ -75,7 +75,7 @@ Clock, reset and interrupt
    * - ``i_rst_n``
      - in
      - 1
-     - Synchronous reset, active low
+     - Synchronous reset, active low, registered once at the input
    * - ``o_irq``
      - out
      - 1
@@ -1252,12 +1252,23 @@ Reset
 -----
 
 The block is one reset domain. ``i_rst_n`` must be low for at least one rising
-edge of ``i_clk``. From the first edge at which it is sampled low, all valid
-outputs and credit pulses are low, ``o_fab_snp_ready``,
-``o_fab_din_ready``, ``o_fab_comp_ready``, ``o_pready`` and ``o_irq`` are low,
-and inputs are ignored.
+edge of ``i_clk``. The block registers the pin once and resets all of its state
+from that register. It enters reset in the cycle after the first edge at which
+``i_rst_n`` is sampled low, and it leaves reset in the cycle after the first
+edge at which ``i_rst_n`` is sampled high. The registered reset is low in the
+cycles in reset and high in all others.
 
-When ``i_rst_n`` rises the block initializes its tags with a walk over all
+No port is ready while ``i_rst_n`` or the registered reset is low. In every
+such cycle the fetch and data credit pulses, ``o_fab_snp_ready``,
+``o_fab_din_ready``, ``o_fab_comp_ready`` and ``o_pready`` are low, so these
+outputs drop in the same cycle as the pin. From the edge that ends the first
+cycle in reset until the block leaves reset, all valid outputs and ``o_irq``
+are low as well. Inputs are ignored from the first edge at which the pin is
+sampled low until the block leaves reset. In the first cycle in reset the valid
+outputs can still be high, so a core or fabric endpoint must ignore them in
+that cycle, as it does in the later cycles of the reset.
+
+When the block leaves reset it initializes its tags with a walk over all
 sets. During the walk no core credit is handed out and the fabric readies stay
 low, so no port except APB takes a transfer. The APB is served from the first
 cycle after reset, and ``INIT_DONE`` in *Registers* shows when the walk has

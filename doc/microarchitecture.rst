@@ -113,7 +113,8 @@ channel between its log writer and its stream engine. ``pb_stream_pkg`` and
 ``pb_log_pkg`` hold their internal types.
 
 The common cells are ``pb_fifo``, ``pb_rr_arb``, ``pb_lru``,
-``pb_secded_enc`` and ``pb_secded_dec``, and the RAM wrappers ``pb_ram_1p``
+``pb_secded_enc``, ``pb_secded_dec`` and the reset register ``pb_reset_reg``,
+and the RAM wrappers ``pb_ram_1p``
 and ``pb_ram_1r1w``, which build arrays of up to 4,096 bits from flops and map
 larger ones onto the platform's RAM macros. ``pb_pkg`` holds the parameters,
 field types and the messages that cross a unit boundary.
@@ -1067,6 +1068,26 @@ already invalid, so it simply becomes allocatable. A log read or write that
 reaches a bank for a way that is no longer a log way is answered without
 effect. The read comes back with ``log_bad`` set and the write with its
 acknowledgment. Software reprograms the shares after a resize completes.
+
+Reset
+-----
+
+The top registers ``i_rst_n`` once in ``pb_reset_reg``, and every unit takes
+its synchronous reset from that register. The pin itself drives only the
+register and the gates that hold the core credits, the fabric readies and
+``o_pready`` low at the pins while the pin or the registered reset is low.
+These gates cover the cycle in which the pin is low but not yet registered,
+and the first cycle in reset, in which the units still run on their state from
+before the reset. Valid outputs are not gated. They can still be high in the
+first cycle in reset, which the cores and the fabric endpoint ignore, and the
+units hold them low from the end of that cycle on.
+
+The register keeps the reset's input delay off the unit paths. A bank queue's
+ready, for example, ANDs the reset with the queue's room and reaches the SVBs
+through the crossbar and the core ports. From the pin such paths missed the
+clock, and from the register they start at its clock-to-Q. When the registered
+reset rises, the maintenance engine starts the initialization walk, and
+``init_done`` withholds the credits and fabric readies until the walk ends.
 
 Errors
 ------
