@@ -158,7 +158,7 @@ module tb_pb_l2;
         .BANK(bank)
     ) u_monitor (
         .i_clk            (clk),
-        .i_rst_n          (u_dut.g_bank[bank].u_bank.i_rst_n),
+        .i_rst_n          (core_if.i_rst_n && u_dut.g_bank[bank].u_bank.i_rst_n),
         .i_fetch_valid    (u_dut.g_bank[bank].u_bank.i_fetch_valid),
         .i_fetch_ready    (u_dut.g_bank[bank].u_bank.o_fetch_ready),
         .i_fetch_req      (u_dut.g_bank[bank].u_bank.i_fetch_req),
@@ -178,6 +178,14 @@ module tb_pb_l2;
         .i_lane_beat      (u_dut.g_bank[bank].u_bank.o_lane_beat),
         .i_lane_ready     (u_dut.g_bank[bank].u_bank.i_lane_ready)
     );
+  end
+
+  // Hold every check off over the first edge, at which the reset register still holds its
+  // power-up value and the units may run on state that no reset has set
+  initial begin
+    $assertoff;
+    @(posedge clk);
+    #1 $asserton;
   end
 
   // Run the test named by +pb_test
