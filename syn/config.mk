@@ -1,4 +1,4 @@
-# Phobos-L2 layout, two-bank build
+# Phobos-L2 layout, units of the two-bank build
 
 export PLATFORM = asap7
 export DESIGN_NAME = pb_l2_top
@@ -38,13 +38,11 @@ endif
 include $(PNR_PLACEMENT)/floorplan.mk
 
 # Placement
-# The two-bank build has about a million instances. Timing-driven and routability-driven global
-# placement rerun timing repair and global routing on all of them at each of several steps, so the
-# first run places on wire length alone, at a core sized for 40 % standard cell utilization, to
-# keep its run time and memory down on a shared machine.
+# Global placement is timing-driven and routability-driven. It reruns timing repair and global
+# routing of every instance at several steps, which the units of the two-bank build can afford.
 export PLACE_DENSITY = 0.60
-export GPL_TIMING_DRIVEN = 0
-export GPL_ROUTABILITY_DRIVEN = 0
+export GPL_TIMING_DRIVEN = 1
+export GPL_ROUTABILITY_DRIVEN = 1
 
 # Timing repair
 # After placement the two-bank build misses setup on tens of thousands of endpoints. Repair after
