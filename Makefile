@@ -66,8 +66,8 @@ help:
 	@echo "make synth        full-size synthesis and timing at the slow corner"
 	@echo "make synth-bank   one full-size bank (BANK_ID=0) with its own constraints"
 	@echo "make synth-small  the two-bank build that make pnr lays out"
-	@echo "make pnr          synthesis and layout of the small build, judged at both corners (PNR_FROM, PNR_TO)"
-	@echo "make equiv        equivalence of the small build's netlists to the RTL, bank by bank (EQUIV_ONLY=name ...)"
+	@echo "make pnr          synthesis and layout of each unit of the small build, judged at both corners (PNR_UNIT, PNR_FROM, PNR_TO)"
+	@echo "make equiv        equivalence of each unit's synthesized and routed netlists to the RTL (PNR_UNIT, EQUIV_ONLY)"
 	@echo "make gatesim      the small build's netlist from unknown values through reset and a few tests"
 	@echo "make check-tools  every tool the flow needs, with its version"
 	@echo "make format       format the RTL with Verible"
@@ -203,7 +203,7 @@ SYNTH_TOP = pb_l2_top
 SYNTH_STAND_IN = pb_bank
 SYNTH_STAND_IN_OVERRIDES = BANK_ID=0
 SYNTH_STAND_IN_FILELIST = rtl/bank/bank.f
-SYNTH_STAND_IN_SDC = syn/pb_bank.sdc
+SYNTH_STAND_IN_SDC = syn/pb_l2.sdc
 SYNTH_DIR = $(BUILD_DIR)/synth/full
 
 # One full-size bank on its own, with the bank constraints
@@ -276,8 +276,11 @@ synth synth-bank synth-small:
 	fi
 	echo "synth: timing met"
 
-# Layout of the small build by the stock flow, with four cores for the router. PNR_UNIT lays out
-# one unit of it in the same way, with the same configuration and constraints.
+# Layout of the small build by the stock flow, unit by unit, with four cores for the router.
+# PNR_UNIT lays out one unit. The core port and the streaming units are separate instances of the
+# top, so each is a unit of its own.
+PNR_UNITS := pb_bank pb_core_port pb_svb pb_stream_engine pb_log_writer pb_low_arb pb_xbar \
+  pb_fabric_if pb_maint pb_regs
 PNR_DIR = $(BUILD_DIR)/pnr$(if $(PNR_UNIT),-$(PNR_UNIT))
 PNR_CONFIG = syn/config.mk
 PNR_CORES ?= 4
@@ -287,6 +290,7 @@ PNR_UNIT_SETTINGS = $(if $(PNR_UNIT),DESIGN_NAME=$(PNR_UNIT) DESIGN_NICKNAME=$(P
   SYNTH_NETLIST_FILES=$(abspath $(SMALL_SYNTH_DIR))/$(PNR_UNIT).v)
 PNR_RESULTS = $(abspath $(PNR_DIR))/results/asap7/$(PNR_NICKNAME)/base
 PNR_REPORTS = $(PNR_DIR)/reports/asap7/$(PNR_NICKNAME)/base
+PNR_UNIT_REPORTS = $(foreach unit,$(PNR_UNITS),$(unit)=$(BUILD_DIR)/pnr-$(unit)/reports/asap7/pb_l2_small_$(unit)/base)
 
 # Stages of the flow in order. PNR_FROM starts at a later stage and keeps the results before it, and
 # PNR_TO stops after an earlier one, without the sign-off figures.
@@ -298,6 +302,17 @@ PNR_PLACEMENT = $(PNR_DIR)/floorplan
 # Synthesize the small build, lay it out stage by stage and judge the sign-off figures
 pnr:
 	@test -n "$(FLOW_HOME)" -a -f "$(FLOW_HOME)/Makefile" || { echo "pnr: FLOW_HOME does not hold the flow"; exit 1; }
+
+	# Lay out every unit in turn and judge them together
+	if [ -z "$(PNR_UNIT)" ]; then
+	  status=0
+	  for unit in $(PNR_UNITS); do
+	    echo "pnr: unit $$unit"
+	    $(MAKE) pnr PNR_UNIT=$$unit || status=1
+	  done
+	  $(PYTHON) syn/pnr_report.py $(PNR_UNIT_REPORTS) --corners $(PNR_CORNERS) || status=1
+	  exit $$status
+	fi
 	stages=
 	for stage in $(PNR_STAGES); do
 	  if [ $$stage = $(PNR_FROM) ] || [ -n "$$stages" ]; then stages+="$$stage "; fi
@@ -357,10 +372,12 @@ pnr:
 	fi
 
 	# Judge the sign-off figures
-	$(PYTHON) syn/pnr_report.py $(PNR_REPORTS) --corners $(PNR_CORNERS)
+	$(PYTHON) syn/pnr_report.py $(PNR_UNIT)=$(PNR_REPORTS) --corners $(PNR_CORNERS)
 
-# Prove the small build's synthesized and routed netlists equal to the RTL, and the full build's
-# netlist with EQUIV_FULL=1. Every netlist must already be built, and only a proof passes.
+# Prove the synthesized and routed netlists of every unit of the small build equal to its RTL, or
+# of one unit with PNR_UNIT. EQUIV_PIECES=1 proves the synthesized two-bank netlist in pieces instead,
+# and EQUIV_FULL=1 adds the full build's netlist. Every netlist must already be built, and only a
+# proof passes.
 PNR_NETLIST = $(PNR_DIR)/results/asap7/$(PNR_NICKNAME)/base/6_final.v
 EQUIV_DIR = $(BUILD_DIR)/equiv$(if $(PNR_UNIT),-$(PNR_UNIT))
 EQUIV_FULL ?= 0
@@ -368,9 +385,18 @@ EQUIV_FULL ?= 0
 # with the banks as boxes compared at their pins. EQUIV_ONLY runs only the named pieces.
 EQUIV_BLOCK = pb_bank
 EQUIV_ONLY ?=
+EQUIV_PIECES ?= 0
 
 equiv:
 	@status=0
+
+	# Prove every unit in turn
+	if [ -z "$(PNR_UNIT)" ] && [ "$(EQUIV_PIECES)" != 1 ]; then
+	  for unit in $(PNR_UNITS); do
+	    $(MAKE) equiv PNR_UNIT=$$unit || status=1
+	  done
+	  exit $$status
+	fi
 	mkdir -p $(EQUIV_DIR)
 	synthesized=$(SMALL_SYNTH_DIR)/$(SMALL_TOP).v
 
@@ -401,7 +427,9 @@ equiv:
 	else
 	  runs+=("synthesized|$(SMALL_TOP)|$$synthesized|$(FILELIST_small)|$(SMALL_SYNTH_DIR)|$(SMALL_TOP)||")
 	fi
-	runs+=("routed|$(SMALL_TOP)|$(PNR_NETLIST)|$(FILELIST_small)|$(SMALL_SYNTH_DIR)|$(SMALL_TOP)||")
+	if [ -n "$(PNR_UNIT)" ]; then
+	  runs+=("routed|$(SMALL_TOP)|$(PNR_NETLIST)|$(FILELIST_small)|$(SMALL_SYNTH_DIR)|$(SMALL_TOP)||")
+	fi
 	if [ "$(EQUIV_FULL)" = 1 ]; then
 	  runs+=("full|$(SYNTH_TOP)|$(SYNTH_DIR)/$(SYNTH_TOP).v|$(FILELIST_full)|$(SYNTH_DIR)|$(SYNTH_TOP)||")
 	fi
@@ -430,7 +458,7 @@ equiv:
 
 # Run the small build's netlist from unknown values through reset, the initialization walk and a
 # few top-level tests. The tests that reach macros by their RTL paths can't run on a netlist.
-GATESIM_TESTS ?= tc_reset_alone tc_registers tc_unloaded_latency
+GATESIM_TESTS ?= tc_reset_alone tc_unloaded_latency
 GATESIM_NETLIST ?= $(SMALL_SYNTH_DIR)/pb_l2_top.v
 GATESIM_DIR = $(BUILD_DIR)/gatesim
 

@@ -16,19 +16,20 @@ set input_min_delay 50
 set output_max_share 0.40
 set output_min_delay -20
 
-# Budgets of the unit ports that face other units, as shares of the period. Each entry gives the
-# input share, the output share and the clock latency of the registers outside in picoseconds.
+# Budgets of the unit ports that face other units: the input and output shares of the period, and
+# the clock latency of the registers outside in picoseconds (see Unit constraints in the layout
+# guide for the reasons)
 set unit_budgets [dict create \
   pb_bank          {0.25 0.25 250} \
-  pb_xbar          {0.25 0.40 150} \
-  pb_core_port     {0.40 0.40 150} \
+  pb_xbar          {0.30 0.30 100} \
+  pb_core_port     {0.40 0.40 100} \
   pb_svb           {0.40 0.40 150} \
-  pb_stream_engine {0.40 0.40 150} \
-  pb_log_writer    {0.40 0.40 150} \
-  pb_low_arb       {0.40 0.40 150} \
-  pb_fabric_if     {0.40 0.40 200} \
-  pb_maint         {0.40 0.40 150} \
-  pb_regs          {0.40 0.40 150}]
+  pb_stream_engine {0.40 0.40 100} \
+  pb_log_writer    {0.40 0.40 100} \
+  pb_low_arb       {0.40 0.40 50} \
+  pb_fabric_if     {0.40 0.40 150} \
+  pb_maint         {0.40 0.40 100} \
+  pb_regs          {0.40 0.40 100}]
 
 # Ports of each unit that are chip ports of the top, timed as the top times them
 set chip_ports [dict create \

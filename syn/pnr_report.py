@@ -85,33 +85,8 @@ def count_drc(path):
     return violations
 
 
-def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("reports", type=Path, help="report folder of the layout run")
-    parser.add_argument("--corners", nargs="+", required=True, help="corners that must be reported")
-    args = parser.parse_args()
-
-    try:
-        slack, figures = read_signoff(args.reports / "6_signoff.rpt", args.corners)
-        drc = count_drc(args.reports / "5_route_drc.rpt")
-    except ReportError as error:
-        print(f"pnr report: {error}")
-        return 1
-
-    # Print the figures
-    print(f"{'corner':<8}{'setup WNS':>12}{'setup TNS':>12}{'hold WNS':>12}{'hold TNS':>12}   (ps)")
-    for corner in args.corners:
-        setup = slack[(corner, "setup")]
-        hold = slack[(corner, "hold")]
-        print(f"{corner:<8}{setup[0]:>12.1f}{setup[1]:>12.1f}{hold[0]:>12.1f}{hold[1]:>12.1f}")
-    print(f"standard cells     {figures['cells']:.0f}, {figures['cell_area']:.1f} um2")
-    print(f"macros             {figures['macros']:.0f}, {figures['macros_placed']:.0f} placed, "
-          f"{figures['macro_area']:.1f} um2")
-    print(f"core               {figures['core_area']:.1f} um2, utilization {figures['utilization']:.2f} %")
-    print(f"signal nets        {figures['nets']}, {figures['unrouted']} unrouted")
-    print(f"router DRC         {drc} violations")
-
-    # Judge the sign-off figures
+def judge(slack, figures, drc):
+    """Every sign-off figure that misses its target"""
     failures = []
     for (corner, check), (worst, total) in sorted(slack.items()):
         if worst < 0 or total < 0:
@@ -120,13 +95,59 @@ def main():
         failures.append(f"{figures['unrouted']} nets are not routed")
     if drc:
         failures.append(f"{drc} router DRC violations")
-    if figures["macros"] == 0 or figures["macros_placed"] != figures["macros"]:
+    if figures["macros_placed"] != figures["macros"]:
         failures.append(f"{figures['macros_placed']:.0f} of {figures['macros']:.0f} macros placed")
-    for failure in failures:
-        print(f"pnr report: FAILED, {failure}")
-    if failures:
+    return failures
+
+
+def print_unit(unit, slack, figures, drc, corners):
+    print(f"{unit}")
+    print(f"  {'corner':<8}{'setup WNS':>12}{'setup TNS':>12}{'hold WNS':>12}{'hold TNS':>12}   (ps)")
+    for corner in corners:
+        setup = slack[(corner, "setup")]
+        hold = slack[(corner, "hold")]
+        print(f"  {corner:<8}{setup[0]:>12.1f}{setup[1]:>12.1f}{hold[0]:>12.1f}{hold[1]:>12.1f}")
+    print(f"  standard cells     {figures['cells']:.0f}, {figures['cell_area']:.1f} um2")
+    print(f"  macros             {figures['macros']:.0f}, {figures['macros_placed']:.0f} placed, "
+          f"{figures['macro_area']:.1f} um2")
+    print(f"  core               {figures['core_area']:.1f} um2, utilization {figures['utilization']:.2f} %")
+    print(f"  signal nets        {figures['nets']}, {figures['unrouted']} unrouted")
+    print(f"  router DRC         {drc} violations")
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("units", nargs="+", metavar="UNIT=FOLDER", help="unit and report folder of its layout")
+    parser.add_argument("--corners", nargs="+", required=True, help="corners that must be reported")
+    args = parser.parse_args()
+
+    # Read and judge each unit
+    failed = []
+    for entry in args.units:
+        unit, separator, folder = entry.partition("=")
+        if not separator or not unit or not folder:
+            print(f"pnr report: '{entry}' is not UNIT=FOLDER")
+            return 2
+        reports = Path(folder)
+        try:
+            slack, figures = read_signoff(reports / "6_signoff.rpt", args.corners)
+            drc = count_drc(reports / "5_route_drc.rpt")
+        except ReportError as error:
+            print(f"{unit}\n  pnr report: FAILED, {error}")
+            failed.append(unit)
+            continue
+        print_unit(unit, slack, figures, drc, args.corners)
+        failures = judge(slack, figures, drc)
+        for failure in failures:
+            print(f"  pnr report: FAILED, {failure}")
+        if failures:
+            failed.append(unit)
+
+    # Sum up
+    if failed:
+        print(f"pnr report: {len(failed)} of {len(args.units)} units FAILED: {' '.join(failed)}")
         return 1
-    print("pnr report: every sign-off figure met")
+    print(f"pnr report: every sign-off figure met in {len(args.units)} of {len(args.units)} units")
     return 0
 
 
