@@ -73,6 +73,8 @@ module tb_pb_l2;
   );
 
   // Watch the stream engines and SVBs for the coverage tests
+  // A netlist has none of these inner nets, so the gate-level run leaves the watchers out.
+`ifndef PB_GATE_LEVEL
   for (genvar core = 0; core < NUM_CORES; core++) begin : g_core_watch
     assign stream_if.ptr_valid[core] = u_dut.g_core[core].fetch_ptr_valid &&
         u_dut.g_core[core].fetch_ptr.valid;
@@ -96,6 +98,8 @@ module tb_pb_l2;
           u_dut.g_core[core].u_stream_engine.g_stream[stream].u_stream.gen_r;
     end
   end
+
+`endif
 
   // Protocol checks on every port
   for (genvar core = 0; core < NUM_CORES; core++) begin : g_core_check
@@ -153,6 +157,7 @@ module tb_pb_l2;
   );
 
   // Watch the queues, arbiter and lanes of every bank
+`ifndef PB_GATE_LEVEL
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank_monitor
     pb_l2_bank_monitor #(
         .BANK(bank)
@@ -179,6 +184,8 @@ module tb_pb_l2;
         .i_lane_ready     (u_dut.g_bank[bank].u_bank.i_lane_ready)
     );
   end
+
+`endif
 
   // Run the test named by +pb_test
   initial begin
