@@ -20,7 +20,7 @@ set output_min_delay -20
 # the clock latency of the registers outside in picoseconds (see Unit constraints in the layout
 # guide for the reasons)
 set unit_budgets [dict create \
-  pb_bank          {0.25 0.25 250} \
+  pb_bank          {0.25 0.25 550} \
   pb_xbar          {0.30 0.30 100} \
   pb_core_port     {0.40 0.40 100} \
   pb_svb           {0.40 0.40 150} \
