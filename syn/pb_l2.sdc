@@ -21,7 +21,7 @@ set output_min_delay -20
 # guide for the reasons)
 set unit_budgets [dict create \
   pb_bank          {0.25 0.25 550} \
-  pb_xbar          {0.30 0.30 100} \
+  pb_xbar          {0.30 0.30 1000} \
   pb_core_port     {0.40 0.40 100} \
   pb_svb           {0.40 0.40 150} \
   pb_stream_engine {0.40 0.40 100} \
