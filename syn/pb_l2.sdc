@@ -17,8 +17,8 @@ set output_max_share 0.40
 set output_min_delay -20
 
 # Budgets of the unit ports that face other units: the input and output shares of the period, and
-# the clock latency of the registers outside in picoseconds (see Unit constraints in the layout
-# guide for the reasons)
+# the clock latency of the registers outside in picoseconds. "Constraints and layout", section Unit
+# constraints, gives the reasons.
 set unit_budgets [dict create \
   pb_bank          {0.25 0.25 550} \
   pb_xbar          {0.30 0.30 1000} \
@@ -113,6 +113,14 @@ if {$unit} {
 # only clock-to-Q and the wire
 if {$design eq "pb_bank"} {
   set_input_delay -clock outside_clock -max [expr {$clock_period * 0.15}] [get_ports i_cfg*]
+}
+
+# Split the SVB lookup between the core port and the SVB. The lookup address leaves the core port's
+# request select and the hit and claim go straight back into its response select, so the path
+# crosses the SVB without a register and each side keeps 30 %, as at the crossbar.
+if {$design eq "pb_svb"} {
+  set_input_delay -clock outside_clock -max [expr {$clock_period * 0.30}] [get_ports i_lookup_*]
+  set_output_delay -clock outside_clock -max [expr {$clock_period * 0.30}] [get_ports {o_hit o_claim}]
 }
 
 # Slew limit of the standard cells. Without it synthesis leaves wide control nets inside the banks
