@@ -19,49 +19,41 @@ Layout and netlist checks
 
    * - Issue
      - Reason
-   * - The two-bank build has been placed and given its clock tree but not
-       routed, so ``make pnr`` has no sign-off figures for it. After clock
-       tree synthesis the worst setup slack is -509.9 ps (total -1,413,580 ps
-       on 12,148 endpoints) and hold is met, as the worst of both corners.
-       Global routing left 23,999 tracks overflowing when the run was stopped
-     - One attempt has run, with the macros placed by ``syn/floorplan.py``
-       and global placement on wire length alone to keep memory down.
-       Placement took 35 minutes and the clock tree 60 minutes at 10.5 GB on
-       a shared machine. The next attempt should place with timing-driven
-       and routability-driven placement. The worst crowding lies beside bank
-       0's tag RAM columns
-   * - Output paths lose the clock tree latency (630 to 656 ps), and every
-       input path needs hold buffers
-     - ``pb_l2.sdc`` gives the ports their delays against a clock with no
-       latency on the other side of the port, so after clock tree synthesis
-       the worst endpoints are outputs (``o_fetch_rsp``) with about 700 ps of
-       the period left, and each input reaches its registers with only its
-       50 ps minimum delay against the whole tree. The constraints should
-       give the outside clock the block's insertion delay
-   * - After placement on wire length alone, the data RAM read paths of each
-       bank miss by up to 2,206.8 ps before repair
-     - The 32 data macros of a bank stand in eight columns that span 230 um
-       by 680 um, and the logic that reads them is spread over that area.
-       Timing-driven placement, a register on the read data beside the
-       macros or a floorplan that brings each bank's lanes to its data
-       columns would shorten them
-   * - The equivalence check of the two-bank netlist, split into each bank
-       and the top around the banks, decides only for bank 0 (equal, 2,210 s).
-       Bank 1 (3,617 s) and the top (3,643 s) did not decide within their
-       limit of 3,600 s, which counts as a failure. The routed netlist has
-       not been checked
-     - The synthesis stages that guide the check hold the banks flattened,
-       so no piece can use them. Building the core ports as blocks too would
-       make the top piece smaller. Both netlists of ``pb_fabric_if`` are
-       proved equal to the RTL (``make equiv PNR_UNIT=pb_fabric_if``)
-   * - At gate level only ``tc_reset_alone`` has run to the end
-       (``make gatesim``). ``tc_registers`` stopped on an internal fault of the
-       simulator followed by an out-of-memory kill, and
-       ``tc_unloaded_latency`` was not completed
-     - The two-bank netlist runs with the PDK's cell models, which take over
-       6 GiB. Tests that reach the macros by their RTL paths (error
-       injection) cannot run on a netlist. ``make gatesim`` was not run again
-       on the current RTL
+   * - ``make pnr`` lays out the two-bank build unit by unit, and seven of its
+       ten units meet every sign-off figure. The bank has no sign-off figures:
+       after clock tree synthesis it met setup and hold, but global routing
+       left 2,461 tracks overflowing and detailed routing did not finish
+     - Two attempts have run. The first, with pins on every edge, did not
+       converge in global routing (126,008 tracks after 7 extra iterations).
+       The second keeps the pins off the macro columns' edges on a core of
+       802 um. The data RAM read paths miss after timing-driven placement
+       (-505.9 ps and -699.3 ps) and are met by repair after clock tree
+       synthesis. A register on the read data beside the macros, counted in
+       the fetch path, is the design change that would take them out
+   * - The crossbar misses hold at the fast corner by 225.2 ps (total
+       -497,803.9 ps) on its outputs. Every net is routed, with no DRC
+       violation, and setup is met
+     - Its 35,120 pins size its core at 1.05 mm, so its clock tree is about
+       1,060 ps deep at the slow corner and shorter at the fast one. The one
+       source latency of its outside (1,000 ps) stands for the slow corner,
+       so the outputs are short of hold at the fast corner
+   * - The SVB misses setup at the slow corner by 10.1 ps (total -12.7 ps) on
+       the path from ``i_kill_addr`` to ``o_deliver_valid``
+     - The kill from the core port crosses the SVB without a register into
+       the core port's delivery, as the lookup does, and both sides of it
+       keep 40 % of the period
+   * - Synthesis of the two-bank top misses by 172.9 ps (total -4,413.1 ps)
+       on paths from a core port's i-side queue head through the SVB lookup
+       into the SVB and the stream engine
+     - The unit budgets do not time a path that crosses from one unit into
+       the next without a register. These paths need a register or a shorter
+       lookup in the RTL
+   * - The routed bank has not been proved equal to its RTL
+     - The layout did not finish. The synthesized bank is proved equal
+       (``make equiv PNR_UNIT=pb_bank EQUIV_ONLY=synthesized``, 781 s)
+   * - At gate level ``tc_registers`` is no longer run
+     - An earlier run was stopped by the out-of-memory killer at 6.7 GB.
+       ``tc_reset_alone`` and ``tc_unloaded_latency`` pass (``make gatesim``)
 
 Timing
 ------

@@ -45,9 +45,8 @@ export GPL_TIMING_DRIVEN = 1
 export GPL_ROUTABILITY_DRIVEN = 1
 
 # Timing repair
-# After placement the two-bank build misses setup on tens of thousands of endpoints. Repair after
-# clock tree synthesis works on the worst path and on the worst 5 % of the failing endpoints, since
-# working through all of them on a million instances takes hours, and skips the last gasp pass.
+# Repair after clock tree synthesis works on the worst path and on the worst 5 % of the failing
+# endpoints and skips the last gasp pass, to bound its run time on the bank's 300,000 cells.
 export TNS_END_PERCENT = 5
 export SKIP_LAST_GASP = 1
 

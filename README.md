@@ -66,9 +66,10 @@ every check that has not run, failing test and missed target. The protocol model
 pass: the message model in two scopes and the tag pipeline model, each with its planted faults
 found.
 
-This is not a release. A release passes `make pnr`, and the two-bank build has been placed and
-given its clock tree but not yet routed. The full-size top misses 450 MHz by tens of picoseconds
-on paths from the reset input.
+This is not a release. A release passes `make pnr`, which lays out the two-bank build unit by unit,
+and three of its ten units miss a sign-off figure: the bank's routing did not finish, the crossbar
+misses hold at the fast corner and the SVB misses setup by 10.1 ps. The full-size top misses 450 MHz
+by tens of picoseconds on paths from the reset input.
 
 ## Measured results
 
@@ -97,10 +98,9 @@ commit.
 | Log reads and writes against fetch traffic | 3.5 % (call graph), 11.1 % (RISC-V) | under 25 % | `make test` (`tc_stream_coverage_callgraph`, `tc_stream_coverage_riscv`) |
 | One full-size bank, worst setup slack at the slow corner, 450 MHz | +218.5 ps, no negative slack (the layout estimate gives +24 ps), commit `d64084a` | 0 ps or more | `make synth-bank` |
 | Full-size top, worst setup slack at the slow corner, 450 MHz | -88.5 ps, total -7,171.7 ps, every failing path from the reset input, commit `51fe030` (-23.3 ps on `e039c9b`); missed, the layout estimate gives +44 ps | 0 ps or more | `make synth` |
-| Two-bank build, routed, setup and hold slack at both corners | not routed: after clock tree synthesis setup -509.9 ps (total -1,413,580 ps), hold +7.3 ps, worst of both corners; global routing stopped with 23,999 tracks overflowing | 0 ps or more, all nets routed, no DRC | `make pnr` |
-| One unit (`pb_fabric_if`) of the two-bank build, routed with the generated floorplan | setup +56.7 / +267.7 ps, hold +47.1 / +31.6 ps (slow / fast), no negative slack, all nets routed, 0 DRC | as above | `make pnr PNR_UNIT=pb_fabric_if` |
-| Netlists equal to the RTL | `pb_fabric_if` synthesized and routed: equal. Two-bank synthesized, in pieces: bank 0 equal (2,210 s); bank 1 and the top around the banks undecided within 3,600 s (fail); routed not run | equal | `make equiv` |
-| Gate-level netlist leaves reset with every control output known | `tc_reset_alone` passes; other tests not completed | every listed test | `make gatesim` |
+| Units of the two-bank build, routed, setup and hold slack at both corners | 7 of 10 units meet every figure; `pb_xbar` misses hold at the fast corner by 225.2 ps, `pb_svb` setup at the slow corner by 10.1 ps, and `pb_bank` met setup and hold after clock tree synthesis but its routing did not finish (missed); see *Constraints and layout*, section Results | 0 ps or more, all nets routed, no DRC | `make pnr` (`PNR_UNIT=<module>`) |
+| Netlists equal to the RTL | synthesized and routed netlists of 9 units equal; the synthesized bank equal (781 s), the routed bank not run | equal | `make equiv` |
+| Gate-level netlist leaves reset with every control output known | `tc_reset_alone` and `tc_unloaded_latency` pass, every control output known after reset | every listed test | `make gatesim` |
 | Line and branch coverage of the RTL, every model, the full top included | 99.3 % of lines, 98.6 % of branches | 90 % | `make coverage` |
 | Cover points of the test plan | 134 of 139 hit, the other 5 listed with their reasons | every point | `make coverage` |
 | Mutants killed | 83 of 84 killed, M11 proved equivalent, none waived | every row, at most two waived | `make mutants` |
@@ -172,11 +172,11 @@ instead of running them again, as CI does. `make formal` runs the proofs in `dv/
 also checked as a concurrent assertion in its unit's testbench (see *Test plan*, section Formal
 proofs). `make mutants` runs each mutant's test in the second simulator, which builds a testbench
 in seconds. `make model` runs the protocol models and `make synth` synthesizes and times the full
-build at the slow corner, both outside CI. Also outside CI, `make pnr` synthesizes the two-bank
-build and lays it out under the stock OpenROAD flow (`PNR_UNIT=<module>` lays out one unit of it
-from the same configuration and constraints), `make equiv` proves the synthesized and routed
-netlists equal to the RTL, and `make gatesim` runs the synthesized netlist from unknown values
-through reset and a few top-level tests. [syn/README.rst](syn/README.rst) describes them.
+build at the slow corner, both outside CI. Also outside CI, `make pnr` lays out the two-bank build
+unit by unit under the stock OpenROAD flow, from one configuration and one constraints file (`PNR_UNIT=<module>`
+lays out one unit), `make equiv` proves each unit's synthesized and routed netlists equal to its
+RTL, and `make gatesim` runs the synthesized two-bank netlist from unknown values through reset and
+two top-level tests. [syn/README.rst](syn/README.rst) describes them.
 
 ## Tools
 
