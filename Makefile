@@ -292,6 +292,10 @@ PNR_RESULTS = $(abspath $(PNR_DIR))/results/asap7/$(PNR_NICKNAME)/base
 PNR_REPORTS = $(PNR_DIR)/reports/asap7/$(PNR_NICKNAME)/base
 PNR_UNIT_REPORTS = $(foreach unit,$(PNR_UNITS),$(unit)=$(BUILD_DIR)/pnr-$(unit)/reports/asap7/pb_l2_small_$(unit)/base)
 
+# Make runs a recipe that calls make even in a dry run (make -n), and each of these recipes is one
+# shell that calls make, so a dry run would clear and redo the layouts and proofs. They refuse it.
+DRY_RUN := $(findstring n,$(firstword $(filter-out --% %=%,$(MAKEFLAGS))))
+
 # Stages of the flow in order. PNR_FROM starts at a later stage and keeps the results before it, and
 # PNR_TO stops after an earlier one, without the sign-off figures.
 PNR_STAGES := synth floorplan place cts grt route finish
@@ -301,7 +305,8 @@ PNR_PLACEMENT = $(PNR_DIR)/floorplan
 
 # Synthesize the small build, lay it out stage by stage and judge the sign-off figures
 pnr:
-	@test -n "$(FLOW_HOME)" -a -f "$(FLOW_HOME)/Makefile" || { echo "pnr: FLOW_HOME does not hold the flow"; exit 1; }
+	@if [ -n "$(DRY_RUN)" ]; then echo "pnr: refused in a dry run, which would run the layout"; exit 1; fi
+	test -n "$(FLOW_HOME)" -a -f "$(FLOW_HOME)/Makefile" || { echo "pnr: FLOW_HOME does not hold the flow"; exit 1; }
 
 	# Lay out every unit in turn and judge them together
 	if [ -z "$(PNR_UNIT)" ]; then
@@ -388,7 +393,8 @@ EQUIV_ONLY ?=
 EQUIV_PIECES ?= 0
 
 equiv:
-	@status=0
+	@if [ -n "$(DRY_RUN)" ]; then echo "equiv: refused in a dry run, which would run the proofs"; exit 1; fi
+	status=0
 
 	# Prove every unit in turn
 	if [ -z "$(PNR_UNIT)" ] && [ "$(EQUIV_PIECES)" != 1 ]; then
