@@ -21,8 +21,9 @@ Layout and netlist checks
      - Reason
    * - ``make pnr`` lays out the two-bank build unit by unit, and seven of its
        ten units meet every sign-off figure. The bank has no sign-off figures:
-       after clock tree synthesis it met setup and hold, but global routing
-       left 2,461 tracks overflowing and detailed routing did not finish
+       after clock tree synthesis it met setup and hold, and global routing
+       left 2,461 tracks overflowing. The run was cut off in the repair after
+       global routing, before detailed routing
      - Two attempts have run. The first, with pins on every edge, did not
        converge in global routing (126,008 tracks after 7 extra iterations).
        The second keeps the pins off the macro columns' edges on a core of
@@ -49,7 +50,7 @@ Layout and netlist checks
        the next without a register. These paths need a register or a shorter
        lookup in the RTL
    * - The routed bank has not been proved equal to its RTL
-     - The layout did not finish. The synthesized bank is proved equal
+     - The layout has no routed netlist. The synthesized bank is proved equal
        (``make equiv PNR_UNIT=pb_bank EQUIV_ONLY=synthesized``, 781 s)
    * - At gate level ``tc_registers`` is no longer run
      - An earlier run was stopped by the out-of-memory killer at 6.7 GB.

@@ -67,7 +67,7 @@ pass: the message model in two scopes and the tag pipeline model, each with its 
 found.
 
 This is not a release. A release passes `make pnr`, which lays out the two-bank build unit by unit,
-and three of its ten units miss a sign-off figure: the bank's routing did not finish, the crossbar
+and three of its ten units miss a sign-off figure: the bank's layout has no detailed routing, the crossbar
 misses hold at the fast corner and the SVB misses setup by 10.1 ps. The full-size top misses 450 MHz
 by tens of picoseconds on paths from the reset input.
 
@@ -98,7 +98,7 @@ commit.
 | Log reads and writes against fetch traffic | 3.5 % (call graph), 11.1 % (RISC-V) | under 25 % | `make test` (`tc_stream_coverage_callgraph`, `tc_stream_coverage_riscv`) |
 | One full-size bank, worst setup slack at the slow corner, 450 MHz | +218.5 ps, no negative slack (the layout estimate gives +24 ps), commit `d64084a` | 0 ps or more | `make synth-bank` |
 | Full-size top, worst setup slack at the slow corner, 450 MHz | -88.5 ps, total -7,171.7 ps, every failing path from the reset input, commit `51fe030` (-23.3 ps on `e039c9b`); missed, the layout estimate gives +44 ps | 0 ps or more | `make synth` |
-| Units of the two-bank build, routed, setup and hold slack at both corners | 7 of 10 units meet every figure; `pb_xbar` misses hold at the fast corner by 225.2 ps, `pb_svb` setup at the slow corner by 10.1 ps, and `pb_bank` met setup and hold after clock tree synthesis but its routing did not finish (missed); see *Constraints and layout*, section Results | 0 ps or more, all nets routed, no DRC | `make pnr` (`PNR_UNIT=<module>`) |
+| Units of the two-bank build, routed, setup and hold slack at both corners | 7 of 10 units meet every figure; `pb_xbar` misses hold at the fast corner by 225.2 ps, `pb_svb` setup at the slow corner by 10.1 ps, and `pb_bank` met setup and hold after clock tree synthesis, but its run ended before detailed routing (missed); see *Constraints and layout*, section Results | 0 ps or more, all nets routed, no DRC | `make pnr` (`PNR_UNIT=<module>`) |
 | Netlists equal to the RTL | synthesized and routed netlists of 9 units equal; the synthesized bank equal (781 s), the routed bank not run | equal | `make equiv` |
 | Gate-level netlist leaves reset with every control output known | `tc_reset_alone` and `tc_unloaded_latency` pass, every control output known after reset | every listed test | `make gatesim` |
 | Line and branch coverage of the RTL, every model, the full top included | 99.3 % of lines, 98.6 % of branches | 90 % | `make coverage` |
