@@ -222,20 +222,25 @@ CI
 
    * - Issue
      - Reason
-   * - The last ``.ci/run`` took 54 minutes on an eight-core machine,
-       against an aim of half an hour
-     - The test step used 20,863 s of processor time (Verilator builds
-       4,275 s, second simulator runs 7,559 s, Verilator runs 9,029 s), which
-       is 43 minutes of eight cores, and the full top's
-       runs take 97 % of the run time. A profile of a full-top Verilator run
-       puts 84 to 87 % in the design's own evaluation. Every top-level test
-       repeats the reset and the initialization walk, about 3,000 s of
-       processor time in all. The proofs, lint and elab now run beside the
-       test step, the longest runs start first, and each model's C++ is
-       compiled in fewer, larger files
-   * - Every limit of the runners is a wall clock limit (tests 600 s,
-       mutants 300 s, proofs 1,200 s), so a verdict can depend on the load
-       of the machine
+   * - A ``.ci/run`` under ``taskset -c 0,1`` on commit ``7cf1eba`` took
+       4,433 s (74 minutes) and 8,116 s of processor time, within the
+       100-minute budget of a two-core machine, and failed one check:
+       coverage missed the cover point ``c_shrink_writes_in_flight`` of the
+       log writer
+     - The two-bank run of ``rt_top_log_resize_1`` no longer shrank the logs
+       with a write in flight. That test runs on the full top again, where it
+       hits the point three times, and the fix has not yet been through a
+       whole CI run. The test step used 7,095 s (Verilator builds 2,297 s,
+       Verilator runs 3,537 s, second simulator runs 1,261 s). The later
+       move of the streaming and loaded-latency target tests to Verilator
+       alone under ``make test`` takes about 600 s of the second simulator's
+       share off. A full-top Verilator cycle costs about four times a
+       second-simulator cycle, because Verilator evaluates every bank each
+       cycle, and coverage adds about 30 % to it
+   * - The proofs keep a wall clock limit (1,200 s a proof), so their
+       verdict can depend on the load of the machine. Test and mutant runs
+       are limited by processor time, with a wall clock stop at four times
+       that
      - A run that passes its limit fails; it is never counted as a pass
 
 Mutants
