@@ -165,6 +165,8 @@ package pb_pkg;
     logic [FETCH_ID_W-1:0] id;
     pb_line_addr_t addr;
     logic next_line;
+    logic victim_valid;
+    pb_line_addr_t victim;
   } pb_fetch_req_t;
 
   typedef struct packed {
@@ -355,7 +357,8 @@ package pb_pkg;
     RQ_PREFETCH     = 4'd8,
     RQ_LOG_READ     = 4'd9,
     RQ_LOG_WRITE    = 4'd10,
-    RQ_INDEX_UPDATE = 4'd11
+    RQ_INDEX_UPDATE = 4'd11,
+    RQ_NOTICE       = 4'd12
   } pb_req_op_e;
 
   // Prefetch and log read IDs carry the stream generation
@@ -371,14 +374,21 @@ package pb_pkg;
     logic [REQ_ID_W-1:0] id;
     pb_line_addr_t addr;
     logic demand;
+    logic stream_start;
+    logic svb_hit;
+    logic victim_valid;
+    pb_line_addr_t victim;
     pb_log_line_t log_line;
     pb_idx_ptr_t idx_ptr;
   } pb_bank_req_t;
 
-  // A claimed SVB entry raises its queued prefetch to demand
+  // A claimed SVB entry raises its queued prefetch to demand, and names the
+  // L1-I victim of the fetch that claimed it
   typedef struct packed {
     pb_core_t core;
     pb_line_addr_t addr;
+    logic victim_valid;
+    pb_line_addr_t victim;
   } pb_promote_t;
 
   // Bank response lanes toward one core
@@ -400,7 +410,9 @@ package pb_pkg;
     LB_DATA          = 4'd6,
     LB_ACK           = 4'd7,
     LB_SNOOP_SHARED  = 4'd8,
-    LB_SNOOP_INV_D   = 4'd9
+    LB_SNOOP_INV_D   = 4'd9,
+    LB_PREFETCH_SKIP = 4'd10,
+    LB_POINTER       = 4'd11
   } pb_lane_kind_e;
 
   typedef struct packed {
@@ -545,6 +557,9 @@ package pb_pkg;
     logic data_corrected;
     logic uncorrectable;
     logic mshr_full;
+    logic victim_notice;
+    logic notice_drop;
+    logic prefetch_skip;
   } pb_bank_events_t;
 
   // Core events counted by the registers. The port, the SVB, the stream
@@ -584,14 +599,15 @@ package pb_pkg;
   } pb_log_window_t;
 
   // How a streamed block ended, reported by the SVB to its stream engine
-  typedef enum logic [1:0] {
-    END_CONSUMED    = 2'd0,
-    END_DISCARDED   = 2'd1,
-    END_INVALIDATED = 2'd2,
-    END_DROPPED     = 2'd3
+  typedef enum logic [2:0] {
+    END_CONSUMED    = 3'd0,
+    END_DISCARDED   = 3'd1,
+    END_INVALIDATED = 3'd2,
+    END_DROPPED     = 3'd3,
+    END_SKIPPED     = 3'd4
   } pb_svb_end_e;
 
-  localparam int SVB_END_KINDS = 4;
+  localparam int SVB_END_KINDS = 5;
 
   typedef struct packed {
     logic valid;
