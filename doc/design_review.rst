@@ -5,7 +5,8 @@ Before design work started, the architecture of the block was reviewed by
 working concrete cases through it: operations meeting on the same state, full
 queues, errors and resets in mid-operation, and the throughput budgets. The
 findings DR-1 to DR-15 came from that review and SR-1 to SR-4 from a second
-one. The protocol models then found one more case (PM-1), and the bank
+one. TR-1 to TR-5 came from working cases through the exact L1-I presence,
+the prefetch skip and the stream start order. The protocol models then found one more case (PM-1), and the bank
 testbench and a reading of the bank RTL against the specification found the
 faults BT-1 to BT-7. Each fix below is part of the design as specified in
 *Interface* and *Microarchitecture*, and no requirement was eased to make a
@@ -485,6 +486,88 @@ The other findings have not yet been settled and are listed in *Known issues*.
      - Open. ``tc_skip_rule`` passes in both simulators. Repeated
        lookups of one line, claimed entries and the reset of the filter are
        not settled by *Interface* and are not tested
+
+L1-I victim notices, the prefetch skip and the stream start
+-----------------------------------------------------------
+
+The victim notices, the skip and the new stream start order were checked by
+working cases through *Interface* before the RTL was changed. In every case
+worked, an L1-I copy stayed covered by its core's L1-I bit or by its SVB bit.
+The fixes below are part of *Interface*, sections L1-I presence, Streams and
+Requests that meet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 28 7 26 20 13
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - Status
+   * - TR-1
+     - The L1-I gives up X as the victim of a fetch of Y, and the notice for
+       X waits at the lowest priority. The stream prefetches X, the core
+       fetches X, claims the pending entry and promotes the prefetch, which
+       reaches the tags ahead of the notice, finds the L1-I bit set and is
+       skipped. The skip frees the claimed entry, and the fetch hangs.
+     - High
+     - A promoted prefetch is never skipped, and a skip that finds its entry
+       claimed is handled as a drop. A promotion carries its fetch's victim
+       and drops a waiting notice of its line.
+     - ``tc_skip_claimed_entry`` and ``tc_skip_claimed_entry_dropped`` (top),
+       the sequence with the notice waiting and with it dropped
+     - Not yet run
+   * - TR-2
+     - At 0.25 fetch-channel transfers per bank per cycle with 80 % SVB
+       service, fetches, notices for both the served line and the victim of
+       each SVB hit, prefetches, discards, index updates and log traffic need
+       1.07 tag operations per bank per cycle before any data traffic. About
+       a quarter of the notices and index updates drop, and each dropped
+       notice later skips a prefetch that the core needed.
+     - High
+     - The served line of an SVB hit gets its L1-I bit from the index update
+       that the log writer already sends to the same set, so the SVB-hit
+       transfer carries only the victim. That brings the load to about 0.87
+       operations per bank per cycle.
+     - ``tc_loaded_latency``, ``tc_stream_coverage_callgraph`` and
+       ``tc_stream_coverage_riscv`` (top), which print the notices and index
+       updates dropped
+     - Not yet run
+   * - TR-3
+     - With the data slots full of demand, a core's prefetch and log queue in
+       a bank is served only by aging. A core that starts a stream every 16
+       cycles puts a new log read or prefetch ahead of the older entries
+       about every 26 cycles, so an older prefetch and a log write never
+       reach the head, the log writer's buffers fill and retire reports drop.
+     - Medium
+     - New-stream traffic never goes ahead of an entry that has waited 64
+       cycles since it arrived.
+     - ``tc_stream_start_storm`` (top), a stream start storm beside an old
+       prefetch and a log write in one bank, with the aging bound checked
+     - Not yet run
+   * - TR-4
+     - A stream replays a segment whose next four lines are all in the L1-I,
+       issues four prefetches and has all four skipped. Its count stays at
+       four and it never issues again, while the replacement order keeps it
+       as a streaming stream.
+     - Medium
+     - A skip is a fifth ending that returns the allowance, except for an
+       entry already killed, whose kill is its only ending.
+     - ``tc_skip_allowance`` (top), a stream over lines held in the L1-I,
+       with the count assertion
+     - Not yet run
+   * - TR-5
+     - A paused stream owns the block it paused on, and under the new
+       replacement order it is the stream replaced, so the new stream's
+       count would drop when that block is consumed.
+     - Medium
+     - None needed. Blocks and log reads carry the stream's generation, and
+       an ending counts only for a block the stream itself issued (SR-4).
+     - ``tc_stream_replacement_generation`` (top), with paused streams
+       replaced
+     - Not yet run
 
 Rules that complete the review
 ------------------------------

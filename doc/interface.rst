@@ -98,8 +98,8 @@ Core ports
      - Fetch request present
    * - ``i_fetch_req[NUM_CORES]``
      - in
-     - ``pb_fetch_req_t`` (46)
-     - Fetch request
+     - ``pb_fetch_req_t`` (87)
+     - Fetch request, with the L1-I victim
    * - ``o_fetch_credit[NUM_CORES]``
      - out
      - 1
@@ -320,6 +320,15 @@ Core port messages
      - ``next_line``
      - 1
      - Set for the L1-I next-line prefetcher, clear for a demand miss
+   * -
+     - ``victim_valid``
+     - 1
+     - The L1-I gives up ``victim`` to make room for this line
+   * -
+     - ``victim``
+     - 40
+     - Line address of the L1-I victim, in the bank of ``addr``. Ignored
+       when ``victim_valid`` is clear
    * - ``pb_fetch_rsp_t``
      - ``id``
      - 5
@@ -784,6 +793,70 @@ L1-D holds the line in E or M, that L1-D is first downgraded with a
 SnoopShared, also when it belongs to the fetching core, and any modified data
 it returns is what the fetch receives.
 
+A fetch also names the line that the L1-I gives up to make room for it, in
+``victim`` with ``victim_valid`` set. The L1-I drops its victim in the cycle
+it sends the request, so from then on it holds no copy of that line until it
+fetches it again. A fetch into an empty L1-I way is sent with
+``victim_valid`` clear. The L1-I set index contains the bank bits, so the
+victim lies in the bank of the fetched line (``victim`` and ``addr`` agree in
+line address [2:0], [0] in the reduced build). A victim in another bank is a
+protocol error whose outcome is undefined.
+
+L1-I presence
+~~~~~~~~~~~~~
+
+The L2 tags keep one L1-I presence bit per core for each line. The bit is
+exact, except that a dropped victim notice leaves it set for a line the core
+no longer holds. A fetch that the bank serves sets the fetching core's bit,
+and every victim clears the core's bit of the victim line. The victim reaches
+its bank whichever way the fetch is served, and none of this is visible at the
+ports: it costs the core no credit and gets no answer.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 36 34
+
+   * - The fetch
+     - Its victim reaches the bank in
+     - The L1-I bit of the fetched line is set by
+   * - Misses the SVB and goes to the bank
+     - The fetch
+     - The fetch
+   * - Hits a valid SVB entry
+     - A notice-only transfer on the bank's fetch channel, sent by the port
+       only when the fetch has a victim
+     - The index update of the line's retire report
+   * - Claims an SVB entry whose prefetch is outstanding
+     - The promotion of that prefetch
+     - The index update of the line's retire report
+
+The bank applies each victim as a victim notice, a tag-only operation at the
+lowest priority beside the index updates. A notice clears the core's L1-I bit
+of the victim line and does nothing on a tag miss. The bank drops a notice
+when its notice queue is full, and it drops a waiting notice when a fetch, a
+promotion or a notice-only transfer of the same core naming the same line
+arrives. A notice already in the tag pipeline is ordered against later
+operations on its set by the pipeline's set interlock.
+
+The index update of a retire report with ``svb_hit`` set also sets the
+reporting core's L1-I bit of the line on a tag hit. The SVB presence bit of a
+line stays set after the SVB serves it, so a line served from the SVB is
+covered whether or not that update arrives.
+
+A dropped notice is safe. The core can then receive an InvalidateI for a line
+it no longer holds, which it answers without data, and a stream prefetch of
+that line is answered with a skip (see *Streams*). An InvalidateI still goes
+to every core whose L1-I or SVB bit is set for the line.
+
+At 0.25 fetch-channel transfers per bank per cycle with 80 % of the fetch
+misses served by the SVB, the tag pipeline needs about 0.87 operations per
+bank per cycle before any data traffic. Notices and index updates take the
+cycles that the other operations leave and are dropped beyond that. Each bank
+counts the notices it applies (``VICTIM_NOTICE``), the notices it drops
+(``NOTICE_DROP``) and the prefetches it answers with a skip
+(``PREFETCH_SKIP``), beside the index updates it drops (``INDEX_DROP``), as
+*Registers* describes.
+
 Data requests
 ~~~~~~~~~~~~~
 
@@ -1102,6 +1175,39 @@ operations decided before it.
      - The fetch claims the entry and waits for the prefetch data. If the
        entry is invalidated or the prefetch is dropped, the fetch is read from
        the L2 instead and ``streamed`` is clear.
+   * - Victim notice against a fetch of its line by the same core
+     - A notice still waiting is dropped, and the fetch sets the bit. A notice
+       already in the tag pipeline clears the bit first, and the fetch then
+       sets it. Either way the bit is set while the L1-I holds the line. A
+       fetch of the line by another core does not meet the notice, which
+       clears only its own core's bit.
+   * - Victim notice against a promotion of its line by the same core
+     - The promotion drops a notice still waiting, and the promoted prefetch
+       is not skipped. The core is answered from the SVB with ``streamed``
+       set, and the index update of its retire report sets the L1-I bit.
+   * - Victim notice against a notice-only transfer of the same core naming
+       the same line
+     - The waiting notice is dropped and the newer one is applied, so the
+       line's bit is cleared once.
+   * - Victim notice against an InvalidateI of its line
+     - If the write is decided first, the bit is still set, the core receives
+       an InvalidateI and answers it without data, and the notice then finds
+       the line gone or the bit clear and does nothing. If the notice is
+       applied first, the core receives no InvalidateI unless its SVB bit is
+       set.
+   * - Victim notice against an eviction of its line
+     - The eviction back-invalidates every core whose bit is set, the victim's
+       core included, which answers without data. The notice then misses the
+       tag, or finds the bit clear on a line filled again, and does nothing.
+   * - Stream prefetch against a claim of its entry
+     - A prefetch promoted before it reaches the tags is read and answered to
+       the claiming fetch with ``streamed`` set. A prefetch already answered
+       with a skip when the fetch claims its entry is handled as a drop, and
+       the fetch is read from the L2 with ``streamed`` clear. In both cases
+       the fetch is answered once.
+   * - Skip against an InvalidateI of its entry
+     - The InvalidateI kills the entry, and the skip that arrives later ends
+       it once, as invalidated. The stream gets its place back once.
    * - Demand request against a prefetch of the same line
      - A demand read joins a prefetch already reading from the fabric and
        raises it to demand priority. One fabric read serves both.
@@ -1243,10 +1349,46 @@ line up. A stream ends silently when
 a check fails, so a stale pointer into an overwritten or resized log, or a
 damaged log line, costs only the prefetches it no longer makes.
 
+Each core has four streams. A demand miss that starts a stream replaces a
+stream that is paused or has ended before one that is still streaming, and
+the least recently active one among those. The blocks and log data still on
+their way for a replaced stream carry its old generation. They end, or are
+dropped, without changing the count of the new stream.
+
+The bank returns the index pointer of a demand fetch from its tag lookup,
+ahead of the data, when the core's prefetch lane has room for it, and with the
+data otherwise. The stream engine issues the first log read in the cycle the
+pointer arrives.
+
+A new stream's first log read, and the prefetches of the entries read from
+that first log line (at most four), go ahead of the older prefetches, log
+reads and log writes of its core that wait in the bank. They stay below
+demand, and they never go ahead of an entry that has waited 64 cycles since
+it arrived in the bank. A prefetch or log entry at the head of its queue that
+has waited 64 cycles joins the demand round robin until it is served, so
+every entry is served.
+
 Stream prefetches read the L2 only. A prefetch that misses is dropped unless
 memory fills are enabled (``MEM_FILL_EN`` in *Registers*), in which case it
 reads the fabric with ``prefetch`` set. A prefetch to a line that an L1-D owns
 is dropped.
+
+A prefetch of a line whose L1-I bit is set for the stream's core is answered
+with a skip and reads no data, because the core already holds the line. The
+SVB frees the entry, and a skip is not a streamed block, so it fills nothing
+and no fetch is answered from it. The stream counts the entry as used and does
+not pause on it. These cases are settled as follows:
+
+* A prefetch that a claiming fetch has promoted is never skipped.
+* A skip that finds its entry claimed is handled as a drop. The claiming
+  fetch is read from the L2 as demand, and ``streamed`` is clear.
+* A skip of an entry already killed by an InvalidateI ends the entry once, as
+  the kill.
+
+A stream keeps at most four blocks issued and not yet ended. Every block it
+issues ends once, as consumed, discarded by replacement, invalidated, dropped
+by the bank or skipped, and each ending gives its place back to the stream
+that issued it.
 
 Reset
 -----
