@@ -123,10 +123,18 @@ module pb_l2_bank_monitor
         stats.note_feedback(BANK, int'(i_fb.src.core), i_fb.retry);
       end
 
-      // Note new fetches after the charge, so their first cycle is free
+      // Note new fetches after the charge, so their first cycle is free. A notice-only transfer
+      // shares the fetch channel but is no fetch
       for (int core = 0; core < NUM_CORES; core++) begin
         if (i_fetch_valid[core] && i_fetch_ready[core]) begin
-          stats.note_push(BANK, core, int'(i_fetch_req[core].id), i_fetch_req[core].addr, cycle);
+          if (i_fetch_req[core].op == RQ_NOTICE) begin
+            stats.note_notice(BANK, core, i_fetch_req[core].addr, cycle);
+          end else begin
+            stats.note_push(BANK, core, int'(i_fetch_req[core].id), i_fetch_req[core].addr, cycle);
+            if (i_fetch_req[core].victim_valid) begin
+              stats.note_victim(BANK, core, i_fetch_req[core].victim, cycle);
+            end
+          end
         end
       end
 

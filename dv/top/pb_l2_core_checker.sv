@@ -132,6 +132,20 @@ module pb_l2_core_checker
       !(i_fetch_rsp_valid && i_snoop_valid && i_snoop.kind == SNP_INVALIDATE_I))
   else $error("core %0d: fetch beat and InvalidateI in the same cycle", CORE);
 
+  // The L1-I victim lies in the bank of the fetched line and is not the fetched line
+  a_victim_same_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !rst_n_q)
+      i_fetch_valid && i_fetch_req.victim_valid
+      |-> pb_addr_bank(i_fetch_req.victim) == pb_addr_bank(i_fetch_req.addr))
+  else
+    $error("core %0d: victim %0h of the fetch of %0h lies in another bank", CORE,
+           i_fetch_req.victim, i_fetch_req.addr);
+
+  a_victim_not_fetched :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !rst_n_q)
+      i_fetch_valid && i_fetch_req.victim_valid |-> i_fetch_req.victim != i_fetch_req.addr)
+  else $error("core %0d: fetch of %0h names its own line as the victim", CORE, i_fetch_req.addr);
+
   // Quiet outputs from the first edge with reset low
   a_quiet_in_reset :
   assert property (@(posedge i_clk) edges > 0 && !$past(

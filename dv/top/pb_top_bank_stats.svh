@@ -62,6 +62,12 @@ class pb_top_bank_stats;
   longint aged_ops[NUM_BANKS];
   longint last_data;
 
+  // Victims that reached each bank, in a fetch or a notice-only transfer, and their cycles
+  longint notices_in[NUM_BANKS];
+  longint fetch_victims_in[NUM_BANKS];
+  longint victim_times[longint][$];
+  int victim_wrong_bank;
+
   // Fetches in a bank, in queue order, and finished ones by core and line
   fetch_t fetches[$];
   int in_queue[NUM_BANKS][NUM_CORES][$];
@@ -138,6 +144,39 @@ class pb_top_bank_stats;
     fetches.push_back(record);
     in_queue[bank][core].push_back(fetches.size() - 1);
     in_bank[key(core, longint'(id))] = fetches.size() - 1;
+  endfunction
+
+  // A notice-only transfer names a victim of an SVB hit
+  function void note_notice(int bank, int core, pb_line_addr_t victim, longint now);
+    notices_in[bank]++;
+    note_victim_time(bank, core, victim, now);
+  endfunction
+
+  function void note_victim(int bank, int core, pb_line_addr_t victim, longint now);
+    fetch_victims_in[bank]++;
+    note_victim_time(bank, core, victim, now);
+  endfunction
+
+  function void note_victim_time(int bank, int core, pb_line_addr_t victim, longint now);
+    if (int'(pb_addr_bank(victim)) != bank) begin
+      victim_wrong_bank++;
+      $display("ERROR [bank %0d] cycle %0d: victim %0h of core %0d reached the wrong bank", bank, now,
+               victim, core);
+    end
+    victim_times[key(core, longint'(victim))].push_back(now);
+  endfunction
+
+  // Victims of a core's line that reached its bank in a window of cycles
+  function int victims_between(int core, pb_line_addr_t addr, longint first, longint last);
+    int count;
+    count = 0;
+    if (!victim_times.exists(key(core, longint'(addr)))) return 0;
+    foreach (victim_times[key(core, longint'(addr))][i]) begin
+      longint at;
+      at = victim_times[key(core, longint'(addr))][i];
+      count += at >= first && at <= last;
+    end
+    return count;
   endfunction
 
   // Charge one cycle to every fetch queued in a bank for one core. The oldest fetch not in

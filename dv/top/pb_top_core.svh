@@ -108,6 +108,16 @@ class pb_top_core;
   // L1-I, least recently used first in each set
   pb_line_t l1i_value[pb_line_addr_t];
   pb_line_addr_t l1i_order[int][$];
+  // Copies that came from the SVB, whose L1-I bit waits for the index update of their report
+  bit l1i_streamed[pb_line_addr_t];
+  // Cycle at which each line was last given up as a victim, and the victims sent
+  longint victim_at[pb_line_addr_t];
+  int victims_sent;
+  int victim_holds;
+  int invalidates_unheld;
+  // Lines the L1-I gives up without naming them, as if their notices were dropped
+  bit victim_unnamed[pb_line_addr_t];
+  bit given_unnamed[pb_line_addr_t];
 
   // L1-D
   pb_top_mesi_e l1d_state[pb_line_addr_t];
@@ -215,6 +225,9 @@ class pb_top_core;
     first_data_sent = -1;
     l1i_value.delete();
     l1i_order.delete();
+    l1i_streamed.delete();
+    victim_at.delete();
+    given_unnamed.delete();
     l1d_state.delete();
     l1d_value.delete();
     l1d_order.delete();
@@ -243,6 +256,18 @@ class pb_top_core;
 
   function bit l1i_holds(pb_line_addr_t addr);
     return l1i_value.exists(addr);
+  endfunction
+
+  // The core's L1-I bit of a line in the tags as far as the pins tell: 2 when surely set, 0 when
+  // surely clear and 1 when a fetch, a copy from the SVB or a victim notice of the last settle
+  // cycles leaves it open. A victim given up at any time leaves it open when notices may drop.
+  function int l1i_presence(pb_line_addr_t addr, longint settle, bit notices_lossy);
+    if (fetch_by_addr.exists(addr) && fetch_by_addr[addr] >= 0) return 1;
+    if (l1i_value.exists(addr)) return l1i_streamed.exists(addr) ? 1 : 2;
+    if (given_unnamed.exists(addr)) return 1;
+    if (!victim_at.exists(addr)) return 0;
+    if (notices_lossy || victim_at[addr] + settle > now) return 1;
+    return 0;
   endfunction
 
   // Nothing outstanding, queued or buffered
@@ -300,20 +325,68 @@ class pb_top_core;
     l1i_order[set].push_back(addr);
   endfunction
 
-  function void l1i_install(pb_line_addr_t addr, pb_line_t value);
+  // The way was given up when the fetch was sent, so the install never evicts
+  function void l1i_install(pb_line_addr_t addr, pb_line_t value, bit streamed);
     int set;
     set = l1i_set(addr);
     if (!l1i_value.exists(addr) && l1i_order.exists(set) && l1i_order[set].size() >= L1I_WAYS) begin
-      l1i_value.delete(l1i_order[set].pop_front());
+      fail($sformatf("L1-I set %0d has no way for line %0h", set, addr));
     end
     l1i_value[addr] = value;
+    given_unnamed.delete(addr);
+    if (streamed) l1i_streamed[addr] = 1;
+    else l1i_streamed.delete(addr);
     l1i_touch(addr);
+  endfunction
+
+  // Fetches sent and unanswered whose line the L1-I does not hold, each with a way kept for it
+  function int l1i_kept_ways(int set);
+    int kept;
+    kept = 0;
+    foreach (fetch_out[id]) begin
+      if (l1i_set(fetch_out[id].addr) == set && !l1i_value.exists(fetch_out[id].addr)) kept++;
+    end
+    return kept;
+  endfunction
+
+  // Choose the victim of a fetch: none for a line held or a free way, otherwise the least
+  // recently used line of the set with no fetch of its own outstanding. Return 0 when every way
+  // is kept for a fetch still outstanding, so that the fetch must wait.
+  function bit l1i_pick_victim(pb_line_addr_t addr, output bit victim_valid,
+                               output pb_line_addr_t victim);
+    int set;
+    int held;
+    victim_valid = 0;
+    victim = '0;
+    if (l1i_value.exists(addr)) return 1;
+    set = l1i_set(addr);
+    held = l1i_order.exists(set) ? l1i_order[set].size() : 0;
+    if (held + l1i_kept_ways(set) < L1I_WAYS) return 1;
+    for (int i = 0; i < held; i++) begin
+      pb_line_addr_t line;
+      line = l1i_order[set][i];
+      if (fetch_by_addr.exists(line) && fetch_by_addr[line] >= 0) continue;
+      victim_valid = 1;
+      victim = line;
+      return 1;
+    end
+    return 0;
+  endfunction
+
+  // Give up the victim as the request goes out
+  function void l1i_give_up(pb_line_addr_t victim);
+    cfg.note(victim, now, $sformatf("core %0d gives up the line as an L1-I victim", index));
+    l1i_drop(victim);
+    victim_at[victim] = now + 1;
+    victims_sent++;
+    ref_model.streams.on_victim(index, victim, now + 1);
   endfunction
 
   function void l1i_drop(pb_line_addr_t addr);
     int set;
     if (!l1i_value.exists(addr)) return;
     l1i_value.delete(addr);
+    l1i_streamed.delete(addr);
     set = l1i_set(addr);
     for (int i = 0; i < l1i_order[set].size(); i++) begin
       if (l1i_order[set][i] == addr) begin
@@ -541,7 +614,7 @@ class pb_top_core;
     if (fetch.streamed) streamed_responses++;
     ref_model.note_fetch(index, fetch.addr, fetch.next_line, fetch.streamed, fetch.t0, fetch.t_first,
                          record.fabric_read);
-    l1i_install(fetch.addr, fetch.value);
+    l1i_install(fetch.addr, fetch.value, fetch.streamed);
     ref_model.check_holders(fetch.addr, now, $sformatf("core %0d fetch response", index));
 
     // Keep the latency and the last answer for the tests
@@ -709,6 +782,7 @@ class pb_top_core;
     end
     case (snoop.kind)
       SNP_INVALIDATE_I: begin
+        if (!l1i_value.exists(snoop.addr)) invalidates_unheld++;
         l1i_drop(snoop.addr);
         foreach (recent_fetches[i]) if (recent_fetches[i] == snoop.addr) recent_removed[i] = 1;
         ref_model.streams.on_invalidate(index, snoop.addr, now);
@@ -862,7 +936,11 @@ class pb_top_core;
     data_valid  = 0;
     if (fetch_credits > 0 && fetch_q.size() > 0) begin
       int id;
-      id = free_fetch_id();
+      bit victim_valid;
+      pb_line_addr_t victim;
+      id = -1;
+      if (l1i_pick_victim(fetch_q[0].addr, victim_valid, victim)) id = free_fetch_id();
+      else victim_holds++;
       if (id >= 0) begin
         fetch_ask_t ask;
         fetch_t fetch;
@@ -882,6 +960,18 @@ class pb_top_core;
         fetch_req.id = id[FETCH_ID_W-1:0];
         fetch_req.addr = ask.addr;
         fetch_req.next_line = ask.next_line;
+        fetch_req.victim_valid = 1'b0;
+        fetch_req.victim = '0;
+        if (victim_valid) begin
+          l1i_give_up(victim);
+          if (victim_unnamed.exists(victim)) begin
+            victim_unnamed.delete(victim);
+            given_unnamed[victim] = 1;
+          end else begin
+            fetch_req.victim_valid = 1'b1;
+            fetch_req.victim = victim;
+          end
+        end
         fetch_credits--;
         fetches_sent++;
         recent_fetches.push_back(ask.addr);

@@ -39,6 +39,7 @@ class pb_top_env;
     int total;
     total = ref_model.errors + fabric.errors + apb.errors;
     foreach (cores[core]) total += cores[core].errors;
+    total += bank_stats().victim_wrong_bank;
     return total;
   endfunction
 

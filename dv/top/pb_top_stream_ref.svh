@@ -237,6 +237,10 @@ class pb_top_stream_ref;
   // InvalidateI snoops seen at the pins, per core and line
   longint invalidations[NUM_CORES][pb_line_addr_t][$];
 
+  // Lines each core gave up as L1-I victims, and whether the banks may drop their notices
+  longint victims[NUM_CORES][pb_line_addr_t][$];
+  bit notices_lossy;
+
   suspect_t suspects[$];
   int errors;
   int streams_started;
@@ -247,6 +251,8 @@ class pb_top_stream_ref;
   int streamed_seen[NUM_CORES];
   int streamed_unexplained;
   int fabric_prefetches;
+  int skips_predicted;
+  int skips_open;
   bit strict_checks;
   bit quiet_checks;
   longint issue_settle;
@@ -281,6 +287,7 @@ class pb_top_stream_ref;
       tracks[core].delete();
       blocks[core].delete();
       invalidations[core].delete();
+      victims[core].delete();
       for (int slot = 0; slot < STREAMS; slot++) begin
         slots[core][slot].delete();
         slot_active[core][slot] = 0;
@@ -565,6 +572,12 @@ class pb_top_stream_ref;
     advance(track, now);
   endfunction
 
+  // An L1-I victim sent in a fetch request
+  function void on_victim(int core, pb_line_addr_t addr, longint now);
+    victims[core][addr].push_back(now);
+    if (victims[core][addr].size() > UPDATES_KEPT) void'(victims[core][addr].pop_front());
+  endfunction
+
   // An InvalidateI kills the core's SVB entry of the line
   function void on_invalidate(int core, pb_line_addr_t addr, longint now);
     pb_top_stream_block block;
@@ -620,17 +633,28 @@ class pb_top_stream_ref;
     newest_sure = found.size() == 1
         || found[1].sent + (issue_settle > SETTLE ? issue_settle : SETTLE) <= found[0].sent;
 
-    // The engine replaces its least recently active stream, which withdraws what it still holds
-    slot = 0;
-    for (int s = 1; s < STREAMS; s++) if (slot_active[core][s] < slot_active[core][slot]) slot = s;
+    // The engine replaces a paused or ended stream before one still streaming, the least recently
+    // active first, and the replacement withdraws what the stream still holds
+    slot = -1;
+    for (int s = 0; s < STREAMS; s++) begin
+      if (!slot_idle(core, s)) continue;
+      if (slot < 0 || slot_active[core][s] < slot_active[core][slot]) slot = s;
+    end
+    if (slot < 0) begin
+      slot = 0;
+      for (int s = 1; s < STREAMS; s++) if (slot_active[core][s] < slot_active[core][slot]) slot = s;
+    end
     foreach (slots[core][slot][i]) begin
       slots[core][slot][i].replaced = 1;
       withdraw(slots[core][slot][i], now);
     end
 
-    // A stream last active at about the same time may be the engine's choice instead
+    // A stream last active at about the same time, or one that the model takes as paused or ended
+    // while the engine may not yet, may be the engine's choice instead
     for (int s = 0; s < STREAMS; s++) begin
-      if (s == slot || slot_active[core][s] > slot_active[core][slot] + active_settle) continue;
+      if (s == slot) continue;
+      if (slot_active[core][s] > slot_active[core][slot] + active_settle
+          && slot_idle(core, s) == slot_idle(core, slot)) continue;
       foreach (slots[core][s][i]) begin
         slots[core][s][i].strict = 0;
         withdraw(slots[core][s][i], now);
@@ -671,8 +695,20 @@ class pb_top_stream_ref;
     end
   endfunction
 
+  // Every stream the model follows in a slot is paused or has ended
+  function bit slot_idle(int core, int slot);
+    foreach (slots[core][slot][i]) begin
+      pb_top_stream_track track;
+      track = slots[core][slot][i];
+      if (!track.finished && track.paused_on == null && !track.paused_on_line && stream_en[core])
+        return 0;
+    end
+    return 1;
+  endfunction
+
   // Windows for a run with four cores streaming, data traffic and fabric backpressure
   function void loaded();
+    notices_lossy = 1;
     issue_settle = LOADED_SETTLE;
     withdraw_settle = LOADED_SETTLE;
     active_settle = LOADED_SETTLE;
@@ -754,6 +790,21 @@ class pb_top_stream_ref;
         end
         continue;
       end
+      // A line whose L1-I bit the core holds is skipped by the bank, used and without a pause. When
+      // the pins leave the bit open the engine may have issued a block, so the stream is loose
+      case (l1i_presence(track.core, epoch.addr[seq]))
+        2: begin
+          skips_predicted++;
+          cfg.note(epoch.addr[seq], now, $sformatf("stream model: skip for core %0d", track.core));
+          continue;
+        end
+        1: begin
+          skips_open++;
+          track.strict = 0;
+          continue;
+        end
+        default: ;
+      endcase
       strict = track.strict && !owned_elsewhere(epoch.addr[seq]);
       make_room(track.core, now);
       block = new(epoch.addr[seq], seq, now, strict, track);
@@ -772,6 +823,14 @@ class pb_top_stream_ref;
         return 1;
     end
     return 0;
+  endfunction
+
+  // The core's L1-I bit of a line, with the time a prefetch takes to reach the tags
+  function int l1i_presence(int core, pb_line_addr_t addr);
+    longint settle;
+    if (ref_model.cores[core] == null) return 0;
+    settle = (issue_settle > SETTLE ? issue_settle : SETTLE) + SETTLE;
+    return ref_model.cores[core].l1i_presence(addr, settle, notices_lossy);
   endfunction
 
   // A prefetch of a line that an L1-D owns is dropped
@@ -799,7 +858,15 @@ class pb_top_stream_ref;
   endfunction
 
   // A suspect stands unless an invalidation, a write or a refill of the line explains it
-  function bit excused(suspect_t suspect);
+  function bit excused(suspect_t suspect, bit notices_dropped = 0);
+    // A notice still waiting or dropped leaves the bit set, and the bank skips the prefetch
+    if (victims[suspect.core].exists(suspect.addr)) begin
+      foreach (victims[suspect.core][suspect.addr][i]) begin
+        longint at;
+        at = victims[suspect.core][suspect.addr][i];
+        if (at <= suspect.seen && (notices_dropped || at + LOADED_SETTLE >= suspect.issued)) return 1;
+      end
+    end
     if (invalidations[suspect.core].exists(suspect.addr)) begin
       foreach (invalidations[suspect.core][suspect.addr][i]) begin
         longint at;
@@ -833,11 +900,11 @@ class pb_top_stream_ref;
   // Predicted blocks that never reached the SVB, judged once the invalidations are in. When the
   // block dropped index updates, the tag may hold an older pointer than the newest one sent, so
   // only streams whose pointer was the sole candidate are judged
-  function void final_check(bit updates_dropped);
+  function void final_check(bit updates_dropped, bit notices_dropped = 0);
     int missed;
     missed = 0;
     foreach (suspects[i]) begin
-      if (excused(suspects[i]) || (updates_dropped && !suspects[i].sole)) continue;
+      if (excused(suspects[i], notices_dropped) || (updates_dropped && !suspects[i].sole)) continue;
       missed++;
       if (missed <= 8) begin
         fail($sformatf(
@@ -855,8 +922,8 @@ class pb_top_stream_ref;
     streamed = 0;
     foreach (streamed_seen[core]) streamed += streamed_seen[core];
     $display(
-        "[stream ref] %0d streams followed (%0d strict), %0d blocks predicted, %0d consumed as predicted, %0d late, %0d streamed answers, %0d fabric prefetch reads",
+        "[stream ref] %0d streams followed (%0d strict), %0d blocks predicted, %0d consumed as predicted, %0d late, %0d streamed answers, %0d fabric prefetch reads, %0d skips predicted, %0d entries left open by the L1-I bit",
         streams_started, streams_strict, blocks_predicted, blocks_consumed, blocks_late, streamed,
-        fabric_prefetches);
+        fabric_prefetches, skips_predicted, skips_open);
   endfunction
 endclass

@@ -95,12 +95,18 @@
     longint hits[NUM_CORES];
     longint claims[NUM_CORES];
     bit balanced;
+    longint skips;
+    longint issued_total;
+    longint ended_total;
     apb.maint(MAINT_FLUSH_ALL, 0, 0, 0, 200000);
     env.wait_quiet(20000);
     balanced = 0;
     for (int poll = 0; poll < ENDING_POLLS && !balanced; poll++) begin
       if (poll > 0) env.wait_cycles(2000);
       balanced = 1;
+      issued_total = 0;
+      ended_total = 0;
+      apb.read_bank_total(pb_regs_map_pkg::BANK_COUNT_PREFETCH_SKIP, skips);
       foreach (env.cores[core]) begin
         longint value;
         read_count(core, pb_regs_map_pkg::CORE_COUNT_PREFETCH_ISSUED, issued[core]);
@@ -114,16 +120,27 @@
         ended[core] += value;
         read_count(core, pb_regs_map_pkg::CORE_COUNT_SVB_HIT, hits[core]);
         read_count(core, pb_regs_map_pkg::CORE_COUNT_SVB_CLAIM_HIT, claims[core]);
-        balanced &= issued[core] == ended[core];
+        issued_total += issued[core];
+        ended_total += ended[core];
+        balanced &= skips == 0 ? issued[core] == ended[core] : issued[core] >= ended[core];
       end
+      balanced &= issued_total <= ended_total + skips;
     end
+
+    // A skip is a fifth ending that the banks count. A skip of a killed entry ends as the kill and
+    // one that meets a claim as a drop, so with skips the totals are bounded rather than equal
+    $display("[test] %0d prefetches issued, %0d ended as consumed, discarded, invalidated or dropped, %0d skipped by the banks",
+             issued_total, ended_total, skips);
+    if (issued_total > ended_total + skips || issued_total < ended_total)
+      fail($sformatf("%0d prefetches issued, %0d ended and %0d skipped once quiet", issued_total, ended_total,
+                     skips));
     foreach (env.cores[core]) begin
       int streamed;
       streamed = env.cores[core].streamed_responses - streamed_base[core];
       $display(
           "[test] core %0d: %0d prefetches issued, %0d ended, %0d consumed, %0d SVB hits, %0d claims, %0d streamed answers",
           core, issued[core], ended[core], consumed[core], hits[core], claims[core], streamed);
-      if (issued[core] != ended[core])
+      if (skips == 0 ? issued[core] != ended[core] : issued[core] < ended[core])
         fail($sformatf("core %0d issued %0d prefetches, but %0d blocks ended once quiet", core,
                        issued[core], ended[core]));
       if (consumed[core] != longint'(streamed))
@@ -153,9 +170,47 @@
   // Judge the predicted blocks of the stream model
   task judge_predictions();
     longint dropped;
+    longint notices_dropped;
     index_drops(dropped);
-    env.ref_model.streams.final_check(dropped != 0);
+    apb.read_bank_total(pb_regs_map_pkg::BANK_COUNT_NOTICE_DROP, notices_dropped);
+    env.ref_model.streams.final_check(dropped != 0, notices_dropped != 0);
     env.ref_model.streams.report();
+  endtask
+
+  // Victim notices applied and dropped, prefetches skipped and index updates dropped by the banks,
+  // with what the core models sent
+  task report_presence(string what, output longint notices, output longint notice_drops,
+                       output longint skips, output longint index_dropped);
+    int victims;
+    int unheld;
+    longint notices_in;
+    longint core_index_dropped;
+    victims = 0;
+    unheld = 0;
+    notices_in = 0;
+    apb.read_bank_total(pb_regs_map_pkg::BANK_COUNT_VICTIM_NOTICE, notices);
+    apb.read_bank_total(pb_regs_map_pkg::BANK_COUNT_NOTICE_DROP, notice_drops);
+    apb.read_bank_total(pb_regs_map_pkg::BANK_COUNT_PREFETCH_SKIP, skips);
+    apb.read_bank_total(pb_regs_map_pkg::BANK_COUNT_INDEX_DROP, index_dropped);
+    foreach (env.cores[core]) begin
+      victims += env.cores[core].victims_sent;
+      unheld += env.cores[core].invalidates_unheld;
+    end
+    for (int bank = 0; bank < NUM_BANKS; bank++) notices_in += bank_stats().notices_in[bank];
+    core_index_dropped = 0;
+    foreach (env.cores[core]) begin
+      logic [31:0] value;
+      apb.read_core_count(core, pb_regs_map_pkg::CORE_COUNT_INDEX_DROP, value);
+      core_index_dropped += longint'(value);
+    end
+    $display("FIGURE %s victims_sent %0d", what, victims);
+    $display("FIGURE %s notice_only_transfers %0d", what, notices_in);
+    $display("FIGURE %s victim_notices_applied %0d", what, notices);
+    $display("FIGURE %s victim_notices_dropped %0d", what, notice_drops);
+    $display("FIGURE %s prefetches_skipped %0d", what, skips);
+    $display("FIGURE %s index_updates_dropped_in_banks %0d", what, index_dropped);
+    $display("FIGURE %s index_updates_dropped_by_log_writers %0d", what, core_index_dropped);
+    $display("FIGURE %s invalidate_i_for_lines_not_held %0d", what, unheld);
   endtask
 
   // End of every streaming test: predictions judged, endings counted

@@ -1201,6 +1201,10 @@ class pb_top_tests;
     int hits[$];
     longint warm;
     longint close;
+    longint notices;
+    longint notice_drops;
+    longint skips;
+    longint index_dropped;
     boot();
     if (!pb_top_read_trace(TRACE_FILE, trace) || trace.size() == 0) begin
       fail($sformatf("cannot read the trace %s", TRACE_FILE));
@@ -1231,6 +1235,7 @@ class pb_top_tests;
         fail($sformatf("core %0d ran out of traffic before the window ended", core));
     end
     drain(1000000);
+    report_presence("loaded", notices, notice_drops, skips, index_dropped);
 
     // Take the demand fetch hits requested inside the window
     foreach (env.cores[core]) begin
@@ -1247,11 +1252,14 @@ class pb_top_tests;
       fail("no demand fetch hit measured");
     end else begin
       int p99;
+      int p999;
       p99 = hits[(hits.size()*99)/100];
+      p999 = hits[(hits.size()*999)/1000];
       $display(
-          "[test] %0d demand fetch hits: median %0d, 99th percentile %0d, worst %0d cycles (target %0d)",
-          hits.size(), hits[hits.size()/2], p99, hits[$], LOADED_P99_TARGET);
+          "[test] %0d demand fetch hits: median %0d, 99th percentile %0d, 99.9th percentile %0d, worst %0d cycles (target %0d)",
+          hits.size(), hits[hits.size()/2], p99, p999, hits[$], LOADED_P99_TARGET);
       $display("FIGURE loaded_p99_first_beat %0d cycles target %0d", p99, LOADED_P99_TARGET);
+      $display("FIGURE loaded_p999_first_beat %0d cycles", p999);
       report_bank_load();
       report_fetch_split(warm, close, p99);
       if (p99 > LOADED_P99_TARGET)

@@ -37,6 +37,10 @@ class pb_top_workload;
   int classes[NUM_CORES][pb_top_classify::CLASSES];
   int streamed[NUM_CORES][pb_top_classify::CLASSES];
   int stream_lengths[NUM_CORES][$];
+  longint notices;
+  longint notice_drops;
+  longint skips;
+  longint index_dropped;
 
   function new(pb_top_tests owner);
     tests = owner;
@@ -118,6 +122,7 @@ class pb_top_workload;
         tests.apb.read_core_count(core, e, counts[core][e]);
       end
     end
+    tests.report_presence("workload", notices, notice_drops, skips, index_dropped);
     classify_misses();
     dump_misses();
     report_recurrence();
@@ -305,6 +310,10 @@ class pb_top_workload;
     real coverage;
     real discards;
     real traffic;
+    longint issued_total;
+    longint ended_total;
+    issued_total = 0;
+    ended_total = 0;
     opportunity = 0;
     opportunity_streamed = 0;
     misses = 0;
@@ -331,7 +340,9 @@ class pb_top_workload;
           counts[core][pb_regs_map_pkg::CORE_COUNT_BLOCK_DISCARDED],
           env.ref_model.misses[core].size(), core_log, env.cores[core].fetches_sent,
           counts[core][pb_regs_map_pkg::CORE_COUNT_STREAM_ALLOC], issued);
-      if (issued != ended)
+      issued_total += issued;
+      ended_total += ended;
+      if (skips == 0 ? issued != ended : issued < ended)
         tests.fail($sformatf(
                    "core %0d issued %0d prefetches, but %0d blocks ended", core, issued, ended));
       if (longint'(counts[core][pb_regs_map_pkg::CORE_COUNT_FETCH]) != longint'(env.cores[core].fetches_sent))
@@ -349,6 +360,11 @@ class pb_top_workload;
       log_lines += core_log;
       log_writes += longint'(counts[core][pb_regs_map_pkg::CORE_COUNT_LOG_WRITE]);
     end
+
+    // Skips are the fifth ending, counted by the banks
+    if (issued_total > ended_total + skips)
+      tests.fail($sformatf("%0d prefetches issued, %0d blocks ended and %0d skipped", issued_total,
+                           ended_total, skips));
 
     // A figure without its denominator cannot be measured, which fails the test
     if (opportunity == 0 || misses == 0 || fetches == 0) begin
