@@ -4,81 +4,62 @@
 module pb_bank_arb_cover
   import pb_pkg::*;
 (
-    input logic i_clk,
-    input logic i_rst_n,
-    input logic head_aged    [3*NUM_CORES],
-    input logic head_promoted[3*NUM_CORES],
-    input logic index_drop,
-    input logic walk_aged,
-    input logic pick,
-    input logic urgent_any,
-    input logic demand_any,
-    input logic first_any,
-    input logic data_any,
-    input logic silent_any,
-    input logic head_valid   [3*NUM_CORES],
-    input logic head_second  [3*NUM_CORES],
+    input logic                   i_clk,
+    input logic                   i_rst_n,
+    input logic                   head_aged       [3*NUM_CORES],
+    input logic                   index_drop,
+    input logic                   walk_aged,
+    input logic                   pick,
+    input logic                   urgent_any,
+    input logic                   demand_any,
+    input logic                   first_any,
+    input logic                   data_any,
+    input logic                   silent_any,
     input logic [3*NUM_CORES+4:0] pick_onehot,
-    input logic [NUM_CORES-1:0] fetch_blocked,
-    input logic fetch_held,
-    input logic [NUM_CORES:0] low_req,
+    input logic                   fetch_held,
+    input logic [    NUM_CORES:0] low_req,
     input logic [3*NUM_CORES+4:0] cand_ready,
-    input logic low_hurry    [NUM_CORES],
-    input logic i_mshr_req_valid,
-    input logic i_coh_req_valid,
-    input logic mshr_silent,
-    input logic coh_silent,
-    input logic mshr_aged,
-    input logic coh_aged,
-    input logic slot_busy,
-    input logic [NUM_CORES-1:0] low_slot_wait
+    input logic                   low_hurry       [  NUM_CORES],
+    input logic                   i_mshr_req_valid,
+    input logic                   i_coh_req_valid,
+    input logic                   mshr_silent,
+    input logic                   coh_silent,
+    input logic                   mshr_aged,
+    input logic                   coh_aged,
+    input logic                   slot_busy,
+    input logic [  NUM_CORES-1:0] low_slot_wait
 );
 
   logic low_aged;
-  logic low_promoted;
 
   // Look at the low queues, which follow the fetch and data queues
   always_comb begin
     low_aged = 1'b0;
-    low_promoted = 1'b0;
     for (int core = 0; core < NUM_CORES; core++) begin
       low_aged = low_aged || head_aged[2*NUM_CORES+core];
-      low_promoted = low_promoted || head_promoted[2*NUM_CORES+core];
     end
   end
 
   // Low heads joining the demand round robin
   c_aged_low_head :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) low_aged);
-  c_promote_in_low_queue :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) low_promoted);
   c_walk_aged :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) walk_aged);
 
   // Choices of the demand tiers
-  logic second_picked;
-  logic blocked_fetch;
   logic fetch_over_data;
   logic aged_data_picked;
 
   always_comb begin
-    second_picked = 1'b0;
-    blocked_fetch = 1'b0;
-    fetch_over_data = 1'b0;
+    fetch_over_data  = 1'b0;
     aged_data_picked = 1'b0;
     for (int core = 0; core < NUM_CORES; core++) begin
-      second_picked = second_picked || (pick_onehot[core] && head_second[core]);
-      blocked_fetch = blocked_fetch || (head_valid[core] && fetch_blocked[core]);
       fetch_over_data = fetch_over_data || (pick_onehot[core] && data_any);
       aged_data_picked = aged_data_picked || (pick_onehot[NUM_CORES+core] && first_any &&
                                               head_aged[NUM_CORES+core]);
     end
   end
 
-  c_second_fetch_head :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) second_picked);
-  c_fetch_held_by_data_line :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) blocked_fetch);
   c_fetch_over_data :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) fetch_over_data);
   c_aged_data_first_tier :
@@ -86,8 +67,7 @@ module pb_bank_arb_cover
 
   // Offers that answer no core, below demand and after aging
   c_no_answer_below_demand :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      pick && demand_any && silent_any);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) pick && demand_any && silent_any);
   c_no_answer_aged :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_mshr_req_valid && mshr_silent && mshr_aged) ||

@@ -98,9 +98,9 @@ bind pb_bank pb_bank_cover u_cover (
     .mshr_kind       (u_mshr.entry_kind),
     .mshr_promoted   (u_mshr.promote_sel),
     .queue_promoted  ({
-      u_arb.g_queue[11].u_queue.u_cover.promote_found,
-      u_arb.g_queue[10].u_queue.u_cover.promote_found,
-      u_arb.g_queue[9].u_queue.u_cover.promote_found,
-      u_arb.g_queue[8].u_queue.u_cover.promote_found
+      u_arb.u_sources.g_queue[11].u_queue.u_cover.promote_found,
+      u_arb.u_sources.g_queue[10].u_queue.u_cover.promote_found,
+      u_arb.u_sources.g_queue[9].u_queue.u_cover.promote_found,
+      u_arb.u_sources.g_queue[8].u_queue.u_cover.promote_found
     })
 );

@@ -363,10 +363,10 @@ module pb_bank_arb_formal
   logic [    DEMAND_N-1:0] demand_mask;
 
   for (genvar core = 0; core < NUM_CORES; core++) begin : g_low_state
-    assign low_count[core] = u_arb.g_queue[LOW_POSITION+core].u_queue.count_r;
-    assign low_age[core] = u_arb.g_queue[LOW_POSITION+core].u_queue.age_r;
-    assign low_in_flight[core] = u_arb.g_queue[LOW_POSITION+core].u_queue.u_park.in_flight_r;
-    assign low_held[core] = u_arb.g_queue[LOW_POSITION+core].u_queue.u_park.waiting_r;
+    assign low_count[core] = u_arb.u_sources.g_queue[LOW_POSITION+core].u_queue.count_r;
+    assign low_age[core] = u_arb.u_sources.g_queue[LOW_POSITION+core].u_queue.age_r;
+    assign low_in_flight[core] = u_arb.u_sources.g_queue[LOW_POSITION+core].u_queue.u_park.in_flight_r;
+    assign low_held[core] = u_arb.u_sources.g_queue[LOW_POSITION+core].u_queue.u_park.waiting_r;
   end
 
   for (genvar queue = 0; queue < LOW_POSITION; queue++) begin : g_demand_state
@@ -376,23 +376,23 @@ module pb_bank_arb_formal
     assign demand_answered[queue] = fb_valid_r &&
         (fb_src_r.kind == pb_bk_src_e'(queue / NUM_CORES)) &&
         (fb_src_r.core == pb_core_t'(queue % NUM_CORES));
-    assign demand_count[queue] = int'(u_arb.g_queue[queue].u_queue.count_r);
-    assign demand_in_flight[queue] = u_arb.g_queue[queue].u_queue.u_park.in_flight_r;
-    assign demand_held[queue] = u_arb.g_queue[queue].u_queue.u_park.waiting_r;
+    assign demand_count[queue] = int'(u_arb.u_sources.g_queue[queue].u_queue.count_r);
+    assign demand_in_flight[queue] = u_arb.u_sources.g_queue[queue].u_queue.u_park.in_flight_r;
+    assign demand_held[queue] = u_arb.u_sources.g_queue[queue].u_queue.u_park.waiting_r;
   end
 
   // Second head, same-line marks and park of each fetch queue
   for (genvar core = 0; core < NUM_CORES; core++) begin : g_fetch_state
-    assign fetch_second[core] = u_arb.g_queue[core].u_queue.second_flight_r ||
-        u_arb.g_queue[core].u_queue.second_decided_r || u_arb.g_queue[core].u_queue.second_hold_r ||
-        u_arb.g_queue[core].u_queue.g_second.second_offer_r;
+    assign fetch_second[core] = u_arb.u_sources.g_queue[core].u_queue.second_flight_r ||
+        u_arb.u_sources.g_queue[core].u_queue.second_decided_r || u_arb.u_sources.g_queue[core].u_queue.second_hold_r ||
+        u_arb.u_sources.g_queue[core].u_queue.g_second.second_offer_r;
     assign fetch_queued[core] = !demand_in_flight[core] || (demand_count[core] != 0);
 
     // Check that no live fetch entry waits for a data request
     always_comb begin
       fetch_free[core] = 1'b1;
       for (int entry = 0; entry < FETCH_QUEUE_DEPTH; entry++) begin
-        if (u_arb.g_queue[core].u_queue.live[entry] && u_arb.same_line_r[core][entry]) begin
+        if (u_arb.u_sources.g_queue[core].u_queue.live[entry] && u_arb.u_sources.same_line_r[core][entry]) begin
           fetch_free[core] = 1'b0;
         end
       end
@@ -401,19 +401,19 @@ module pb_bank_arb_formal
     always_comb begin
       fetch_one_line[core] = 1'b1;
       for (int entry = 0; entry < FETCH_QUEUE_DEPTH; entry++) begin
-        if (u_arb.g_queue[core].u_queue.live[entry] &&
-            !u_arb.g_queue[core].u_queue.g_second.same_line_r[entry] &&
-            (int'(u_arb.g_queue[core].u_queue.rd_ptr_r) != entry)) begin
+        if (u_arb.u_sources.g_queue[core].u_queue.live[entry] &&
+            !u_arb.u_sources.g_queue[core].u_queue.g_second.same_line_r[entry] &&
+            (int'(u_arb.u_sources.g_queue[core].u_queue.rd_ptr_r) != entry)) begin
           fetch_one_line[core] = 1'b0;
         end
       end
     end
   end
 
-  assign walk_count = u_arb.u_walk_queue.count_r;
-  assign walk_age = u_arb.walk_age_r;
-  assign walk_in_flight = u_arb.u_walk_queue.u_park.in_flight_r;
-  assign walk_held = u_arb.u_walk_queue.u_park.waiting_r;
+  assign walk_count = u_arb.u_sources.u_walk_queue.count_r;
+  assign walk_age = u_arb.u_sources.walk_age_r;
+  assign walk_in_flight = u_arb.u_sources.u_walk_queue.u_park.in_flight_r;
+  assign walk_held = u_arb.u_sources.u_walk_queue.u_park.waiting_r;
   assign demand_mask = u_arb.u_demand_arb.priority_mask_r;
 
   // Count the peers that the round robin still serves ahead of the tracked queue. Below it are
@@ -499,17 +499,17 @@ module pb_bank_arb_formal
           (queue < LOW_POSITION) ? data_req[queue%NUM_CORES] : low_req[queue%NUM_CORES];
       held = 1'b1;
       for (int entry = 0; entry < DEPTH; entry++) begin
-        if (u_arb.g_queue[queue].u_queue.live[entry] &&
-            (u_arb.g_queue[queue].u_queue.req_r[entry] != expected)) begin
+        if (u_arb.u_sources.g_queue[queue].u_queue.live[entry] &&
+            (u_arb.u_sources.g_queue[queue].u_queue.req_r[entry] != expected)) begin
           held = 1'b0;
         end
       end
       if (i_rst_n && started_r) begin
         a_entries : assert (held);
         a_pointers :
-        assert (int'(u_arb.g_queue[queue].u_queue.wr_ptr_r) ==
-            (int'(u_arb.g_queue[queue].u_queue.rd_ptr_r) +
-             int'(u_arb.g_queue[queue].u_queue.count_r)) % DEPTH);
+        assert (int'(u_arb.u_sources.g_queue[queue].u_queue.wr_ptr_r) ==
+            (int'(u_arb.u_sources.g_queue[queue].u_queue.rd_ptr_r) +
+             int'(u_arb.u_sources.g_queue[queue].u_queue.count_r)) % DEPTH);
       end
     end
   end

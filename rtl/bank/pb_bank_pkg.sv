@@ -76,6 +76,15 @@ package pb_bank_pkg;
     SRC_COH   = 3'd7
   } pb_bk_src_e;
 
+  // Arbiter sources: fetch, data and low queues of every core, then the bank's own
+  localparam int ARB_CORE_QUEUES = 3 * NUM_CORES;
+  localparam int ARB_SRC_INDEX = ARB_CORE_QUEUES;
+  localparam int ARB_SRC_WALK = ARB_CORE_QUEUES + 1;
+  localparam int ARB_SRC_SNOOP = ARB_CORE_QUEUES + 2;
+  localparam int ARB_SRC_MSHR = ARB_CORE_QUEUES + 3;
+  localparam int ARB_SRC_COH = ARB_CORE_QUEUES + 4;
+  localparam int ARB_SOURCES = ARB_CORE_QUEUES + 5;
+
   typedef struct packed {
     pb_bk_src_e kind;
     pb_core_t   core;

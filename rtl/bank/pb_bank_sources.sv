@@ -1,0 +1,642 @@
+// Bank input queues and their candidate ops
+
+module pb_bank_sources
+  import pb_pkg::*;
+  import pb_bank_pkg::*;
+#(
+    parameter int WAIT_CYCLES = 16,
+    parameter int DATA_AGE_LIMIT = 32,
+    parameter int SILENT_AGE_LIMIT = 16
+) (
+    input  logic                              i_clk,
+    input  logic                              i_rst_n,
+    input  logic                              i_fetch_valid    [      NUM_CORES],
+    output logic                              o_fetch_ready    [      NUM_CORES],
+    input  pb_bank_req_t                      i_fetch_req      [      NUM_CORES],
+    input  logic                              i_data_valid     [      NUM_CORES],
+    output logic                              o_data_ready     [      NUM_CORES],
+    input  pb_bank_req_t                      i_data_req       [      NUM_CORES],
+    input  pb_line_t                          i_data_line      [      NUM_CORES],
+    input  logic                              i_low_valid      [      NUM_CORES],
+    output logic                              o_low_ready      [      NUM_CORES],
+    input  pb_bank_req_t                      i_low_req        [      NUM_CORES],
+    input  pb_line_t                          i_low_line       [      NUM_CORES],
+    input  logic                              i_index_valid,
+    input  pb_bank_req_t                      i_index_req,
+    input  logic                              i_promote_valid,
+    input  pb_promote_t                       i_promote,
+    input  logic                              i_walk_valid,
+    output logic                              o_walk_ready,
+    input  pb_walk_req_t                      i_walk,
+    input  logic                              i_ext_snoop_valid,
+    output logic                              o_ext_snoop_ready,
+    input  pb_fab_snoop_t                     i_ext_snoop,
+    input  logic                              i_mshr_req_valid,
+    input  pb_bk_mshr_req_t                   i_mshr_req,
+    input  logic                              i_coh_req_valid,
+    input  pb_bk_coh_req_t                    i_coh_req,
+    input  pb_lane_room_t                     i_lane_room      [      NUM_CORES][NUM_LANES],
+    input  logic                              i_wake,
+    input  logic            [ARB_SOURCES-1:0] i_pick,
+    input  logic            [ARB_SOURCES-1:0] i_done,
+    input  logic            [ARB_SOURCES-1:0] i_retry,
+    input  logic                              i_slot_busy,
+    output pb_bk_op_t                         o_cand_op        [    ARB_SOURCES],
+    output logic            [ARB_SOURCES-1:0] o_cand_ready,
+    output logic                              o_head_valid     [ARB_CORE_QUEUES],
+    output logic                              o_head_aged      [ARB_CORE_QUEUES],
+    output logic                              o_head_slot      [ARB_CORE_QUEUES],
+    output pb_line_t                          o_head_line      [ARB_CORE_QUEUES],
+    output logic                              o_low_hurry      [      NUM_CORES],
+    output logic            [  NUM_CORES-1:0] o_low_slot_wait,
+    output logic                              o_fetch_held,
+    output logic                              o_walk_aged,
+    output logic                              o_mshr_silent,
+    output logic                              o_coh_silent,
+    output logic                              o_mshr_aged,
+    output logic                              o_coh_aged,
+    output logic                              o_index_drop
+);
+
+  localparam int CORE_QUEUES = ARB_CORE_QUEUES;
+  localparam int SRC_INDEX_Q = ARB_SRC_INDEX;
+  localparam int SRC_WALK_Q = ARB_SRC_WALK;
+  localparam int SRC_SNOOP_Q = ARB_SRC_SNOOP;
+  localparam int SRC_MSHR_Q = ARB_SRC_MSHR;
+  localparam int SRC_COH_Q = ARB_SRC_COH;
+  localparam int SOURCES = ARB_SOURCES;
+  localparam int WALK_AGE_W = $clog2(AGING_LIMIT + 1);
+  localparam int SILENT_AGE_W = $clog2(SILENT_AGE_LIMIT + 1);
+
+  typedef logic [SOURCES-1:0] src_vec_t;
+
+  // Core queue heads
+  logic                                  queue_push      [      CORE_QUEUES];
+  pb_bank_req_t                          queue_req       [      CORE_QUEUES];
+  pb_line_t                              queue_line      [      CORE_QUEUES];
+  logic                                  queue_full      [      CORE_QUEUES];
+  logic                                  head_valid      [      CORE_QUEUES];
+  logic                                  head_second     [      CORE_QUEUES];
+  pb_bank_req_t                          queue_entries   [      CORE_QUEUES] [FETCH_QUEUE_DEPTH];
+  logic          [FETCH_QUEUE_DEPTH-1:0] queue_live      [      CORE_QUEUES];
+  logic          [FETCH_QUEUE_DEPTH-1:0] queue_write     [      CORE_QUEUES];
+  logic          [FETCH_QUEUE_DEPTH-1:0] queue_offer     [      CORE_QUEUES];
+  logic          [FETCH_QUEUE_DEPTH-1:0] same_line_r     [        NUM_CORES];
+  pb_bank_req_t                          head_req        [      CORE_QUEUES];
+  pb_line_t                              head_line       [      CORE_QUEUES];
+  logic                                  head_aged       [      CORE_QUEUES];
+  logic                                  head_promoted   [      CORE_QUEUES];
+  logic                                  low_hurry       [        NUM_CORES];
+  logic          [        NUM_CORES-1:0] low_slot_wait;
+  logic          [        NUM_CORES-1:0] fetch_blocked;
+  logic                                  fetch_held;
+  logic                                  fetch_held_r;
+
+  // Bank queue heads
+  logic                                  index_full;
+  logic                                  index_valid;
+  pb_bank_req_t                          index_head;
+  logic                                  index_aged;
+  logic                                  index_promoted;
+  logic                                  index_second;
+  pb_bank_req_t                          index_entries   [INDEX_QUEUE_DEPTH];
+  logic          [INDEX_QUEUE_DEPTH-1:0] index_live_mask;
+  logic          [INDEX_QUEUE_DEPTH-1:0] index_write;
+  logic          [INDEX_QUEUE_DEPTH-1:0] index_offer;
+  pb_line_t                              index_line;
+  logic                                  walk_full;
+  logic                                  walk_valid;
+  logic          [       WALK_AGE_W-1:0] walk_age_r;
+  logic                                  walk_aged;
+  pb_walk_req_t                          walk_head;
+  logic                                  snoop_full;
+  logic                                  snoop_valid;
+  pb_fab_snoop_t                         snoop_head;
+
+  logic                                  index_drop;
+
+  // Candidates
+  pb_bk_op_t                             cand_op         [          SOURCES];
+  src_vec_t                              cand_ready;
+  logic          [FETCH_QUEUE_DEPTH-1:0] entry_room_ok   [      CORE_QUEUES];
+  logic          [FETCH_QUEUE_DEPTH-1:0] entry_slot      [      CORE_QUEUES];
+  logic          [INDEX_QUEUE_DEPTH-1:0] index_room_ok;
+  logic          [INDEX_QUEUE_DEPTH-1:0] index_slot;
+  logic                                  head_room_ok    [      CORE_QUEUES];
+  logic                                  head_slot       [      CORE_QUEUES];
+  src_vec_t                              pick_onehot;
+  src_vec_t                              done_vec;
+  src_vec_t                              retry_vec;
+  logic                                  slot_busy;
+  logic                                  mshr_silent;
+  logic                                  coh_silent;
+  logic          [     SILENT_AGE_W-1:0] mshr_wait_r;
+  logic          [     SILENT_AGE_W-1:0] coh_wait_r;
+  logic                                  mshr_aged;
+  logic                                  coh_aged;
+
+  // Take the pick and outcomes of the class pick
+  assign pick_onehot = i_pick;
+  assign done_vec = i_done;
+  assign retry_vec = i_retry;
+  assign slot_busy = i_slot_busy;
+
+  // Room of one lane of a core, none for a lane code past the array
+  function automatic pb_lane_room_t lane_room(pb_core_t core, pb_lane_e lane);
+    pb_lane_room_t room;
+    room = '0;
+    for (int index = 0; index < NUM_LANES; index++) begin
+      if (lane == pb_lane_e'(index)) begin
+        room = i_lane_room[core][index];
+      end
+    end
+    return room;
+  endfunction
+
+  // Room for an op's reserved beats in its lane
+  function automatic logic has_room(pb_core_t core, pb_lane_e lane, int beats);
+    return int'(lane_room(core, lane)) >= beats;
+  endfunction
+
+  // Build an op from a core request
+  function automatic pb_bk_op_t req_op(pb_bank_req_t req, pb_bk_src_e kind, pb_core_t core,
+                                       logic hurry);
+    pb_bk_op_t op;
+    op = '0;
+    op.op = pb_bk_op_e'({1'b0, req.op});
+    op.src.kind = kind;
+    op.src.core = core;
+    op.core = (kind == SRC_INDEX) ? req.core : core;
+    op.id = req.id;
+    op.addr = req.addr;
+    op.demand = req.demand;
+    op.hurry = hurry;
+    op.log_line = req.log_line;
+    op.idx_ptr = req.idx_ptr;
+    if (req.op inside {RQ_LOG_READ, RQ_LOG_WRITE}) begin
+      op.set = pb_log_set(req.log_line);
+      op.way = pb_log_way(req.log_line);
+    end else begin
+      op.set = pb_addr_set(req.addr);
+    end
+    op.lane = pb_bk_resp_lane(op.op);
+    op.resv_beats = pb_bk_resp_beats(op.op);
+    op.data_slot = pb_bk_needs_slot(op.op);
+    return op;
+  endfunction
+
+  // Instantiate the core queues
+  for (genvar queue = 0; queue < CORE_QUEUES; queue++) begin : g_queue
+    localparam int KIND = queue / NUM_CORES;
+    localparam int CORE = queue % NUM_CORES;
+    localparam int QUEUE_DEPTH = (KIND == 0) ? FETCH_QUEUE_DEPTH :
+        (KIND == 1) ? DATA_QUEUE_DEPTH : LOW_QUEUE_DEPTH;
+    localparam int QUEUE_AGE_LIMIT = (KIND == 1) ? DATA_AGE_LIMIT : AGING_LIMIT;
+
+    if (KIND == 0) begin : g_fetch
+      assign queue_push[queue] = i_fetch_valid[CORE] && o_fetch_ready[CORE];
+      assign queue_req[queue] = i_fetch_req[CORE];
+      assign queue_line[queue] = '0;
+      assign o_fetch_ready[CORE] = i_rst_n && !queue_full[queue];
+    end else if (KIND == 1) begin : g_data
+      assign queue_push[queue]  = i_data_valid[CORE] && o_data_ready[CORE];
+      assign queue_req[queue]   = i_data_req[CORE];
+      assign queue_line[queue]  = i_data_line[CORE];
+      assign o_data_ready[CORE] = i_rst_n && !queue_full[queue];
+    end else begin : g_low
+      assign queue_push[queue] = i_low_valid[CORE] && o_low_ready[CORE];
+      assign queue_req[queue]  = i_low_req[CORE];
+      assign queue_line[queue] = i_low_line[CORE];
+      assign o_low_ready[CORE] = i_rst_n && !queue_full[queue];
+    end
+
+    pb_bank_req_queue #(
+        .DEPTH      (QUEUE_DEPTH),
+        .HAS_LINE   (KIND != 0),
+        .WAIT_CYCLES(WAIT_CYCLES),
+        .HEADS      ((KIND == 0) ? 2 : 1),
+        .AGE_LIMIT  (QUEUE_AGE_LIMIT)
+    ) u_queue (
+        .i_clk          (i_clk),
+        .i_rst_n        (i_rst_n),
+        .i_push         (queue_push[queue]),
+        .i_req          (queue_req[queue]),
+        .i_line         (queue_line[queue]),
+        .o_full         (queue_full[queue]),
+        .o_head_valid   (head_valid[queue]),
+        .o_head         (head_req[queue]),
+        .o_head_second  (head_second[queue]),
+        .o_entries      (queue_entries[queue]),
+        .o_live_mask    (queue_live[queue]),
+        .o_write_onehot (queue_write[queue]),
+        .o_head_onehot  (queue_offer[queue]),
+        .o_head_line    (head_line[queue]),
+        .o_head_aged    (head_aged[queue]),
+        .o_promoted     (head_promoted[queue]),
+        .i_issue        (pick_onehot[queue]),
+        .i_done         (done_vec[queue]),
+        .i_retry        (retry_vec[queue]),
+        .i_wake         (i_wake),
+        .i_promote_valid(i_promote_valid && (KIND == 2) && i_promote.core == pb_core_t'(CORE)),
+        .i_promote_addr (i_promote.addr)
+    );
+  end
+
+  // Let an aged or promoted low queue join the demand class
+  for (genvar core = 0; core < NUM_CORES; core++) begin : g_hurry
+    assign low_hurry[core] = head_aged[2*NUM_CORES+core] || head_promoted[2*NUM_CORES+core];
+  end
+
+  // Index updates drop when their queue is full
+  assign index_drop = i_index_valid && (index_full || !i_rst_n);
+
+  pb_bank_req_queue #(
+      .DEPTH      (INDEX_QUEUE_DEPTH),
+      .HAS_LINE   (1'b0),
+      .WAIT_CYCLES(WAIT_CYCLES)
+  ) u_index_queue (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_push         (i_index_valid && !index_drop),
+      .i_req          (i_index_req),
+      .i_line         ('0),
+      .o_full         (index_full),
+      .o_head_valid   (index_valid),
+      .o_head         (index_head),
+      .o_head_second  (index_second),
+      .o_entries      (index_entries),
+      .o_live_mask    (index_live_mask),
+      .o_write_onehot (index_write),
+      .o_head_onehot  (index_offer),
+      .o_head_line    (index_line),
+      .o_head_aged    (index_aged),
+      .o_promoted     (index_promoted),
+      .i_issue        (pick_onehot[SRC_INDEX_Q]),
+      .i_done         (done_vec[SRC_INDEX_Q]),
+      .i_retry        (retry_vec[SRC_INDEX_Q]),
+      .i_wake         (i_wake),
+      .i_promote_valid(1'b0),
+      .i_promote_addr ('0)
+  );
+
+  // Walker queue
+  assign o_walk_ready = i_rst_n && !walk_full;
+
+  pb_bank_queue #(
+      .WIDTH      ($bits(pb_walk_req_t)),
+      .DEPTH      (WALK_QUEUE_DEPTH),
+      .WAIT_CYCLES(WAIT_CYCLES)
+  ) u_walk_queue (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push      (i_walk_valid && o_walk_ready),
+      .i_data      (i_walk),
+      .o_full      (walk_full),
+      .o_head_valid(walk_valid),
+      .o_head      (walk_head),
+      .i_issue     (pick_onehot[SRC_WALK_Q]),
+      .i_done      (done_vec[SRC_WALK_Q]),
+      .i_retry     (retry_vec[SRC_WALK_Q]),
+      .i_wake      (i_wake)
+  );
+
+  // Count how long the walker head has been ready
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      walk_age_r <= '0;
+    end else if (done_vec[SRC_WALK_Q]) begin
+      walk_age_r <= '0;
+    end else if (walk_valid && !walk_aged) begin
+      walk_age_r <= walk_age_r + 1'b1;
+    end
+  end
+
+  assign walk_aged = (int'(walk_age_r) >= AGING_LIMIT);
+
+  // External snoop queue
+  assign o_ext_snoop_ready = i_rst_n && !snoop_full;
+
+  pb_bank_queue #(
+      .WIDTH      ($bits(pb_fab_snoop_t)),
+      .DEPTH      (EXT_SNOOP_QUEUE_DEPTH),
+      .WAIT_CYCLES(WAIT_CYCLES)
+  ) u_snoop_queue (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push      (i_ext_snoop_valid && o_ext_snoop_ready),
+      .i_data      (i_ext_snoop),
+      .o_full      (snoop_full),
+      .o_head_valid(snoop_valid),
+      .o_head      (snoop_head),
+      .i_issue     (pick_onehot[SRC_SNOOP_Q]),
+      .i_done      (done_vec[SRC_SNOOP_Q]),
+      .i_retry     (retry_vec[SRC_SNOOP_Q]),
+      .i_wake      (i_wake)
+  );
+
+  // Build every candidate op
+  always_comb begin
+    for (int queue = 0; queue < CORE_QUEUES; queue++) begin
+      cand_op[queue] = req_op(
+        head_req[queue],
+        pb_bk_src_e'(queue / NUM_CORES),
+        pb_core_t'(queue % NUM_CORES),
+        (queue >= 2 * NUM_CORES) && low_hurry[queue%NUM_CORES]
+      );
+    end
+
+    cand_op[SRC_INDEX_Q] = req_op(index_head, SRC_INDEX, '0, 1'b0);
+
+    cand_op[SRC_WALK_Q] = '0;
+    cand_op[SRC_WALK_Q].src.kind = SRC_WALK;
+    cand_op[SRC_WALK_Q].set = walk_head.set;
+    cand_op[SRC_WALK_Q].way = walk_head.way;
+    if (walk_head.op == WALK_INIT) begin
+      cand_op[SRC_WALK_Q].op = BOP_WALK_INIT;
+    end else if (walk_head.op == WALK_CLEAR_WAY) begin
+      cand_op[SRC_WALK_Q].op = BOP_WALK_CLEAR;
+    end else begin
+      cand_op[SRC_WALK_Q].op = BOP_WALK_FLUSH;
+    end
+    cand_op[SRC_WALK_Q].data_slot = pb_bk_needs_slot(cand_op[SRC_WALK_Q].op);
+
+    cand_op[SRC_SNOOP_Q] = '0;
+    cand_op[SRC_SNOOP_Q].op = (snoop_head.op == FSNP_UNIQUE) ? BOP_SNOOP_UNIQUE : BOP_SNOOP_SHARED;
+    cand_op[SRC_SNOOP_Q].src.kind = SRC_SNOOP;
+    cand_op[SRC_SNOOP_Q].id = REQ_ID_W'(snoop_head.id);
+    cand_op[SRC_SNOOP_Q].addr = snoop_head.addr;
+    cand_op[SRC_SNOOP_Q].set = pb_addr_set(snoop_head.addr);
+    cand_op[SRC_SNOOP_Q].data_slot = 1'b1;
+
+    cand_op[SRC_MSHR_Q] = '0;
+    cand_op[SRC_MSHR_Q].src.kind = SRC_MSHR;
+    cand_op[SRC_MSHR_Q].src.core = i_mshr_req.waiter.core;
+    cand_op[SRC_MSHR_Q].core = i_mshr_req.waiter.core;
+    cand_op[SRC_MSHR_Q].id = i_mshr_req.waiter.id;
+    cand_op[SRC_MSHR_Q].addr = i_mshr_req.addr;
+    cand_op[SRC_MSHR_Q].set = i_mshr_req.set;
+    cand_op[SRC_MSHR_Q].way = i_mshr_req.way;
+    cand_op[SRC_MSHR_Q].demand = i_mshr_req.waiter.demand;
+    cand_op[SRC_MSHR_Q].hurry = i_mshr_req.waiter.hurry;
+    cand_op[SRC_MSHR_Q].req_op = i_mshr_req.waiter.op;
+    cand_op[SRC_MSHR_Q].fab_state = i_mshr_req.fab_state;
+    cand_op[SRC_MSHR_Q].answer = i_mshr_req.answer;
+    cand_op[SRC_MSHR_Q].mshr = i_mshr_req.mshr;
+    cand_op[SRC_MSHR_Q].lane = pb_bk_resp_lane(i_mshr_req.waiter.op);
+    if (i_mshr_req.kind == MREQ_FILL) begin
+      cand_op[SRC_MSHR_Q].op = BOP_FILL;
+      cand_op[SRC_MSHR_Q].resv_beats = i_mshr_req.answer ? pb_bk_resp_beats(i_mshr_req.waiter.op) :
+          '0;
+    end else if (i_mshr_req.kind == MREQ_REPLAY) begin
+      cand_op[SRC_MSHR_Q].op = i_mshr_req.waiter.op;
+      cand_op[SRC_MSHR_Q].replay = 1'b1;
+      cand_op[SRC_MSHR_Q].resv_beats = pb_bk_resp_beats(i_mshr_req.waiter.op);
+    end else begin
+      cand_op[SRC_MSHR_Q].op = BOP_CMO_DONE;
+      cand_op[SRC_MSHR_Q].lane = LANE_DATA;
+      cand_op[SRC_MSHR_Q].resv_beats = pb_bk_resp_beats(BOP_CMO_DONE);
+    end
+    cand_op[SRC_MSHR_Q].data_slot = pb_bk_needs_slot(cand_op[SRC_MSHR_Q].op);
+
+    cand_op[SRC_COH_Q] = '0;
+    cand_op[SRC_COH_Q].op = BOP_COH_DONE;
+    cand_op[SRC_COH_Q].src.kind = SRC_COH;
+    cand_op[SRC_COH_Q].src.core = i_coh_req.op.core;
+    cand_op[SRC_COH_Q].core = i_coh_req.op.core;
+    cand_op[SRC_COH_Q].id = i_coh_req.op.id;
+    cand_op[SRC_COH_Q].addr = i_coh_req.addr;
+    cand_op[SRC_COH_Q].set = i_coh_req.set;
+    cand_op[SRC_COH_Q].way = i_coh_req.way;
+    cand_op[SRC_COH_Q].demand = i_coh_req.op.demand;
+    cand_op[SRC_COH_Q].req_op = i_coh_req.op.op;
+    cand_op[SRC_COH_Q].tracker = i_coh_req.tracker;
+    cand_op[SRC_COH_Q].mshr = i_coh_req.op.mshr;
+    cand_op[SRC_COH_Q].lane = pb_bk_resp_lane(i_coh_req.op.op);
+    cand_op[SRC_COH_Q].resv_beats = (i_coh_req.kind == TK_REQUEST) ?
+        pb_bk_resp_beats(i_coh_req.op.op) : '0;
+    cand_op[SRC_COH_Q].data_slot = i_coh_req.data_slot;
+  end
+
+  // Judge the lane room and slot need of every queued entry, not only of the
+  // head. The inputs are all registers, so the head's result is then a one-hot
+  // select by the queue's offer pointer, which keeps the head mux, the op decode
+  // and the room compare off the pick.
+  always_comb begin
+    for (int queue = 0; queue < CORE_QUEUES; queue++) begin
+      for (int entry = 0; entry < FETCH_QUEUE_DEPTH; entry++) begin
+        pb_bk_op_e op;
+        op = pb_bk_op_e'({1'b0, queue_entries[queue][entry].op});
+        entry_room_ok[queue][entry] = has_room(pb_core_t'(queue % NUM_CORES), pb_bk_resp_lane(op),
+                                               int'(pb_bk_resp_beats(op)));
+        entry_slot[queue][entry] = pb_bk_needs_slot(op);
+      end
+      head_room_ok[queue] = |(queue_offer[queue] & entry_room_ok[queue]);
+      head_slot[queue] = |(queue_offer[queue] & entry_slot[queue]);
+    end
+    for (int entry = 0; entry < INDEX_QUEUE_DEPTH; entry++) begin
+      pb_bk_op_e op;
+      op = pb_bk_op_e'({1'b0, index_entries[entry].op});
+      index_room_ok[entry] =
+          has_room(index_entries[entry].core, pb_bk_resp_lane(op), int'(pb_bk_resp_beats(op)));
+      index_slot[entry] = pb_bk_needs_slot(op);
+    end
+  end
+
+  // Check lane room and the data slot of every candidate
+  always_comb begin
+    src_vec_t present;
+    src_vec_t room_ok;
+    src_vec_t slot;
+    for (int queue = 0; queue < CORE_QUEUES; queue++) begin
+      present[queue] = head_valid[queue];
+      room_ok[queue] = head_room_ok[queue];
+      slot[queue] = head_slot[queue];
+    end
+    present[SRC_INDEX_Q] = index_valid;
+    present[SRC_WALK_Q] = walk_valid;
+    present[SRC_SNOOP_Q] = snoop_valid;
+    present[SRC_MSHR_Q] = i_mshr_req_valid;
+    present[SRC_COH_Q] = i_coh_req_valid;
+    room_ok[SRC_INDEX_Q] = |(index_offer & index_room_ok);
+    slot[SRC_INDEX_Q] = |(index_offer & index_slot);
+    for (int source = SRC_WALK_Q; source < SOURCES; source++) begin
+      room_ok[source] =
+          has_room(cand_op[source].core, cand_op[source].lane, int'(cand_op[source].resv_beats));
+      slot[source] = cand_op[source].data_slot;
+    end
+    for (int source = 0; source < SOURCES; source++) begin
+      cand_ready[source] = present[source] && room_ok[source] && !(slot[source] && slot_busy);
+    end
+    for (int core = 0; core < NUM_CORES; core++) begin
+      cand_ready[core] = cand_ready[core] && !fetch_blocked[core];
+    end
+  end
+
+  // Hold a fetch behind any data request of its own core for the same line.
+  // Each fetch entry is compared a cycle ahead with every data entry live or
+  // being pushed, which keeps the compare off the pick. A data request that
+  // has just left still holds the fetch for that cycle. The pushes are taken
+  // without the reset term of the ready, to keep the reset input off the
+  // compare. A match made in reset only holds an entry that is not yet live.
+  always_ff @(posedge i_clk) begin
+    for (int core = 0; core < NUM_CORES; core++) begin
+      for (int entry = 0; entry < FETCH_QUEUE_DEPTH; entry++) begin
+        pb_line_addr_t fetch_addr;
+        logic match;
+        fetch_addr = (i_fetch_valid[core] && !queue_full[core] && queue_write[core][entry]) ?
+            i_fetch_req[core].addr : queue_entries[core][entry].addr;
+        match = i_data_valid[core] && !queue_full[NUM_CORES+core] &&
+            i_data_req[core].addr == fetch_addr;
+        for (int data = 0; data < DATA_QUEUE_DEPTH; data++) begin
+          match = match || (queue_live[NUM_CORES+core][data] &&
+                            queue_entries[NUM_CORES+core][data].addr == fetch_addr);
+        end
+        same_line_r[core][entry] <= match;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int core = 0; core < NUM_CORES; core++) begin
+      fetch_blocked[core] = |(same_line_r[core] & queue_offer[core]);
+    end
+  end
+
+  // Note a fetch held back by its lane or a data request, for which the slot is
+  // kept. The note is registered to keep it off the pick, so it lags a cycle.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fetch_held_r <= 1'b0;
+    end else begin
+      fetch_held_r <= 1'b0;
+      for (int core = 0; core < NUM_CORES; core++) begin
+        if (head_valid[core] && !cand_ready[core]) begin
+          fetch_held_r <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign fetch_held = fetch_held_r;
+
+  // Time the offers that answer no core
+  assign mshr_silent = (i_mshr_req.kind == MREQ_FILL) && !i_mshr_req.answer;
+  assign coh_silent = (i_coh_req.kind != TK_REQUEST);
+  assign mshr_aged = (int'(mshr_wait_r) >= SILENT_AGE_LIMIT);
+  assign coh_aged = (int'(coh_wait_r) >= SILENT_AGE_LIMIT);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_mshr_req_valid || pick_onehot[SRC_MSHR_Q]) begin
+      mshr_wait_r <= '0;
+    end else if (!mshr_aged) begin
+      mshr_wait_r <= mshr_wait_r + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_coh_req_valid || pick_onehot[SRC_COH_Q]) begin
+      coh_wait_r <= '0;
+    end else if (!coh_aged) begin
+      coh_wait_r <= coh_wait_r + 1'b1;
+    end
+  end
+
+  // Note the low heads of the first tier that have lane room and need the slot.
+  // While the slot is busy such a head keeps an aged walker step that needs no
+  // slot from winning the round, whose pointer would otherwise pass the head.
+  always_comb begin
+    for (int core = 0; core < NUM_CORES; core++) begin
+      low_slot_wait[core] = head_valid[2*NUM_CORES+core] && low_hurry[core] &&
+          head_slot[2*NUM_CORES+core] && head_room_ok[2*NUM_CORES+core];
+    end
+  end
+
+
+  // Hand the candidates to the class pick
+  assign o_cand_op = cand_op;
+  assign o_cand_ready = cand_ready;
+  assign o_head_valid = head_valid;
+  assign o_head_aged = head_aged;
+  assign o_head_slot = head_slot;
+  assign o_head_line = head_line;
+  assign o_low_hurry = low_hurry;
+  assign o_low_slot_wait = low_slot_wait;
+  assign o_fetch_held = fetch_held;
+  assign o_walk_aged = walk_aged;
+  assign o_mshr_silent = mshr_silent;
+  assign o_coh_silent = coh_silent;
+  assign o_mshr_aged = mshr_aged;
+  assign o_coh_aged = coh_aged;
+  assign o_index_drop = index_drop;
+
+  // Unused outputs of shared cells. The queues report which head they offer
+  // for the cover points only.
+  logic unused_second;
+
+  always_comb begin
+    unused_second = 1'b0;
+    for (int queue = 0; queue < CORE_QUEUES; queue++) begin
+      unused_second = unused_second ^ head_second[queue];
+    end
+  end
+
+  logic unused_inputs;
+  assign unused_inputs = ^{index_line, index_aged, index_promoted, index_second,
+                           index_live_mask, index_write};
+
+`ifndef SYNTHESIS
+  // Skip the first cycle after a reset, whose past values are those of the reset
+  logic check_en_r;
+
+  always_ff @(posedge i_clk) check_en_r <= i_rst_n;
+
+  // The entry-wise room and slot of each queue head equal those of its op.
+  // The room is found as a signal, because a function in the check would read
+  // the lane room after the edge.
+  logic head_room_ref[CORE_QUEUES];
+  logic index_ready_ref;
+
+  always_comb begin
+    for (int queue = 0; queue < CORE_QUEUES; queue++) begin
+      head_room_ref[queue] =
+          has_room(cand_op[queue].core, cand_op[queue].lane, int'(cand_op[queue].resv_beats));
+    end
+    index_ready_ref = has_room(cand_op[SRC_INDEX_Q].core, cand_op[SRC_INDEX_Q].lane,
+                               int'(cand_op[SRC_INDEX_Q].resv_beats)) &&
+        !(cand_op[SRC_INDEX_Q].data_slot && slot_busy);
+  end
+
+  for (genvar queue = 0; queue < CORE_QUEUES; queue++) begin : g_head_check
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+        head_valid[queue] |-> head_slot[queue] == cand_op[queue].data_slot &&
+        head_room_ok[queue] == head_room_ref[queue])
+    else $error("pb_bank_sources: room or slot of queue %0d differs from its head", queue);
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+      index_valid |-> cand_ready[SRC_INDEX_Q] == index_ready_ref)
+  else $error("pb_bank_sources: readiness of the index head differs from its op");
+
+  // A fetch never overtakes a data request of its own core for the same line
+  logic [NUM_CORES-1:0] data_line_queued;
+
+  always_comb begin
+    for (int core = 0; core < NUM_CORES; core++) begin
+      data_line_queued[core] = 1'b0;
+      for (int data = 0; data < DATA_QUEUE_DEPTH; data++) begin
+        if (queue_live[NUM_CORES+core][data] &&
+            queue_entries[NUM_CORES+core][data].addr == head_req[core].addr) begin
+          data_line_queued[core] = 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar core = 0; core < NUM_CORES; core++) begin : g_fetch_check
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+        pick_onehot[core] |-> !data_line_queued[core])
+    else $error("pb_bank_sources: fetch of core %0d passed a data request of its line", core);
+  end
+`endif
+
+endmodule
