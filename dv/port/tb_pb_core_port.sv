@@ -24,6 +24,16 @@ module tb_pb_core_port;
   localparam int LP = int'(LANE_PREFETCH);
   localparam int LD = int'(LANE_DATA);
 
+  // Prefetch lane kinds, the two-beat ones first
+  localparam pb_lane_kind_e PREFETCH_LANE_KINDS[6] = '{
+      LB_PREFETCH_DATA,
+      LB_PREFETCH_DROP,
+      LB_LOG_DATA,
+      LB_LOG_ACK,
+      LB_PREFETCH_SKIP,
+      LB_POINTER
+  };
+
   typedef struct packed {
     pb_lane_beat_t beat;
     pb_bank_t      bank;
@@ -201,6 +211,13 @@ module tb_pb_core_port;
   int                                  cov_answer_data;
   int                                  cov_reset_busy;
   int                                  cov_bypass;
+  int                                  cov_fetch_victim;
+  int                                  cov_claim_victim;
+  int                                  cov_retry_victim;
+  int                                  notices_expected;
+  int                                  notices_seen;
+  int                                  victim_pct;
+  pb_fetch_req_t                       lookup_req;
 
   pb_core_port #(
       .CORE_ID(CORE)
@@ -341,13 +358,52 @@ module tb_pb_core_port;
 
   function automatic pb_bank_req_t expect_fetch(pb_fetch_req_t req);
     pb_bank_req_t bank_req;
-    bank_req        = '0;
-    bank_req.core   = pb_core_t'(CORE);
-    bank_req.op     = RQ_FETCH;
-    bank_req.id     = REQ_ID_W'(req.id);
-    bank_req.addr   = req.addr;
-    bank_req.demand = !req.next_line;
+    bank_req              = '0;
+    bank_req.core         = pb_core_t'(CORE);
+    bank_req.op           = RQ_FETCH;
+    bank_req.id           = REQ_ID_W'(req.id);
+    bank_req.addr         = req.addr;
+    bank_req.demand       = !req.next_line;
+    bank_req.victim_valid = req.victim_valid;
+    bank_req.victim       = req.victim;
     return bank_req;
+  endfunction
+
+  // Notice-only transfer of the victim of a fetch served by the SVB
+  function automatic pb_bank_req_t expect_notice(pb_fetch_req_t req);
+    pb_bank_req_t bank_req;
+    bank_req      = '0;
+    bank_req.core = pb_core_t'(CORE);
+    bank_req.op   = RQ_NOTICE;
+    bank_req.id   = REQ_ID_W'(req.id);
+    bank_req.addr = req.victim;
+    return bank_req;
+  endfunction
+
+  // A victim line in the bank of the fetched line, as the L1-I set index gives
+  function automatic pb_line_addr_t same_bank_victim(pb_line_addr_t addr);
+    pb_line_addr_t victim;
+    victim = random_addr();
+    if (NUM_BANKS > 1) begin
+      victim[$clog2(NUM_BANKS)-1:0] = addr[$clog2(NUM_BANKS)-1:0];
+    end
+    return victim;
+  endfunction
+
+  function automatic pb_fetch_req_t plain_fetch(int id, pb_line_addr_t addr);
+    pb_fetch_req_t req;
+    req      = '0;
+    req.id   = FETCH_ID_W'(id);
+    req.addr = addr;
+    return req;
+  endfunction
+
+  function automatic pb_fetch_req_t victim_fetch(int id, pb_line_addr_t addr);
+    pb_fetch_req_t req;
+    req              = plain_fetch(id, addr);
+    req.victim_valid = 1'b1;
+    req.victim       = same_bank_victim(addr);
+    return req;
   endfunction
 
   function automatic int free_id(bit busy[IDS]);
@@ -415,9 +471,12 @@ module tb_pb_core_port;
   function automatic void push_prefetch_lane(int delay);
     pb_lane_beat_t header;
     int kind;
-    kind = pick(4);
-    header = lane_header(pb_lane_kind_e'(int'(LB_PREFETCH_DATA) + kind), pick(512), random_addr());
+    kind = pick(6);
+    header = lane_header(PREFETCH_LANE_KINDS[kind], pick(512), random_addr());
     header.log_bad = chance(10);
+    if (PREFETCH_LANE_KINDS[kind] == LB_POINTER) begin
+      header.idx_ptr = pb_idx_ptr_t'({1'b1, 17'(draw())});
+    end
     push_lane(LP, header, pb_bank_t'(pick(NUM_BANKS)), (kind == 0 || kind == 2) ? 2 : 1, delay);
   endfunction
 
@@ -604,13 +663,27 @@ module tb_pb_core_port;
         if (svb_lookup_addr == probe_addr && probe_lookup_cycle == -2) begin
           probe_lookup_cycle = cycle;
         end
+        lookup_req = sent;
         if (!svb_hit && !svb_claim) begin
           xbar_fetch_expect_q.push_back(expect_fetch(sent));
+          if (sent.victim_valid) begin
+            cov_fetch_victim++;
+          end
+        end
+        if (svb_hit && sent.victim_valid) begin
+          xbar_fetch_expect_q.push_back(expect_notice(sent));
+          notices_expected++;
+        end
+        if (svb_claim && sent.victim_valid) begin
+          cov_claim_victim++;
         end
       end
     end
     if (svb_retry_valid && svb_retry_ready) begin
       xbar_fetch_expect_q.push_back(expect_fetch(svb_retry));
+      if (svb_retry.victim_valid) begin
+        cov_retry_victim++;
+      end
       void'(retry_q.pop_front());
     end
 
@@ -625,17 +698,28 @@ module tb_pb_core_port;
         bank_req = xbar_fetch_expect_q.pop_front();
         if (xbar_fetch_req != bank_req) begin
           fail($sformatf(
-               "crossbar fetch id %0d addr %h demand %0b, expected id %0d addr %h",
+               "crossbar op %0d id %0d addr %h victim %0b %h, expected op %0d id %0d addr %h victim %0b %h",
+               xbar_fetch_req.op,
                xbar_fetch_req.id,
                xbar_fetch_req.addr,
-               xbar_fetch_req.demand,
+               xbar_fetch_req.victim_valid,
+               xbar_fetch_req.victim,
+               bank_req.op,
                bank_req.id,
-               bank_req.addr
+               bank_req.addr,
+               bank_req.victim_valid,
+               bank_req.victim
                ));
         end
-        header = lane_header(LB_FETCH_DATA, int'(bank_req.id), bank_req.addr);
-        header.idx_ptr = chance(40) ? pb_idx_ptr_t'({1'b1, 17'(draw())}) : '0;
-        push_lane(LF, header, pb_addr_bank(bank_req.addr), 2, 1 + pick(lane_delay_max + 1));
+
+        // A notice has no answer
+        if (bank_req.op == RQ_NOTICE) begin
+          notices_seen++;
+        end else begin
+          header = lane_header(LB_FETCH_DATA, int'(bank_req.id), bank_req.addr);
+          header.idx_ptr = chance(40) ? pb_idx_ptr_t'({1'b1, 17'(draw())}) : '0;
+          push_lane(LF, header, pb_addr_bank(bank_req.addr), 2, 1 + pick(lane_delay_max + 1));
+        end
       end
     end
 
@@ -697,9 +781,8 @@ module tb_pb_core_port;
     int            slot;
     pb_fetch_req_t looked;
 
-    looked.id = svb_lookup_id;
-    looked.addr = svb_lookup_addr;
-    looked.next_line = svb_lookup_next_line;
+    // The SVB keeps the whole fetch, victim included, for a retry
+    looked = lookup_req;
 
     // Kills take effect first
     if (svb_kill_valid) begin
@@ -731,7 +814,8 @@ module tb_pb_core_port;
             svb_due[slot] = cycle + 2 + pick(20);
             svb_retry_after[slot] = chance(30);
             promote_expect_q.push_back(pb_promote_t
-'{core: pb_core_t'(CORE), addr: svb_lookup_addr});
+'{core: pb_core_t'(CORE), addr: svb_lookup_addr, victim_valid: looked.victim_valid,
+                                 victim: looked.victim});
           end
         end
       end
@@ -1049,6 +1133,8 @@ module tb_pb_core_port;
           req.id = FETCH_ID_W'(id);
           req.addr = random_addr();
           req.next_line = chance(20);
+          req.victim_valid = chance(victim_pct);
+          req.victim = same_bank_victim(req.addr);
           slot = free_svb_slot();
           if (slot >= 0 && chance(svb_pct)) begin
             svb_state[slot] = chance(70) ? SV_VALID : SV_PENDING;
@@ -1233,6 +1319,7 @@ module tb_pb_core_port;
 
   task automatic set_knobs(int level);
     fetch_pct = level;
+    victim_pct = 60;
     data_pct = level;
     retire_pct = level;
     svb_pct = 30;
@@ -1279,7 +1366,8 @@ module tb_pb_core_port;
       lane_pct[lane] = 100;
     end
     waited = 0;
-    while (waited < DRAIN_LIMIT && (fetch_sent_q.size() > 0 || xbar_fetch_expect_q.size() > 0 ||
+    while (waited < DRAIN_LIMIT && (fetch_inject_q.size() > 0 || fetch_sent_q.size() > 0 ||
+           xbar_fetch_expect_q.size() > 0 ||
            xbar_data_expect_q.size() > 0 || promote_expect_q.size() > 0 ||
            answer_expect_q.size() > 0 || iside_expect_q.size() > 0 || lane_q[LF].size() > 0 ||
            lane_q[LP].size() > 0 || lane_q[LD].size() > 0 || svb_beat_q.size() > 0 ||
@@ -1366,7 +1454,7 @@ module tb_pb_core_port;
     probe_fetch_cycle = -2;
     probe_lookup_cycle = -2;
     probe_xbar_cycle = -2;
-    fetch_inject_q.push_back('{id: 5'd3, addr: probe_addr, next_line: 1'b0});
+    fetch_inject_q.push_back(plain_fetch(3, probe_addr));
     wait_cycles(12);
     if (probe_lookup_cycle != probe_fetch_cycle + 1 || probe_xbar_cycle != probe_fetch_cycle + 2)
         begin
@@ -1402,7 +1490,7 @@ module tb_pb_core_port;
     svb_line[slot] = random_line();
     probe_fetch_cycle = -2;
     probe_pins_cycle = -2;
-    fetch_inject_q.push_back('{id: 5'd9, addr: probe_addr, next_line: 1'b0});
+    fetch_inject_q.push_back(plain_fetch(9, probe_addr));
     wait_cycles(12);
     if (probe_pins_cycle != probe_fetch_cycle + 4) begin
       fail($sformatf("SVB hit: first beat in cycle %0d", probe_pins_cycle - probe_fetch_cycle));
@@ -1454,8 +1542,7 @@ module tb_pb_core_port;
       svb_line[slot] = random_line();
 
       // The fetch is sampled in cycle f, looked up in f + 1
-      fetch_inject_q.push_back('{id: FETCH_ID_W'(10 + offset), addr: probe_addr, next_line: 1'b0
-                               });
+      fetch_inject_q.push_back(plain_fetch(10 + offset, probe_addr));
       order_before = cov_svb_hit;
       push_inval(probe_addr, 2 + offset);
       wait_cycles(16);
@@ -1555,7 +1642,7 @@ module tb_pb_core_port;
     probe_xbar_cycle = -2;
     probe_data_cycle = -2;
     probe_data_xbar_cycle = -2;
-    fetch_inject_q.push_back('{id: 5'd0, addr: probe_addr, next_line: 1'b0});
+    fetch_inject_q.push_back(plain_fetch(0, probe_addr));
     data_inject_q.push_back('{id: 5'd0, op: DOP_READ_UNIQUE, addr: random_addr(), beat: 1'b0,
                             data: '0, poison: '0});
     wait_cycles(12);
@@ -1580,8 +1667,190 @@ module tb_pb_core_port;
     phase_random("traffic after reset", 3000, 60);
   endtask
 
+  // Fill an SVB slot of the model with a line in the given state
+  function automatic void svb_place(pb_line_addr_t addr, int state);
+    int slot;
+    slot = free_svb_slot();
+    svb_state[slot] = state;
+    svb_addr[slot] = addr;
+    svb_line[slot] = random_line();
+  endfunction
+
+  // Misses with victims in every bank reach the crossbar with their victims
+  task automatic phase_fetch_victim();
+    pb_line_addr_t addr;
+    int            victims_before;
+    $display("cycle %0d: phase fetch victims", cycle);
+    traffic_on = 0;
+    fetch_ready_pct = 60;
+    lane_pct[LF] = 100;
+    victims_before = cov_fetch_victim;
+    for (int fetch = 0; fetch < 4 * NUM_BANKS; fetch++) begin
+      addr = random_addr();
+      if (NUM_BANKS > 1) begin
+        addr[$clog2(NUM_BANKS)-1:0] = $clog2(NUM_BANKS)'(fetch);
+      end
+      fetch_inject_q.push_back((fetch % 4 == 3) ? plain_fetch(fetch, addr) : victim_fetch(fetch,
+                                                                                             addr));
+    end
+    drain("fetch victims");
+    if (cov_fetch_victim - victims_before != 3 * NUM_BANKS) begin
+      fail($sformatf("%0d misses with victims, expected %0d", cov_fetch_victim - victims_before,
+                     3 * NUM_BANKS));
+    end
+    $display("  %0d misses reached the crossbar with their victims", cov_fetch_victim - victims_before);
+  endtask
+
+  // Each SVB hit with a victim sends exactly one notice, also when the crossbar stalls
+  task automatic phase_svb_notice();
+    pb_line_addr_t addr;
+    int            hits;
+    int            with_victim;
+    int            ready_pct;
+    $display("cycle %0d: phase SVB-hit notices", cycle);
+    traffic_on = 0;
+    lane_pct[LF] = 100;
+    notices_expected = 0;
+    notices_seen = 0;
+
+    // A hit with a victim keeps its 4 cycles to the first beat
+    fetch_ready_pct = 100;
+    probe_addr = random_addr();
+    svb_place(probe_addr, SV_VALID);
+    probe_fetch_cycle = -2;
+    probe_pins_cycle = -2;
+    fetch_inject_q.push_back(victim_fetch(9, probe_addr));
+    wait_cycles(12);
+    if (probe_pins_cycle != probe_fetch_cycle + 4) begin
+      fail($sformatf("SVB hit with a victim: first beat in cycle %0d",
+                     probe_pins_cycle - probe_fetch_cycle));
+    end
+    $display("  SVB hit with a victim: first beat on the pins in cycle %0d",
+             probe_pins_cycle - probe_fetch_cycle);
+    drain("SVB-hit notice latency");
+
+    // Hits back to back, with and without victims, against a crossbar that stalls
+    for (int round = 0; round < 3; round++) begin
+      ready_pct = (round == 0) ? 100 : (round == 1) ? 30 : 5;
+      fetch_ready_pct = ready_pct;
+      notices_expected = 0;
+      notices_seen = 0;
+      hits = 0;
+      with_victim = 0;
+      for (int fetch = 0; fetch < SVB_SLOTS; fetch++) begin
+        addr = random_addr();
+        svb_place(addr, SV_VALID);
+        if (fetch % 3 != 1) begin
+          fetch_inject_q.push_back(victim_fetch(fetch, addr));
+          with_victim++;
+        end else begin
+          fetch_inject_q.push_back(plain_fetch(fetch, addr));
+        end
+        hits++;
+      end
+      wait_cycles(40);
+      drain("SVB-hit notices");
+      $display("  round %0d, crossbar ready %0d %%: %0d hits, %0d with victims, %0d notices",
+               round, ready_pct, hits, with_victim, notices_seen);
+      if (notices_seen != notices_expected || notices_expected != with_victim) begin
+        fail($sformatf("%0d notices for %0d hits with victims", notices_seen, with_victim));
+      end
+    end
+  endtask
+
+  // A claim sends its promotion with the victim, and a retry carries it to the bank
+  task automatic phase_claim_victim();
+    pb_line_addr_t addr;
+    int            claims_before;
+    int            retries_before;
+    $display("cycle %0d: phase claim victims", cycle);
+    traffic_on = 0;
+    fetch_ready_pct = 100;
+    promote_ready_pct = 50;
+    lane_pct[LF] = 100;
+    claims_before = cov_claim_victim;
+    retries_before = cov_retry_victim;
+    for (int fetch = 0; fetch < SVB_SLOTS; fetch++) begin
+      addr = random_addr();
+      svb_place(addr, SV_PENDING);
+      fetch_inject_q.push_back(victim_fetch(fetch, addr));
+    end
+    wait_cycles(60);
+    drain("claim victims");
+    $display("  %0d claims promoted with victims, %0d retried with victims",
+             cov_claim_victim - claims_before, cov_retry_victim - retries_before);
+    if (cov_claim_victim - claims_before != SVB_SLOTS) begin
+      fail($sformatf("%0d claims with victims, expected %0d", cov_claim_victim - claims_before,
+                     SVB_SLOTS));
+    end
+  endtask
+
+  // A victim of another bank is caught at the pins. The assertion is held off for
+  // that one fetch, and its check signal must flag exactly that fetch.
+  int victim_bank_misses;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.open_r && fetch_valid && !u_dut.u_fetch.victim_bank_match) begin
+      victim_bank_misses++;
+    end
+  end
+
+  task automatic phase_victim_bank();
+    pb_fetch_req_t req;
+    $display("cycle %0d: phase victim bank", cycle);
+    traffic_on = 0;
+    fetch_ready_pct = 100;
+    lane_pct[LF] = 100;
+    victim_bank_misses = 0;
+
+    // Victims in the fetch's bank pass in every bank
+    for (int fetch = 0; fetch < 4 * NUM_BANKS; fetch++) begin
+      fetch_inject_q.push_back(victim_fetch(fetch, random_addr()));
+    end
+    drain("victims in their banks");
+    if (victim_bank_misses != 0) begin
+      fail($sformatf("%0d victims in their banks flagged", victim_bank_misses));
+    end
+
+    // One victim of the next bank
+    if (NUM_BANKS > 1) begin
+      $assertoff(0, tb_pb_core_port.u_dut.u_fetch.a_victim_bank);
+      req = victim_fetch(5, random_addr());
+      req.victim[$clog2(NUM_BANKS)-1:0] = req.addr[$clog2(NUM_BANKS)-1:0] + 1'b1;
+      fetch_inject_q.push_back(req);
+      drain("victim of another bank");
+      $asserton(0, tb_pb_core_port.u_dut.u_fetch.a_victim_bank);
+      if (victim_bank_misses != 1) begin
+        fail($sformatf("victim of another bank flagged %0d times", victim_bank_misses));
+      end
+      $display("  victim %h of fetch %h flagged at the pins", req.victim, req.addr);
+    end
+  endtask
+
+  // Run one directed test alone
+  task automatic run_directed(string name);
+    reset_block(5, 10, 1);
+    wait_cycles(20);
+    set_knobs(0);
+    case (name)
+      "tc_port_fetch_victim": phase_fetch_victim();
+      "tc_port_svb_notice":   phase_svb_notice();
+      "tc_port_claim_victim": phase_claim_victim();
+      "tc_port_victim_bank":  phase_victim_bank();
+      default:                fail($sformatf("unknown test %s", name));
+    endcase
+    if (errors == 0) begin
+      $display("PASS %s", name);
+      $finish;
+    end else begin
+      $display("FAIL %s: %0d errors", name, errors);
+      $fatal(1);
+    end
+  endtask
+
   initial begin
     int seed;
+    string test_name;
     errors = 0;
     cycle  = 0;
     if (!$value$plusargs("pb_ram_seed=%d", seed)) begin
@@ -1622,12 +1891,23 @@ module tb_pb_core_port;
     cov_answer_data = 0;
     cov_reset_busy = 0;
     cov_bypass = 0;
+    cov_fetch_victim = 0;
+    cov_claim_victim = 0;
+    cov_retry_victim = 0;
+    notices_expected = 0;
+    notices_seen = 0;
+    victim_bank_misses = 0;
+    lookup_req = '0;
     for (int slot = 0; slot < SVB_SLOTS; slot++) begin
       svb_addr[slot] = '0;
     end
     clear_models();
     set_knobs(0);
     drive_idle();
+
+    if ($value$plusargs("pb_test=%s", test_name) && test_name.substr(0, 7) == "tc_port_") begin
+      run_directed(test_name);
+    end
 
     phase_credits();
     phase_timing();
@@ -1640,12 +1920,15 @@ module tb_pb_core_port;
 
     $display("cycle %0d: %0d SVB hits, %0d claims delivered, %0d retried, %0d kills", cycle,
              cov_svb_hit, cov_claim_deliver, cov_claim_retry, cov_kill);
+    $display("cycle %0d: %0d misses, %0d claims and %0d retries with victims, %0d notices", cycle,
+             cov_fetch_victim, cov_claim_victim, cov_retry_victim, notices_seen);
     $display("cycle %0d: %0d lane stalls, %0d snoop waits, %0d WriteBacks, %0d answers with data",
              cycle, cov_lane_stall, cov_snoop_wait, cov_writeback, cov_answer_data);
     if (cov_svb_hit < 50 || cov_claim_deliver < 10 || cov_claim_retry < 5 || cov_kill < 10 ||
         cov_inval_after_svb == 0 || cov_inval_before_svb == 0 || cov_lane_stall == 0 ||
         cov_snoop_wait == 0 || cov_writeback < 50 || cov_answer_data < 20 ||
-        cov_reset_busy == 0 || cov_bypass == 0) begin
+        cov_reset_busy == 0 || cov_bypass == 0 || cov_fetch_victim < 50 ||
+        cov_claim_victim < 10 || cov_retry_victim == 0 || notices_seen < 30) begin
       fail("a required scenario was not reached");
     end
     if (errors == 0) begin

@@ -123,6 +123,9 @@ module tb_pb_xbar;
   // Scenarios reached
   int                 cov_routed             [CHANNELS] [NB];
   int                 cov_log_routed;
+  int                 cov_notice_routed      [      NB];
+  int                 cov_fetch_victim;
+  int                 cov_promote_victim;
   int                 cov_index_contention;
   int                 cov_promote_contention;
   int                 cov_lane_contention;
@@ -222,6 +225,14 @@ module tb_pb_xbar;
     return line;
   endfunction
 
+  // A victim line in the bank of the given line
+  function automatic pb_line_addr_t same_bank_victim(pb_line_addr_t addr);
+    pb_line_addr_t victim;
+    victim = random_addr();
+    victim[15:0] = 16'((int'(victim[15:0]) / NB) * NB + int'(addr[15:0]) % NB);
+    return victim;
+  endfunction
+
   // Bank of a request, worked out here from the interleave rule
   function automatic int model_bank(pb_bank_req_t req);
     if (req.op == RQ_LOG_READ || req.op == RQ_LOG_WRITE) begin
@@ -241,8 +252,14 @@ module tb_pb_xbar;
     item.line = random_line();
     case (channel)
       CH_FETCH: begin
-        item.req.op = RQ_FETCH;
-        item.req.demand = chance(50);
+        if (chance(30)) begin
+          item.req.op = RQ_NOTICE;
+        end else begin
+          item.req.op = RQ_FETCH;
+          item.req.demand = chance(50);
+          item.req.victim_valid = chance(60);
+          item.req.victim = same_bank_victim(item.req.addr);
+        end
       end
       CH_DATA: begin
         item.req.op = pb_req_op_e'(int'(RQ_READ_SHARED) + pick(7));
@@ -291,7 +308,7 @@ module tb_pb_xbar;
     pb_lane_beat_t beat;
     for (int index = 0; index < beats; index++) begin
       beat = '0;
-      beat.kind = pb_lane_kind_e'(pick(10));
+      beat.kind = pb_lane_kind_e'(pick(12));
       beat.id = REQ_ID_W'(lane_sequence[bank][core][lane]);
       beat.addr = random_addr();
       beat.tracker = pb_tracker_t'(pick(TRACKERS_PER_BANK));
@@ -416,6 +433,12 @@ module tb_pb_xbar;
             end
             if (ready_at) begin
               cov_routed[channel][bank]++;
+              if (channel == CH_FETCH && req_at.op == RQ_NOTICE) begin
+                cov_notice_routed[bank]++;
+              end
+              if (channel == CH_FETCH && req_at.victim_valid) begin
+                cov_fetch_victim++;
+              end
 
               // Requests of one core and channel arrive in the order sent
               if (req_at.id != REQ_ID_W'(sequence_taken[channel][core])) begin
@@ -489,6 +512,9 @@ module tb_pb_xbar;
         waiting_promote[bank]++;
         if (port_promote_ready[core]) begin
           taken_promote[bank]++;
+          if (port_promote[core].victim_valid) begin
+            cov_promote_victim++;
+          end
           promote_expect[bank] = 1;
           promote_expect_item[bank] = port_promote[core];
           void'(promote_pending_q[core].pop_front());
@@ -774,6 +800,8 @@ module tb_pb_xbar;
       if (traffic_on && chance(side_pct) && promote_pending_q[core].size() < 4) begin
         raise.core = pb_core_t'(core);
         raise.addr = random_addr();
+        raise.victim_valid = chance(60);
+        raise.victim = same_bank_victim(raise.addr);
         promote_pending_q[core].push_back(raise);
       end
       port_index_valid[core] = index_pending_q[core].size() > 0;
@@ -958,6 +986,8 @@ module tb_pb_xbar;
     probe_lane_take = -1;
     probe_lane_out = -1;
     cov_log_routed = 0;
+    cov_fetch_victim = 0;
+    cov_promote_victim = 0;
     cov_index_contention = 0;
     cov_promote_contention = 0;
     cov_lane_contention = 0;
@@ -967,6 +997,7 @@ module tb_pb_xbar;
     for (int channel = 0; channel < CHANNELS; channel++) begin
       for (int bank = 0; bank < NB; bank++) begin
         cov_routed[channel][bank] = 0;
+        cov_notice_routed[bank] = 0;
       end
       for (int core = 0; core < NC; core++) begin
         sequence_number[channel][core] = 0;
@@ -998,6 +1029,8 @@ module tb_pb_xbar;
              cycle, cov_lane_contention, cov_lane_lines, cov_log_routed);
     $display("cycle %0d: %0d index and %0d promotion contentions, %0d snoop answers", cycle,
              cov_index_contention, cov_promote_contention, cov_snoop_rsp);
+    $display("cycle %0d: %0d fetches and %0d promotions with victims", cycle, cov_fetch_victim,
+             cov_promote_victim);
     for (int channel = 0; channel < CHANNELS; channel++) begin
       for (int bank = 0; bank < NB; bank++) begin
         if (cov_routed[channel][bank] == 0) begin
@@ -1005,9 +1038,14 @@ module tb_pb_xbar;
         end
       end
     end
+    for (int bank = 0; bank < NB; bank++) begin
+      if (cov_notice_routed[bank] == 0) begin
+        fail($sformatf("no notice reached bank %0d", bank));
+      end
+    end
     if (cov_lane_contention < 100 || cov_lane_lines < 100 || cov_log_routed == 0 ||
         cov_index_contention == 0 || cov_promote_contention == 0 || cov_snoop_rsp < 100 ||
-        cov_reset_busy == 0) begin
+        cov_reset_busy == 0 || cov_fetch_victim < 100 || cov_promote_victim < 50) begin
       fail("a required scenario was not reached");
     end
     if (errors == 0) begin

@@ -277,9 +277,11 @@ module pb_core_port
     o_events.fetch = fetch_accepted;
   end
 
+  // The SVB looks up the line alone, and the port sends the victim to the bank
   logic unused_lanes;
   assign unused_lanes = ^{i_xbar_lane_bank[LANE_PREFETCH], dlane_beat.id[REQ_ID_W-1:DATA_ID_W],
-                          dlane_beat.idx_ptr, dlane_beat.log_bad, dlane_beat.last};
+                          dlane_beat.idx_ptr, dlane_beat.log_bad, dlane_beat.last,
+                          lookup.victim_valid, lookup.victim};
 
 `ifndef SYNTHESIS
   // Skip the first cycle after a reset, whose past values are those of the reset
@@ -337,8 +339,20 @@ module pb_core_port
   a_prefetch_lane_kind :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
     o_pf_valid |-> o_pf_beat.kind inside {LB_PREFETCH_DATA, LB_PREFETCH_DROP, LB_LOG_DATA,
-      LB_LOG_ACK})
+      LB_LOG_ACK, LB_PREFETCH_SKIP, LB_POINTER})
   else $error("pb_core_port %0d: lane kind %0d on the prefetch lane", CORE_ID, o_pf_beat.kind);
+
+  // A skip and an early pointer are single beats, and the pointer is valid
+  a_prefetch_lane_single :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+    o_pf_valid && o_pf_beat.kind inside {LB_PREFETCH_SKIP, LB_POINTER} |-> o_pf_beat.last &&
+      !o_pf_beat.beat)
+  else $error("pb_core_port %0d: lane kind %0d in more than one beat", CORE_ID, o_pf_beat.kind);
+
+  a_pointer_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+    o_pf_valid && o_pf_beat.kind == LB_POINTER |-> o_pf_beat.idx_ptr.valid)
+  else $error("pb_core_port %0d: pointer beat of %h without a pointer", CORE_ID, o_pf_beat.addr);
 
   // Never a fetch beat and an InvalidateI on the pins together
   a_fetch_or_inval :

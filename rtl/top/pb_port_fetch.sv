@@ -46,12 +46,25 @@ module pb_port_fetch
   // Bank request of a fetch
   function automatic pb_bank_req_t bank_fetch(pb_fetch_req_t req);
     pb_bank_req_t bank_req;
-    bank_req        = '0;
-    bank_req.core   = pb_core_t'(CORE_ID);
-    bank_req.op     = RQ_FETCH;
-    bank_req.id     = REQ_ID_W'(req.id);
-    bank_req.addr   = req.addr;
-    bank_req.demand = !req.next_line;
+    bank_req              = '0;
+    bank_req.core         = pb_core_t'(CORE_ID);
+    bank_req.op           = RQ_FETCH;
+    bank_req.id           = REQ_ID_W'(req.id);
+    bank_req.addr         = req.addr;
+    bank_req.demand       = !req.next_line;
+    bank_req.victim_valid = req.victim_valid;
+    bank_req.victim       = req.victim;
+    return bank_req;
+  endfunction
+
+  // Notice-only transfer of the victim of an SVB hit
+  function automatic pb_bank_req_t bank_notice(logic [FETCH_ID_W-1:0] id, pb_line_addr_t victim);
+    pb_bank_req_t bank_req;
+    bank_req      = '0;
+    bank_req.core = pb_core_t'(CORE_ID);
+    bank_req.op   = RQ_NOTICE;
+    bank_req.id   = REQ_ID_W'(id);
+    bank_req.addr = victim;
     return bank_req;
   endfunction
 
@@ -75,6 +88,7 @@ module pb_port_fetch
   logic                                retry_go;
   logic                                miss;
   logic                                claim;
+  logic                                notice;
 
   // Output register toward the crossbar
   logic                                out_valid_r;
@@ -129,6 +143,7 @@ module pb_port_fetch
   assign lookup_go = cand_valid && out_free && !i_svb_retry_valid && i_svb_room && !promote_full;
   assign miss = lookup_go && !i_svb_hit && !i_svb_claim;
   assign claim = lookup_go && i_svb_claim;
+  assign notice = lookup_go && i_svb_hit && cand.victim_valid;
 
   assign buffer_pop = lookup_go && !buffer_empty;
   assign buffer_push = in_valid_r && !(lookup_go && buffer_empty);
@@ -137,8 +152,10 @@ module pb_port_fetch
   assign o_lookup = cand;
   assign o_svb_retry_ready = out_free;
 
-  // Load the output register with a retry or a miss
-  assign out_valid_nxt = (out_valid_r && !i_xbar_ready) || retry_go || miss;
+  // Load the output register with a retry, a miss or the notice of a hit.
+  // Every lookup writes the payload, so the SVB verdict, which comes late,
+  // only picks the form and gates the valid.
+  assign out_valid_nxt = (out_valid_r && !i_xbar_ready) || retry_go || miss || notice;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -151,8 +168,8 @@ module pb_port_fetch
   always_ff @(posedge i_clk) begin
     if (retry_go) begin
       out_req_r <= bank_fetch(i_svb_retry);
-    end else if (miss) begin
-      out_req_r <= bank_fetch(cand);
+    end else if (lookup_go) begin
+      out_req_r <= i_svb_hit ? bank_notice(cand.id, cand.victim) : bank_fetch(cand);
     end
   end
 
@@ -161,9 +178,11 @@ module pb_port_fetch
 
   // Promote the prefetch of a claimed entry
   always_comb begin
-    promote_new      = '0;
-    promote_new.core = pb_core_t'(CORE_ID);
-    promote_new.addr = cand.addr;
+    promote_new              = '0;
+    promote_new.core         = pb_core_t'(CORE_ID);
+    promote_new.addr         = cand.addr;
+    promote_new.victim_valid = cand.victim_valid;
+    promote_new.victim       = cand.victim;
   end
 
   pb_fifo #(
@@ -237,6 +256,102 @@ module pb_port_fetch
       i_svb_retry
   ))
   else $error("pb_port_fetch: SVB retry dropped or changed before it was taken");
+
+  // The L1-I set index holds the bank bits, so a victim shares its fetch's bank
+  logic victim_bank_match;
+
+  assign victim_bank_match = !i_fetch_req.victim_valid || (pb_addr_bank(
+      i_fetch_req.victim
+  ) == pb_addr_bank(
+      i_fetch_req.addr
+  ));
+
+  a_victim_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+    i_open && i_fetch_valid |-> victim_bank_match)
+  else
+    $error(
+        "pb_port_fetch: fetch %0d of %h names victim %h of bank %0d",
+        i_fetch_req.id,
+        i_fetch_req.addr,
+        i_fetch_req.victim,
+        pb_addr_bank(
+            i_fetch_req.victim
+        )
+    );
+
+  // Count the fetch-channel transfers the port owes the crossbar. Each lookup
+  // and retry loads at most one, and none is lost or overwritten.
+  int transfers_owed;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      transfers_owed <= 0;
+    end else begin
+      transfers_owed <= transfers_owed + int'(retry_go) + int'(miss) + int'(notice) -
+          int'(o_xbar_valid && i_xbar_ready);
+    end
+  end
+
+  a_transfer_owed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+    transfers_owed == int'(out_valid_r))
+  else
+    $error(
+        "pb_port_fetch: %0d transfers owed with the output register at %0b",
+        transfers_owed,
+        out_valid_r
+    );
+
+  a_out_not_overwritten :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+    out_valid_r && !i_xbar_ready |-> !retry_go && !lookup_go)
+  else $error("pb_port_fetch: waiting crossbar transfer overwritten");
+
+  // A hit with a victim sends exactly its notice in the next cycle
+  pb_line_addr_t notice_victim_r;
+
+  always_ff @(posedge i_clk) notice_victim_r <= cand.victim;
+
+  a_notice_sent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+    notice |=> o_xbar_valid && o_xbar_req.op == RQ_NOTICE && o_xbar_req.addr == notice_victim_r &&
+      o_xbar_req.core == pb_core_t'(CORE_ID))
+  else $error("pb_port_fetch: SVB hit with victim %h sent no notice", notice_victim_r);
+
+  // The fetch channel carries fetches and notices, and a notice names no victim of its own
+  a_xbar_kind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+    o_xbar_valid |-> o_xbar_req.op == RQ_FETCH || (o_xbar_req.op == RQ_NOTICE &&
+      !o_xbar_req.victim_valid && !o_xbar_req.demand))
+  else $error("pb_port_fetch: crossbar transfer of op %0d", o_xbar_req.op);
+
+  // Promotions are never pushed into a full buffer, and wait unchanged
+  a_promote_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) claim |-> !promote_full)
+  else $error("pb_port_fetch: claim of %h with the promotion buffer full", cand.addr);
+
+  a_promote_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+    o_promote_valid && !i_promote_ready |=> o_promote_valid && $stable(
+      o_promote
+  ))
+  else $error("pb_port_fetch: promotion dropped or changed before it was taken");
+
+  a_promote_victim_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+    o_promote_valid && o_promote.victim_valid |->
+      pb_addr_bank(
+      o_promote.victim
+  ) == pb_addr_bank(
+      o_promote.addr
+  ))
+  else
+    $error(
+        "pb_port_fetch: promotion of %h names victim %h of another bank",
+        o_promote.addr,
+        o_promote.victim
+    );
 `endif
 
 endmodule

@@ -240,7 +240,7 @@ module pb_xbar
     // Each channel carries only its own operations
     a_fetch_op :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
-      i_port_fetch_valid[core] |-> i_port_fetch_req[core].op == RQ_FETCH &&
+      i_port_fetch_valid[core] |-> i_port_fetch_req[core].op inside {RQ_FETCH, RQ_NOTICE} &&
         i_port_fetch_req[core].core == pb_core_t'(core))
     else $error("pb_xbar: core %0d fetch channel carries op %0d", core, i_port_fetch_req[core].op);
 
@@ -277,6 +277,35 @@ module pb_xbar
     assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
       low_held_r |-> i_port_low_valid[core] && i_port_low_req[core] == low_req_r)
     else $error("pb_xbar: core %0d dropped or changed a low request before it was taken", core);
+
+    // A victim shares the bank of the line that names it
+    a_fetch_victim_bank :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+      i_port_fetch_valid[core] && i_port_fetch_req[core].victim_valid |->
+        pb_addr_bank(
+        i_port_fetch_req[core].victim
+    ) == fetch_bank[core])
+    else
+      $error(
+          "pb_xbar: core %0d fetch of %h names victim %h of another bank",
+          core,
+          i_port_fetch_req[core].addr,
+          i_port_fetch_req[core].victim
+      );
+
+    a_promote_victim_bank :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+      i_port_promote_valid[core] && i_port_promote[core].victim_valid |->
+        pb_addr_bank(
+        i_port_promote[core].victim
+    ) == promote_bank[core])
+    else
+      $error(
+          "pb_xbar: core %0d promotion of %h names victim %h of another bank",
+          core,
+          i_port_promote[core].addr,
+          i_port_promote[core].victim
+      );
 
     a_snoop_rsp_bank :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
