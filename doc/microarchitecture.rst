@@ -767,14 +767,44 @@ leaves. Fetches are looked up in the SVB in the cycle after they arrive. The
 crossbar routes core requests by ``pb_addr_bank``, log operations by
 ``pb_log_bank`` and index updates by the bank of the logged line.
 
+A fetch names its L1-I victim, and the port asserts that the victim is in the
+bank of the fetched line. The SVB verdict decides what the fetch sends toward
+its bank:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Verdict
+     - Transfer
+   * - Miss
+     - ``RQ_FETCH`` on the fetch channel, with ``victim_valid`` and ``victim``
+   * - Hit
+     - ``RQ_NOTICE`` on the fetch channel when the fetch has a victim, with
+       ``addr`` set to the victim line, otherwise nothing
+   * - Claim
+     - A promotion (``pb_promote_t``) with the victim. A later retry of the
+       fetch goes out as ``RQ_FETCH`` with the victim fields the SVB gives it.
+
+A lookup starts only when the fetch channel's output register is free or
+being emptied, and a claim also needs room in the two-entry promotion buffer,
+so the verdict never finds its transfer without a place. Each fetch makes at
+most one fetch-channel transfer, and the bank fetch queue's ready holds the
+output register, so nothing is dropped in the port and the fetch credits bound
+what waits. The crossbar steers the fetch channel without a queue of its own,
+routing ``RQ_NOTICE`` by its ``addr`` like a fetch. Promotions pass through
+its registered per-bank pick, which the banks take without backpressure.
+
 The three lanes of each bank toward a core are drained by the port as follows:
 
 * Fetch lane (``LB_FETCH_DATA``, ``LB_INVALIDATE_I``): into the ordered output
   queue, together with SVB-hit data. An InvalidateI kills any matching SVB
   entry as it enters the queue and leaves on the snoop pins in queue order.
   The queue holds four entries.
-* Prefetch lane (``LB_PREFETCH_DATA``, ``LB_PREFETCH_DROP``, ``LB_LOG_DATA``,
-  ``LB_LOG_ACK``): into the SVB, the stream engine and the log writer. It
+* Prefetch lane (``LB_PREFETCH_DATA``, ``LB_PREFETCH_DROP``,
+  ``LB_PREFETCH_SKIP``, ``LB_LOG_DATA``, ``LB_LOG_ACK``, ``LB_POINTER``):
+  into the SVB, the stream engine and the log writer. A skip and a pointer
+  are single beats. It
   needs no order against invalidations, because an invalidation that reaches
   a pending entry first leaves it killed and its late data is dropped.
 * Data lane (``LB_DATA``, ``LB_ACK``, ``LB_SNOOP_SHARED``,
