@@ -162,6 +162,12 @@ target. A test stays marked until it has passed in both simulators.
        shared pointers rather than one of the recurring-stream traces of the
        target. The newest index pointer often points at the end of another
        core's log that is not yet written
+   * - ``tc_skip_claimed_entry``, ``tc_skip_claimed_entry_dropped``,
+       ``tc_skip_allowance``, ``tc_prefetch_skip``,
+       ``tc_victim_notice_vs_fetch``, ``tc_notice_drop_full``,
+       ``tc_stream_start_storm``
+     - Written for the victim notices, the prefetch skip and the stream
+       start order, and not yet passed in both simulators
 
 Proofs
 ------

@@ -14,6 +14,9 @@ module pb_l2_bank_monitor
     input logic                           i_fetch_valid    [NUM_CORES],
     input logic                           i_fetch_ready    [NUM_CORES],
     input pb_bank_req_t                   i_fetch_req      [NUM_CORES],
+    input logic                           i_low_valid      [NUM_CORES],
+    input logic                           i_low_ready      [NUM_CORES],
+    input pb_bank_req_t                   i_low_req        [NUM_CORES],
     input logic                           i_head_valid     [   QUEUES],
     input logic             [SOURCES-1:0] i_ready,
     input logic                           i_stall,
@@ -135,6 +138,17 @@ module pb_l2_bank_monitor
               stats.note_victim(BANK, core, i_fetch_req[core].victim, cycle);
             end
           end
+        end
+      end
+
+      // Time each prefetch and log entry from its low queue to its answer on the prefetch lane
+      for (int core = 0; core < NUM_CORES; core++) begin
+        if (i_low_valid[core] && i_low_ready[core]) begin
+          stats.note_low_push(BANK, core, i_low_req[core], cycle);
+        end
+        if (i_lane_valid[core][LANE_PREFETCH] && i_lane_ready[core][LANE_PREFETCH] &&
+            !i_lane_beat[core][LANE_PREFETCH].beat) begin
+          stats.note_low_answer(BANK, core, i_lane_beat[core][LANE_PREFETCH], cycle);
         end
       end
 

@@ -68,6 +68,26 @@ class pb_top_bank_stats;
   longint victim_times[longint][$];
   int victim_wrong_bank;
 
+  // Prefetch and log entries of each core waiting in a bank, and the longest wait seen
+  typedef struct {
+    pb_req_op_e op;
+    int id;
+    pb_line_addr_t addr;
+    bit stream_start;
+    longint t_push;
+  } low_entry_t;
+
+  low_entry_t low_waiting[NUM_BANKS][NUM_CORES][$];
+  longint low_wait_max[NUM_BANKS][NUM_CORES];
+  pb_req_op_e low_wait_max_op[NUM_BANKS][NUM_CORES];
+  longint low_pushes[NUM_BANKS][NUM_CORES];
+  longint low_starts[NUM_BANKS][NUM_CORES];
+  longint low_unmatched;
+
+  // Prefetches answered with a skip, by core and line
+  longint skips_seen[longint][$];
+  longint skips_total;
+
   // Fetches in a bank, in queue order, and finished ones by core and line
   fetch_t fetches[$];
   int in_queue[NUM_BANKS][NUM_CORES][$];
@@ -144,6 +164,66 @@ class pb_top_bank_stats;
     fetches.push_back(record);
     in_queue[bank][core].push_back(fetches.size() - 1);
     in_bank[key(core, longint'(id))] = fetches.size() - 1;
+  endfunction
+
+  // An entry enters a core's low queue of a bank
+  function void note_low_push(int bank, int core, pb_bank_req_t req, longint now);
+    low_entry_t entry;
+    entry.op = req.op;
+    entry.id = int'(req.id);
+    entry.addr = req.addr;
+    entry.stream_start = req.stream_start;
+    entry.t_push = now;
+    low_waiting[bank][core].push_back(entry);
+    low_pushes[bank][core]++;
+    low_starts[bank][core] += longint'(req.stream_start);
+  endfunction
+
+  // The answer of a low entry leaves on the prefetch lane. A log write is answered by its ack and
+  // the log writes of a core stay in order, a prefetch or log read is found by its ID
+  function void note_low_answer(int bank, int core, pb_lane_beat_t beat, longint now);
+    pb_req_op_e op;
+    case (beat.kind)
+      LB_PREFETCH_DATA, LB_PREFETCH_DROP, LB_PREFETCH_SKIP: op = RQ_PREFETCH;
+      LB_LOG_DATA: op = RQ_LOG_READ;
+      LB_LOG_ACK: op = RQ_LOG_WRITE;
+      default: return;
+    endcase
+    if (beat.kind == LB_PREFETCH_SKIP) begin
+      skips_seen[key(core, longint'(beat.addr))].push_back(now);
+      skips_total++;
+    end
+    foreach (low_waiting[bank][core][position]) begin
+      low_entry_t entry;
+      longint waited;
+      entry = low_waiting[bank][core][position];
+      if (entry.op != op || (op != RQ_LOG_WRITE && entry.id != int'(beat.id))) continue;
+      waited = now - entry.t_push;
+      if (waited > low_wait_max[bank][core]) begin
+        low_wait_max[bank][core] = waited;
+        low_wait_max_op[bank][core] = op;
+      end
+      low_waiting[bank][core].delete(position);
+      return;
+    end
+    low_unmatched++;
+  endfunction
+
+  // Skips of a core's line in a window of cycles
+  function int skips_between(int core, pb_line_addr_t addr, longint first, longint last);
+    int count;
+    count = 0;
+    if (!skips_seen.exists(key(core, longint'(addr)))) return 0;
+    foreach (skips_seen[key(core, longint'(addr))][i]) begin
+      count += skips_seen[key(core, longint'(addr))][i] >= first
+          && skips_seen[key(core, longint'(addr))][i] <= last;
+    end
+    return count;
+  endfunction
+
+  // Forget the longest waits, for a new phase of a test
+  function void clear_low_waits();
+    foreach (low_wait_max[bank, core]) low_wait_max[bank][core] = 0;
   endfunction
 
   // A notice-only transfer names a victim of an SVB hit

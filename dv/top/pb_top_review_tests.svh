@@ -484,7 +484,7 @@
 
   // SR-4: endings of a replaced stream's blocks leave the new occupant's count alone
   task stream_replacement_generation();
-    pb_line_addr_t loops[STREAMS+1][$];
+    pb_line_addr_t loops[STREAMS+2][$];
     pb_line_addr_t old_blocks[$];
     pb_line_addr_t consumed_blocks[$];
     review_counts_t start_counts;
@@ -559,7 +559,70 @@
       if (streamed_since(0, mark) == 0)
         fail($sformatf("the stream of loop %0d served none of its next four lines", k));
     end
+    replace_paused_stream(loops);
     finish_streaming();
+  endtask
+
+  // TR-5: a paused stream is replaced before the streaming ones, and the block it paused on ends
+  // without touching the new stream. A pass with streaming off logs loop 0 with its hit bits
+  // clear, so the stream then started from its head pauses on its first block.
+  task replace_paused_stream(pb_line_addr_t loops[STREAMS+2][$]);
+    bit log_on[NUM_CORES];
+    bit stream_on[NUM_CORES];
+    bit stream_off[NUM_CORES];
+    review_counts_t start_counts;
+    review_counts_t end_counts;
+    pb_line_addr_t paused_block[$];
+    pb_line_addr_t ahead[$];
+    foreach (log_on[core]) begin
+      log_on[core] = 1;
+      stream_on[core] = 1;
+      stream_off[core] = core != 0;
+    end
+    program_ctrl(log_on, stream_off, 0);
+    run_passes(0, loops[0], 1);
+    program_ctrl(log_on, stream_on, 0);
+    env.cores[0].push_op(OP_FETCH, loops[0][0]);
+    review_settle();
+    paused_block.push_back(loops[0][1]);
+
+    // A new stream from the head of loop 5 takes the paused stream's place
+    review_read_core(0, start_counts);
+    env.cores[0].push_op(OP_FETCH, loops[STREAMS+1][0]);
+    review_settle();
+    review_read_core(0, end_counts);
+    $display("[test] cycle %0d: paused stream: %0d streams allocated by the head of loop %0d, %0d prefetches issued",
+             env.cycle, review_delta(start_counts, end_counts, pb_regs_map_pkg::CORE_COUNT_STREAM_ALLOC), STREAMS + 1,
+             review_delta(start_counts, end_counts, pb_regs_map_pkg::CORE_COUNT_PREFETCH_ISSUED));
+    if (review_delta(start_counts, end_counts, pb_regs_map_pkg::CORE_COUNT_STREAM_ALLOC) != 1)
+      fail($sformatf("%0d streams allocated by one head", review_delta(start_counts, end_counts,
+                     pb_regs_map_pkg::CORE_COUNT_STREAM_ALLOC)));
+
+    // The block the paused stream owned is consumed, and nothing is issued for it
+    review_read_core(0, start_counts);
+    env.cores[0].push_op(OP_FETCH, paused_block[0]);
+    review_settle();
+    review_read_core(0, end_counts);
+    expect_streamed(0, paused_block, 1, "block of the paused stream");
+    if (review_delta(start_counts, end_counts, pb_regs_map_pkg::CORE_COUNT_PREFETCH_ISSUED) != 0)
+      fail($sformatf("%0d prefetches issued after the block of a replaced paused stream ended",
+                     review_delta(start_counts, end_counts, pb_regs_map_pkg::CORE_COUNT_PREFETCH_ISSUED)));
+
+    // Every streaming stream survived: each goes on past the blocks it held, and so does the new one
+    for (int k = 1; k <= STREAMS + 1; k++) begin
+      int first;
+      int last;
+      first = k == STREAMS + 1 ? 1 : 5;
+      last = first + 2 * BLOCKS_AHEAD - 1;
+      ahead.delete();
+      for (int i = first; i <= last; i++) begin
+        env.cores[0].push_op(OP_FETCH, loops[k][i]);
+        env.wait_quiet(100000);
+        env.wait_cycles(REVIEW_THINK);
+        if (i > last - BLOCKS_AHEAD) ahead.push_back(loops[k][i]);
+      end
+      expect_streamed(0, ahead, 1, $sformatf("line of loop %0d after a paused stream was replaced", k));
+    end
   endtask
 
   // DR-5: a stream that follows another core's share catches up with that core's writer
