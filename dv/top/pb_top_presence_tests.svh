@@ -9,7 +9,7 @@
   // Longest time a prefetch or log entry may wait in its low queue: 64 cycles before no new-stream
   // entry passes it, then every entry ahead of it ages and is served in the demand round robin
   localparam int LOW_WAIT_BOUND = AGING_LIMIT + LOW_QUEUE_DEPTH * (AGING_LIMIT + 16);
-  localparam int STORM_BANK = 5;
+  localparam int STORM_BANK = NUM_BANKS > 4 ? 5 : 1;
   localparam int STORM_HEADS = 24;
   localparam int STORM_GAP = 16;
 
