@@ -81,8 +81,11 @@ list passed at its listed seed in both simulators.
      - Passes
    * - ``dv/top/tests.txt``
      - Tests of the top-level testbench, listed below
-     - Passes, except the 4 tests marked ``known-issue``, which *Known
-       issues* lists with their reasons
+     - Passes on the design before the victim notices, except the 4 tests
+       marked ``known-issue``, which *Known issues* lists with their reasons.
+       The 7 tests added for the victim notices, the skip and the stream
+       start order are marked ``known-issue`` until they pass in both
+       simulators
 
 Tests named in this plan but in no list are planned and not written yet.
 
@@ -121,7 +124,13 @@ The top-level testbench connects these models to ``pb_l2_top``:
 * Four core models. Each replays a fetch-line trace through a 64 KiB two-way
   L1-I with 64-byte lines and a next-line prefetcher that runs two lines ahead,
   the L1-I of the study in "Temporal Instruction Fetch Streaming", section
-  4.1. It reports retired misses with the ``streamed`` flag as hit bit. A
+  4.1. The L1-I picks the victim of each fetch when it sends the request,
+  the least recently used line of the set that has no fetch of its own
+  outstanding, names it in the request and drops it at once, so an install
+  never evicts. A fetch whose set has every way kept for a fetch still
+  outstanding waits. A directed test can have the L1-I give up a line
+  without naming it, which leaves the bank in the state of a dropped notice.
+  It reports retired misses with the ``streamed`` flag as hit bit. A
   MESI L1-D issues loads, stores, WriteBacks and Cbo operations, including
   stores into code lines. Each core keeps credit counters, a four-entry snoop
   buffer, and answers snoops without waiting for its requests.
@@ -171,12 +180,24 @@ with the miss after it has occurred earlier, and new otherwise. This is a
 pairwise approximation of the grammar analysis in the study, and the measured
 results say so.
 
-Three invariants are checked in each test:
+Four invariants are checked in each test:
 
 * every fetch returns the current coherent value
+* every L1-I copy in a core model is covered by the core's L1-I or SVB bit.
+  The ports show this through the InvalidateI snoops: the reference model
+  fails when a core is granted E or M while another core's L1-I holds the
+  line, and every L1-I hit is checked against the memory image, so a missing
+  InvalidateI fails the test either way. The core checker asserts that a
+  victim lies in the bank of its fetched line and is not that line, and the
+  bank monitors check every victim that reaches a bank, in a fetch or a
+  notice-only transfer, against that bank
 * every streamed block ends once, as consumed, discarded, invalidated or
-  dropped, which is checked at quiescence as ``PREFETCH_ISSUED`` = consumed +
-  discarded + invalidated + dropped on the counters of each core
+  dropped, or the prefetch is skipped. This is checked at quiescence on the
+  counters: each core's ``PREFETCH_ISSUED`` equals consumed + discarded +
+  invalidated + dropped when the banks counted no skip. Otherwise each core's
+  issues are at least its endings, and the issues of all cores are at most
+  their endings plus the banks' ``PREFETCH_SKIP``, because a skip of a killed
+  entry ends as the kill and one that meets a claim as a drop
 * prefetch never starves demand, which is checked by the aging assertion in
   each bank and by the loaded latency measurement
 
@@ -206,9 +227,20 @@ that block is consumed. It crosses into the next log line only if that line
 was readable when four entries of the current one remained. A streamed answer
 ends a block as consumed, an InvalidateI at the core's pins ends it as
 invalidated, and the least recently used block is discarded when 32 are held.
-A fourth stream of a core is replaced by the next one, least recently active
-first. Streaming disabled for a core holds its streams, which go on from where
-they were once it is enabled again.
+A new stream replaces one that the model takes as paused or ended before one
+still streaming, and the least recently active one among those. Streaming
+disabled for a core holds its streams, which go on from where they were once
+it is enabled again.
+
+The model predicts the skip from what the pins show of the core's L1-I bit.
+The bit is surely set for a line the core model holds from an answer without
+``streamed``, since the bank set it with that fetch, and the model then skips
+the entry as used without a pause and issues no block. The bit is open for a
+line with a fetch outstanding, a line held from an SVB answer (its bit waits
+for the index update), and a line given up as a victim in the last 64 cycles
+plus the prefetch settle time, or at any time in a loaded test or after a
+victim given up without a name, since its notice may wait or drop. An open
+entry is skipped by the model too, and its stream is no longer strict.
 
 Because the index may drop updates, the prefetch lane may drop prefetches and
 the model sees the block only at the pins, the checks use this tolerance:
@@ -248,7 +280,11 @@ the model sees the block only at the pins, the checks use this tolerance:
   unless the core saw an InvalidateI for the line, the line was written, an
   L1-D was granted it in E or M, or it was read from the fabric, between 64
   cycles before the issue and the fetch. These are judged at the end of the
-  test, after the last invalidation has arrived. A fetch sent less than 40
+  test, after the last invalidation has arrived. A victim of the line given
+  up by the core from 280 cycles before the issue up to the fetch also
+  excuses it, and any victim of the line before the fetch does when the
+  banks counted a dropped notice, because the bank then skips the
+  prefetch. A fetch sent less than 40
   cycles after the issue overtook the prefetch, and the model ends the block
   without a pause on it, because the engine skips a line among the core's
   recent fetches.
@@ -264,8 +300,9 @@ the model sees the block only at the pins, the checks use this tolerance:
 * At the end of each streaming test, the whole cache is flushed, which ends
   every streamed block, and the counters of each core are read until
   ``PREFETCH_ISSUED`` equals the sum of ``BLOCK_CONSUMED``,
-  ``BLOCK_DISCARDED``, ``BLOCK_INVALIDATED`` and ``BLOCK_DROPPED``, for at
-  most 20 reads 2,000 cycles apart. ``BLOCK_CONSUMED`` must equal the
+  ``BLOCK_DISCARDED``, ``BLOCK_INVALIDATED`` and ``BLOCK_DROPPED`` (with the
+  bound above when the banks counted skips), for at most 20 reads 2,000
+  cycles apart. ``BLOCK_CONSUMED`` must equal the
   streamed answers at the pins, which lie between ``SVB_HIT`` and ``SVB_HIT``
   plus ``SVB_CLAIM_HIT``.
 
@@ -461,11 +498,17 @@ under measured targets, and DR-14 by that test and ``tc_index_drop``.
      - Passes
    * - ``tc_stream_replacement_generation``
      - top
-     - SR-4. Four new streams replace a stream that left four blocks valid
-       in the SVB. Those blocks then end, two by another core's writes and
-       two by fetches, and no prefetch is issued for them. The new streams
-       still serve their own loops
-     - Passes
+     - SR-4 and TR-5. Four new streams replace a stream that left four
+       blocks valid in the SVB. Those blocks then end, two by another core's
+       writes and two by fetches, and no prefetch is issued for them. The new
+       streams still serve their own loops. Then a pass with streaming off
+       logs loop 0 with clear hit bits, a stream from its head pauses on its
+       first block, and the head of a sixth loop allocates one stream, which
+       must replace the paused one. Its block is consumed with no prefetch
+       issued for it, and each of the four streaming streams and the new one
+       go on past the blocks they held
+     - Passes on the design before the victim notices. The paused phase has
+       not yet run
    * - ``tc_one_core``
      - top
      - One core, fetch and data traffic end to end
@@ -689,6 +732,61 @@ under measured targets, and DR-14 by that test and ``tc_index_drop``.
        one stream is skipped by another. No allocation in the test is for a
        line among the core's last 16 fetches
      - Passes
+   * - ``tc_skip_claimed_entry``, ``tc_skip_claimed_entry_dropped``
+     - top
+     - TR-1. Core 0 streams a loop of 24 lines of one L1-I set. In each of
+       16 rounds its L1-I holds a line X of the loop as its least recently
+       used line, and the fetch of the loop head that starts the stream gives
+       X up while cores 1 and 2 keep the bank busy, so the notice of X waits.
+       The stream prefetches X and the core fetches X soon after, with 0 to
+       3 cycles between misses. The fetch of X must be answered with the
+       current value in every round, and at least one fetch of the test must
+       claim an SVB entry. The second test gives X up without naming it, as
+       if its notice were dropped, so the prefetch of X finds the bit set
+       whenever it is not promoted
+     - Written, not yet run
+   * - ``tc_skip_allowance``
+     - top
+     - TR-4. One pass logs 24 lines three apart with clear hit bits and
+       leaves them in the L1-I. The L1-I gives up the head and the last four
+       through named victims, 16 other fetches push the lines out of the
+       stream engine's filter, and the head starts a stream. Each of the 19
+       lines held must be skipped exactly once at the prefetch lane and the
+       four lines given up must be prefetched and streamed, which needs the
+       allowance of every skip back. At least four blocks are consumed
+     - Written, not yet run
+   * - ``tc_prefetch_skip``
+     - top
+     - The skip rule on the same set-up with every other line held: each
+       held line is skipped once, without a pause, and each line given up is
+       prefetched, paused on (its hit bit is clear) and streamed
+     - Written, not yet run
+   * - ``tc_victim_notice_vs_fetch``
+     - top
+     - A victim notice meets a fetch of its line. In 24 rounds core 0's fetch
+       of Y gives up X and a fetch of X follows 0 to 23 cycles later, with
+       the bank busy in every other round. Core 1 then writes X, and core 0,
+       whose L1-I holds X, must receive an InvalidateI for it
+     - Written, not yet run
+   * - ``tc_notice_drop_full``
+     - top
+     - Four cores each train four loops in bank 0, leave 16 blocks valid in
+       their SVBs and fetch them in one burst each, all at once, every fetch
+       with a victim. The notice-only transfers come faster than one tag
+       operation a cycle, so ``NOTICE_DROP`` must move. Every line a core gave
+       up is then written by another core, and the InvalidateI snoops for
+       lines no longer held are answered without data and printed
+     - Written, not yet run
+   * - ``tc_stream_start_storm``
+     - top
+     - TR-3. Cores 1 and 2 fill the data slots of one bank with loads while
+       core 0 streams a 24-line loop there and sends the head of one of 24
+       short trained loops in that bank every 16 cycles, for four rounds.
+       The bank monitors time every prefetch, log read and log write from its
+       low queue to its answer on the prefetch lane. No entry may wait more
+       than 64 + ``LOW_QUEUE_DEPTH`` x (64 + 16) = 384 cycles, some entries
+       must be marked as a new stream's, and every entry must be answered
+     - Written, not yet run
    * - ``tc_filter_invalidated_line``
      - top
      - RV-7. Core 0 fetches a line, core 1 writes it and writes it back, and
@@ -1044,7 +1142,16 @@ into crossbar, bank queue, pipeline (A to T3) and lane and port time, gives
 the mean wait of each cause in the queue, and bounds the percentile that each
 arbitration change could reach by removing the waits it addresses. These
 lines are diagnostics and are not checked. The test passes or fails on the
-99th percentile alone.
+99th percentile alone. It also prints the 99.9th percentile
+(``loaded_p999_first_beat``).
+
+The loaded latency and workload tests print what the victim notices and
+skips cost, beside the discard causes and recurrence figures: the victims
+the core models sent, the notice-only transfers that reached the banks, and
+the bank counters ``VICTIM_NOTICE``, ``NOTICE_DROP``, ``PREFETCH_SKIP`` and
+``INDEX_DROP``, with the log writers' ``INDEX_DROP`` and the InvalidateI
+snoops for lines a core no longer held. They are diagnostics, and the
+targets are judged as before.
 
 To read the coverage figures, the coverage tests follow every streamed block
 inside the block (``pb_top_stream_probe``, through ``pb_l2_stream_if``) and
@@ -1132,6 +1239,21 @@ Every point of the list below is written:
 * a stray read and a stray completion
 * reset in each stream state, during the walk, and a request in the first
   allowed cycle
+
+The victim notices, the skip and the stream start order add the points below.
+They are not written yet:
+
+* a notice dropped on a full queue, and a waiting notice dropped by a fetch,
+  a promotion and a notice-only transfer of its line
+* a notice in the tag pipeline held by the set interlock against a later
+  operation on its set
+* a prefetch skipped, a promoted prefetch that found the L1-I bit set, a
+  skip that found its entry claimed, and a skip of a killed entry
+* a new-stream entry going ahead of an older one, and one held back by an
+  entry that has waited 64 cycles
+* a paused and an ended stream replaced while another one is streaming
+* a pointer returned ahead of the data, and one held for the data because
+  the prefetch lane had no room
 
 Later checks
 ------------
