@@ -6,12 +6,14 @@ const
   NUM_VALUES : 2;
   LANE_DEPTH : 3;
 
-  -- Checked whole, the model takes too long, so run.sh checks it in two
+  -- Checked whole, the model takes too long, so run.sh checks it in three
   -- scopes. The data scope has no fetches or prefetches. The instruction
   -- scope has no CMOs and no silent L1-D drops, and the other agent only
-  -- reads unique there.
+  -- reads unique there. The notice scope adds L1-I victims and index
+  -- updates to the instruction scope and leaves out the other agent.
   SCOPE_DATA : 1;
   SCOPE_INST : 2;
+  SCOPE_NOTICE : 3;
   SCOPE : SCOPE_DATA;
 
   -- What a fabric CMO holds while it is outstanding
@@ -26,6 +28,12 @@ const
   SNOOP_KILLS_WB : true;
   ORDERED_IQUEUE : true;
   CMO_HOLD : HOLD_MSHR;
+  NOTICE_CANCEL : true;
+  NOTICE_AT_ARRIVAL : true;
+  PROMOTION_NOTICE_ORDERED : true;
+  PROMOTED_NEVER_SKIPPED : true;
+  SKIP_CLAIMED_DROPS : true;
+  SVB_BIT_KEPT : true;
 
 type
   core_t : scalarset(NUM_CORES);
@@ -36,6 +44,8 @@ type
   l1d_t : enum { D_I, D_S, D_E, D_M, D_WB, D_WB_GONE };
   svb_t : enum { SVB_INV, SVB_PEND, SVB_CLAIMED, SVB_VALID, SVB_KILLED };
   fetch_t : enum { F_IDLE, F_WAIT, F_CLAIM };
+  route_t : enum { NOTICE_QUEUED, NOTICE_DROPPED, NOTICE_WITH_FETCH,
+                   NOTICE_WITH_PROMOTION };
   dreq_t : enum { CORE_NONE, CORE_READ_SHARED, CORE_READ_UNIQUE, CORE_UPGRADE,
                   CORE_WRITE_BACK, CORE_CLEAN, CORE_FLUSH, CORE_INVAL };
   grant_t : enum { G_S, G_E, G_M };
@@ -43,7 +53,7 @@ type
 
   msg_kind_t : enum {
     FETCH_DATA, INVALIDATE_I,
-    FILL_DATA, FILL_DROP,
+    FILL_DATA, FILL_DROP, PREFETCH_SKIP,
     READ_DATA, UPGRADE_ACK, WRITEBACK_ACK, CMO_ACK,
     CORE_SNOOP_SHARED, CORE_SNOOP_INVALIDATE
   };
@@ -52,10 +62,12 @@ type
     val : value_t;
   end;
 
+  -- promoted is a check only, no field of the design
   msg_t : record
     kind : msg_kind_t;
     grant : grant_t;
     val : value_t;
+    promoted : boolean;
   end;
   lane_t : record
     count : count_t;
@@ -166,6 +178,9 @@ var
   core : array [core_t] of core_r;
   fetch_req : array [core_t] of boolean;
   pref_req : array [core_t] of boolean;
+  notice : array [core_t] of boolean;
+  notice_carried : array [core_t] of boolean;
+  notice_promoted : array [core_t] of boolean;
   data_req : array [core_t] of data_req_t;
   fetch_lane : array [core_t] of lane_t;
   pref_lane : array [core_t] of lane_t;
@@ -297,6 +312,34 @@ begin
          & (core[c].svb = SVB_INV | core[c].svb = SVB_VALID);
 end;
 
+function notices_modelled() : boolean;
+begin
+  return SCOPE = SCOPE_NOTICE;
+end;
+
+-- How the victim of a fetch of another line reaches the notice queue
+function route_modelled(route : route_t) : boolean;
+begin
+  switch route
+  case NOTICE_QUEUED, NOTICE_DROPPED:
+    return true;
+  case NOTICE_WITH_FETCH:
+    return !NOTICE_AT_ARRIVAL;
+  case NOTICE_WITH_PROMOTION:
+    return !PROMOTION_NOTICE_ORDERED;
+  end;
+  return false;
+end;
+
+function skip_message(promoted : boolean) : msg_t;
+var m : msg_t;
+begin
+  undefine m;
+  m.kind := PREFETCH_SKIP;
+  m.promoted := promoted;
+  return m;
+end;
+
 function acks_pending(t : tracker_r) : boolean;
 begin
   return exists o : core_t do t.ack_d[o] | t.ack_i[o] end;
@@ -360,6 +403,13 @@ end;
 function any_copy() : boolean;
 begin
   return exists o : core_t do dir.dsh[o] | dir.ipres[o] | dir.spres[o] end;
+end;
+
+procedure send_fetch(c : core_t);
+begin
+  assert !fetch_req[c] "second fetch request";
+  fetch_req[c] := true;
+  core[c].fetch := F_WAIT;
 end;
 
 -- Bank state changes
@@ -819,6 +869,7 @@ begin
   return (exists c : core_t do
             fetch_lane[c].count > 0 | pref_lane[c].count > 0
             | data_lane[c].count > 0 | iqueue[c].count > 0
+            | notice[c] | notice_carried[c] | notice_promoted[c]
             | can_take_fetch(c) | can_take_prefetch(c) | can_take_data(c)
           end)
          | can_complete_tracker() | can_take_snoop() | can_complete_snoop()
@@ -838,6 +889,7 @@ begin
             & !fetch_req[c] & !pref_req[c] & !data_req[c].valid
             & fetch_lane[c].count = 0 & pref_lane[c].count = 0
             & data_lane[c].count = 0 & iqueue[c].count = 0
+            & !notice[c] & !notice_carried[c] & !notice_promoted[c]
           end)
          & !trk.busy & !etrk.busy & !wb.valid
          & (forall m : mshr_t do
@@ -861,6 +913,9 @@ begin
     core[c].svb := SVB_INV;
     fetch_req[c] := false;
     pref_req[c] := false;
+    notice[c] := false;
+    notice_carried[c] := false;
+    notice_promoted[c] := false;
     undefine data_req[c];
     data_req[c].valid := false;
     clear_lane(fetch_lane[c]);
@@ -907,7 +962,8 @@ end;
 ruleset c : core_t do
 
   rule "core load miss"
-    core[c].l1d = D_I & data_side_idle(c) & inst_side_idle(c)
+    SCOPE != SCOPE_NOTICE
+    & core[c].l1d = D_I & data_side_idle(c) & inst_side_idle(c)
   ==>
   begin
     core[c].dreq := CORE_READ_SHARED;
@@ -916,7 +972,8 @@ ruleset c : core_t do
   end;
 
   rule "core store miss"
-    (core[c].l1d = D_I | core[c].l1d = D_S) & data_side_idle(c) & inst_side_idle(c)
+    (core[c].l1d = D_I | (core[c].l1d = D_S & SCOPE != SCOPE_NOTICE))
+    & data_side_idle(c) & inst_side_idle(c)
   ==>
   begin
     core[c].dreq := (core[c].l1d = D_S ? CORE_UPGRADE : CORE_READ_UNIQUE);
@@ -945,7 +1002,8 @@ ruleset c : core_t do
   end;
 
   rule "core writes back dirty line"
-    core[c].l1d = D_M & data_side_idle(c) & inst_side_idle(c)
+    SCOPE != SCOPE_NOTICE
+    & core[c].l1d = D_M & data_side_idle(c) & inst_side_idle(c)
   ==>
   begin
     core[c].l1d := D_WB;
@@ -970,7 +1028,7 @@ ruleset c : core_t do
 
   -- Look the fetch up in the SVB at the port
   rule "core fetch"
-    SCOPE = SCOPE_INST & !core[c].l1i & core[c].fetch = F_IDLE & data_side_idle(c)
+    SCOPE != SCOPE_DATA & !core[c].l1i & core[c].fetch = F_IDLE & data_side_idle(c)
   ==>
   begin
     switch core[c].svb
@@ -980,18 +1038,46 @@ ruleset c : core_t do
       core[c].svb := SVB_INV;
       undefine core[c].sval;
       core[c].fetch := F_WAIT;
+      -- The notice-only transfer reaches the bank on the fetch channel
+      -- ahead of any later fetch, so it is applied here at once.
+      if notices_modelled() then
+        notice[c] := false;
+        if !SVB_BIT_KEPT then
+          dir.spres[c] := false;
+        end;
+      end;
     case SVB_PEND:
       core[c].svb := SVB_CLAIMED;
       core[c].fetch := F_CLAIM;
+      -- the promotion reaches the bank at once and drops a waiting notice
+      notice[c] := false;
     else
-      assert !fetch_req[c] "second fetch request";
-      fetch_req[c] := true;
-      core[c].fetch := F_WAIT;
+      send_fetch(c);
+    end;
+  end;
+
+  -- Give the line up as the victim of a fetch of another line
+  ruleset route : route_t do
+    rule "L1-I gives up the line"
+      notices_modelled() & core[c].l1i & route_modelled(route)
+    ==>
+    begin
+      core[c].l1i := false;
+      undefine core[c].ival;
+      switch route
+      case NOTICE_QUEUED:
+        notice[c] := true;
+      case NOTICE_WITH_FETCH:
+        notice_carried[c] := true;
+      case NOTICE_WITH_PROMOTION:
+        notice_promoted[c] := true;
+      else
+      end;
     end;
   end;
 
   rule "stream prefetch"
-    SCOPE = SCOPE_INST & core[c].svb = SVB_INV & data_side_idle(c)
+    SCOPE != SCOPE_DATA & core[c].svb = SVB_INV & data_side_idle(c)
   ==>
   begin
     assert !pref_req[c] "second prefetch request";
@@ -1021,9 +1107,8 @@ ruleset c : core_t do
           core[c].svb := SVB_KILLED;
         case SVB_CLAIMED:
           core[c].svb := SVB_KILLED;
-          assert core[c].fetch = F_CLAIM & !fetch_req[c] "claimed entry without its fetch";
-          fetch_req[c] := true;
-          core[c].fetch := F_WAIT;
+          assert core[c].fetch = F_CLAIM "claimed entry without its fetch";
+          send_fetch(c);
         else
         end;
         if ORDERED_IQUEUE then
@@ -1067,11 +1152,22 @@ ruleset c : core_t do
           core[c].svb := SVB_INV;
         case SVB_CLAIMED:
           core[c].svb := SVB_INV;
-          assert !fetch_req[c] "second fetch request";
-          fetch_req[c] := true;
-          core[c].fetch := F_WAIT;
+          send_fetch(c);
         else
           error "prefetch drop for no pending SVB entry";
+        end;
+      case PREFETCH_SKIP:
+        switch core[c].svb
+        case SVB_PEND, SVB_KILLED:
+          core[c].svb := SVB_INV;
+        case SVB_CLAIMED:
+          assert !m.promoted "claimed fetch sent as demand after its promotion";
+          core[c].svb := SVB_INV;
+          if SKIP_CLAIMED_DROPS then
+            send_fetch(c);
+          end;
+        else
+          error "prefetch skip for no pending SVB entry";
         end;
       else
         error "unexpected message on prefetch lane";
@@ -1080,8 +1176,12 @@ ruleset c : core_t do
     pop(pref_lane[c]);
   end;
 
+  -- A streamed line's retire report sends an index update, which is
+  -- applied at once or dropped
+  ruleset update : boolean do
   rule "core takes instruction queue"
     iqueue[c].count > 0
+    & (!update | (notices_modelled() & iqueue[c].slot[0].kind = FETCH_DATA))
   ==>
   begin
     alias m : iqueue[c].slot[0] do
@@ -1092,6 +1192,9 @@ ruleset c : core_t do
         core[c].l1i := true;
         core[c].ival := m.val;
         core[c].fetch := F_IDLE;
+        if update & dir.state != T_I then
+          dir.ipres[c] := true;
+        end;
       case INVALIDATE_I:
         core[c].l1i := false;
         undefine core[c].ival;
@@ -1101,6 +1204,7 @@ ruleset c : core_t do
       end;
     end;
     pop(iqueue[c]);
+  end;
   end;
 
   rule "core takes data lane"
@@ -1192,6 +1296,9 @@ ruleset c : core_t do
   var m : mshr_t;
   begin
     fetch_req[c] := false;
+    if NOTICE_CANCEL then
+      notice[c] := false;
+    end;
     if dir.state != T_I then
       if dir.owner then
         start_tracker(trk, OP_FETCH);
@@ -1215,15 +1322,48 @@ ruleset c : core_t do
   rule "bank takes prefetch"
     can_take_prefetch(c)
   ==>
+  var promoted : boolean;
   begin
     pref_req[c] := false;
-    if dir.state != T_I & !dir.owner then
+    promoted := (core[c].svb = SVB_CLAIMED);
+    if dir.ipres[c] & !(PROMOTED_NEVER_SKIPPED & promoted) then
+      push(pref_lane[c], skip_message(promoted));
+    elsif dir.state != T_I & !dir.owner then
       push(pref_lane[c], data_msg(FILL_DATA, dir.val));
       dir.spres[c] := true;
     else
       push(pref_lane[c], msg(FILL_DROP));
     end;
   end;
+
+  -- Tag-only operations, which wait for no MSHR or tracker
+
+  rule "bank applies victim notice"
+    notice[c]
+  ==>
+  begin
+    if dir.state != T_I then
+      dir.ipres[c] := false;
+    end;
+    notice[c] := false;
+  end;
+
+  rule "bank decides the fetch that carries a victim"
+    notice_carried[c]
+  ==>
+  begin
+    notice[c] := true;
+    notice_carried[c] := false;
+  end;
+
+  rule "bank takes the victim of a promotion"
+    notice_promoted[c]
+  ==>
+  begin
+    notice[c] := true;
+    notice_promoted[c] := false;
+  end;
+
 
   rule "bank takes data request"
     can_take_data(c)
@@ -1663,7 +1803,8 @@ begin
 end;
 
 rule "agent reads unique"
-  (agent.state = B_I | agent.state = B_S) & agent.req = BR_NONE
+  SCOPE != SCOPE_NOTICE
+  & (agent.state = B_I | agent.state = B_S) & agent.req = BR_NONE
 ==>
 begin
   agent.req := BR_READ_UNIQUE;
@@ -1729,8 +1870,12 @@ invariant "directory records every copy"
   forall c : core_t do
     (d_valid(core[c].l1d) -> dir.dsh[c])
     & (d_exclusive(core[c].l1d) -> dir.owner)
-    & (core[c].l1i -> (dir.ipres[c] | dir.spres[c]))
     & (core[c].svb = SVB_VALID -> dir.spres[c])
+  end;
+
+invariant "every L1-I copy is covered"
+  forall c : core_t do
+    core[c].l1i -> (dir.ipres[c] | dir.spres[c])
   end;
 
 invariant "presence implies a valid tag"
@@ -1787,7 +1932,8 @@ cover "external snoop during a fabric CMO"
        end);
 
 cover "external snoop meets an outstanding read"
-  snp_a.valid & exists m : mshr_t do mshr[m].kind = MK_READ end;
+  SCOPE = SCOPE_NOTICE
+  | (snp_a.valid & exists m : mshr_t do mshr[m].kind = MK_READ end);
 
 cover "WriteClean"
   SCOPE != SCOPE_DATA
@@ -1853,3 +1999,69 @@ cover "eviction back-invalidates an SVB copy"
   | exists c : core_t do
       trk.busy & trk.op = OP_EVICT & trk.ack_i[c] & core[c].svb = SVB_VALID
     end;
+
+cover "notice meets a fetch of its line"
+  SCOPE != SCOPE_NOTICE
+  | exists c : core_t do notice[c] & fetch_req[c] end;
+
+cover "notice waits for a claim of its line"
+  SCOPE != SCOPE_NOTICE
+  | exists c : core_t do
+      notice[c] & core[c].svb = SVB_PEND & pref_req[c]
+      & core[c].fetch = F_IDLE & data_side_idle(c)
+    end;
+
+cover "notice meets an InvalidateI"
+  SCOPE != SCOPE_NOTICE
+  | exists c : core_t do notice[c] & trk.busy & trk.ack_i[c] end;
+
+cover "notice meets an eviction"
+  SCOPE != SCOPE_NOTICE
+  | exists c : core_t do notice[c] & trk.busy & trk.op = OP_EVICT end;
+
+cover "InvalidateI to a core without the line"
+  SCOPE != SCOPE_NOTICE
+  | exists c : core_t do
+      fetch_lane[c].count > 0 & fetch_lane[c].slot[0].kind = INVALIDATE_I
+      & !core[c].l1i & core[c].fetch = F_IDLE & core[c].svb = SVB_INV
+      & iqueue[c].count = 0
+    end;
+
+cover "prefetch skipped"
+  SCOPE != SCOPE_NOTICE
+  | exists c : core_t do
+      pref_lane[c].count > 0 & pref_lane[c].slot[0].kind = PREFETCH_SKIP
+      & core[c].svb = SVB_PEND
+    end;
+
+cover "skip finds its entry claimed"
+  SCOPE != SCOPE_NOTICE
+  | exists c : core_t do
+      pref_lane[c].count > 0 & pref_lane[c].slot[0].kind = PREFETCH_SKIP
+      & core[c].svb = SVB_CLAIMED
+    end;
+
+cover "skip finds its entry killed"
+  SCOPE != SCOPE_NOTICE
+  | exists c : core_t do
+      pref_lane[c].count > 0 & pref_lane[c].slot[0].kind = PREFETCH_SKIP
+      & core[c].svb = SVB_KILLED
+    end;
+
+cover "promoted prefetch fills its claimed entry"
+  SCOPE != SCOPE_NOTICE
+  | exists c : core_t do
+      pref_lane[c].count > 0 & pref_lane[c].slot[0].kind = FILL_DATA
+      & core[c].svb = SVB_CLAIMED
+    end;
+
+cover "stale L1-I bit skips a prefetch"
+  SCOPE != SCOPE_NOTICE
+  | exists c : core_t do
+      pref_req[c] & dir.ipres[c] & !core[c].l1i & !notice[c]
+      & core[c].fetch = F_IDLE
+    end;
+
+cover "L1-I copy covered by its SVB bit alone"
+  SCOPE != SCOPE_NOTICE
+  | exists c : core_t do core[c].l1i & !dir.ipres[c] & dir.spres[c] end;

@@ -5,7 +5,7 @@ set -u
 
 ROOT=$(cd "$(dirname "$0")/../.." && pwd)
 MODEL_DIR="$ROOT/dv/murphi"
-BUILD_DIR="$ROOT/build/murphi"
+BUILD_DIR=${MODEL_BUILD_DIR:-"$ROOT/build/murphi"}
 TIME_LIMIT=${MODEL_TIME_LIMIT:-300}
 
 passed=0
@@ -114,6 +114,7 @@ check() {
 # Shipped models
 check msg_data pb_msg.m clean
 check msg_inst pb_msg.m clean 's/^  SCOPE : SCOPE_DATA;/  SCOPE : SCOPE_INST;/'
+check msg_notice pb_msg.m clean 's/^  SCOPE : SCOPE_DATA;/  SCOPE : SCOPE_NOTICE;/'
 check pipe pb_pipe.m clean
 
 # Planted faults, each in a copy, must each be caught
@@ -125,8 +126,21 @@ check msg_cmo_released pb_msg.m 'every copy is current' \
   's/^  CMO_HOLD : HOLD_MSHR;/  CMO_HOLD : HOLD_NONE;/'
 check msg_cmo_holds_tracker pb_msg.m 'outstanding work can progress' \
   's/^  CMO_HOLD : HOLD_MSHR;/  CMO_HOLD : HOLD_TRACKER;/'
-check msg_unordered_iqueue pb_msg.m 'directory records every copy' \
+check msg_unordered_iqueue pb_msg.m 'every L1-I copy is covered' \
   's/^  ORDERED_IQUEUE : true;/  ORDERED_IQUEUE : false;/;s/^  SCOPE : SCOPE_DATA;/  SCOPE : SCOPE_INST;/'
+NOTICE_SCOPE='s/^  SCOPE : SCOPE_DATA;/  SCOPE : SCOPE_NOTICE;/'
+check msg_notice_not_cancelled pb_msg.m 'every L1-I copy is covered' \
+  "s/^  NOTICE_CANCEL : true;/  NOTICE_CANCEL : false;/;$NOTICE_SCOPE"
+check msg_notice_at_decision pb_msg.m 'every L1-I copy is covered' \
+  "s/^  NOTICE_AT_ARRIVAL : true;/  NOTICE_AT_ARRIVAL : false;/;$NOTICE_SCOPE"
+check msg_promotion_unordered pb_msg.m 'every L1-I copy is covered' \
+  "s/^  PROMOTION_NOTICE_ORDERED : true;/  PROMOTION_NOTICE_ORDERED : false;/;$NOTICE_SCOPE"
+check msg_promoted_skipped pb_msg.m 'claimed fetch sent as demand after its promotion' \
+  "s/^  PROMOTED_NEVER_SKIPPED : true;/  PROMOTED_NEVER_SKIPPED : false;/;$NOTICE_SCOPE"
+check msg_skip_frees_claim pb_msg.m 'outstanding work can progress' \
+  "s/^  SKIP_CLAIMED_DROPS : true;/  SKIP_CLAIMED_DROPS : false;/;$NOTICE_SCOPE"
+check msg_svb_bit_cleared pb_msg.m 'every L1-I copy is covered' \
+  "s/^  SVB_BIT_KEPT : true;/  SVB_BIT_KEPT : false;/;$NOTICE_SCOPE"
 check pipe_no_match_ahead pb_pipe.m 'one MSHR per line' \
   's/^  MATCH_AHEAD : true;/  MATCH_AHEAD : false;/'
 check pipe_no_tracker_ahead pb_pipe.m 'core answer with no tracker waiting' \
