@@ -795,6 +795,14 @@ what waits. The crossbar steers the fetch channel without a queue of its own,
 routing ``RQ_NOTICE`` by its ``addr`` like a fetch. Promotions pass through
 its registered per-bank pick, which the banks take without backpressure.
 
+The promotion channel has no order against the fetch channel, and the bank
+sees a promotion a cycle after the crossbar takes it. A lookup or an SVB retry
+of a line that a promotion still in the port's buffer names as its victim
+therefore waits until that promotion has left. Otherwise the fetch of the line
+could reach the bank first, miss the notice it must cancel, and leave the
+notice to clear the L1-I bit of a line that the core holds again.
+``tc_port_promote_order`` checks this order with the promotions held back.
+
 The three lanes of each bank toward a core are drained by the port as follows:
 
 * Fetch lane (``LB_FETCH_DATA``, ``LB_INVALIDATE_I``): into the ordered output

@@ -62,6 +62,13 @@ module tb_pb_core_port;
     int            earliest;
   } svb_beat_t;
 
+  // Victim of a claim and the cycles its promotion was made and taken
+  typedef struct packed {
+    pb_line_addr_t victim;
+    int            claimed;
+    int            taken;
+  } promote_victim_t;
+
   // Clock, reset and phase controls
   logic                                clk;
   logic                                rst_n;
@@ -164,6 +171,8 @@ module tb_pb_core_port;
 
   // Crossbar model
   pb_bank_req_t                        xbar_fetch_expect_q   [        $];
+  int                                  xbar_fetch_since_q    [        $];
+  promote_victim_t                     promote_victim_q      [        $];
   data_expect_t                        xbar_data_expect_q    [        $];
   pb_promote_t                         promote_expect_q      [        $];
   answer_expect_t                      answer_expect_q       [        $];
@@ -217,6 +226,10 @@ module tb_pb_core_port;
   int                                  notices_expected;
   int                                  notices_seen;
   int                                  victim_pct;
+  int                                  retry_pct;
+  int                                  due_max;
+  int                                  cov_promote_order;
+  int                                  cov_guard_wait;
   pb_fetch_req_t                       lookup_req;
 
   pb_core_port #(
@@ -513,6 +526,8 @@ module tb_pb_core_port;
     answer_q.delete();
     retire_expect_q.delete();
     xbar_fetch_expect_q.delete();
+    xbar_fetch_since_q.delete();
+    promote_victim_q.delete();
     xbar_data_expect_q.delete();
     promote_expect_q.delete();
     answer_expect_q.delete();
@@ -666,21 +681,25 @@ module tb_pb_core_port;
         lookup_req = sent;
         if (!svb_hit && !svb_claim) begin
           xbar_fetch_expect_q.push_back(expect_fetch(sent));
+          xbar_fetch_since_q.push_back(cycle);
           if (sent.victim_valid) begin
             cov_fetch_victim++;
           end
         end
         if (svb_hit && sent.victim_valid) begin
           xbar_fetch_expect_q.push_back(expect_notice(sent));
+          xbar_fetch_since_q.push_back(cycle);
           notices_expected++;
         end
         if (svb_claim && sent.victim_valid) begin
           cov_claim_victim++;
+          promote_victim_q.push_back('{victim: sent.victim, claimed: cycle, taken: -1});
         end
       end
     end
     if (svb_retry_valid && svb_retry_ready) begin
       xbar_fetch_expect_q.push_back(expect_fetch(svb_retry));
+      xbar_fetch_since_q.push_back(cycle);
       if (svb_retry.victim_valid) begin
         cov_retry_victim++;
       end
@@ -696,6 +715,7 @@ module tb_pb_core_port;
         fail($sformatf("crossbar fetch %0d that no miss explains", xbar_fetch_req.id));
       end else begin
         bank_req = xbar_fetch_expect_q.pop_front();
+        check_promote_order(bank_req, xbar_fetch_since_q.pop_front());
         if (xbar_fetch_req != bank_req) begin
           fail($sformatf(
                "crossbar op %0d id %0d addr %h victim %0b %h, expected op %0d id %0d addr %h victim %0b %h",
@@ -751,11 +771,44 @@ module tb_pb_core_port;
     end
 
     // Promotions in claim order
+    if (xbar_promote_valid && xbar_promote_ready && xbar_promote.victim_valid) begin
+      for (int index = 0; index < promote_victim_q.size(); index++) begin
+        if (promote_victim_q[index].taken < 0) begin
+          promote_victim_q[index].taken = cycle;
+          break;
+        end
+      end
+    end
+    while (promote_victim_q.size() > 0 && promote_victim_q[0].taken >= 0 &&
+           promote_victim_q[0].taken < cycle - 100) begin
+      void'(promote_victim_q.pop_front());
+    end
     if (xbar_promote_valid && xbar_promote_ready) begin
       if (promote_expect_q.size() == 0) begin
         fail("promotion without a claim");
       end else if (xbar_promote != promote_expect_q.pop_front()) begin
         fail($sformatf("promotion of %h out of order", xbar_promote.addr));
+      end
+    end
+  endtask
+
+  // A fetch of a line reaches the bank after every earlier promotion that names
+  // the line as its victim, which the bank takes a cycle after the crossbar
+  task automatic check_promote_order(pb_bank_req_t req, int since);
+    if (req.op != RQ_FETCH) begin
+      return;
+    end
+    foreach (promote_victim_q[index]) begin
+      if (promote_victim_q[index].victim == req.addr && promote_victim_q[index].claimed < since &&
+          (promote_victim_q[index].taken < 0 || promote_victim_q[index].taken > cycle - 2)) begin
+        fail($sformatf(
+             "fetch %0d of %h at the crossbar before the promotion naming it as victim",
+             req.id,
+             req.addr
+             ));
+      end
+      if (promote_victim_q[index].victim == req.addr && promote_victim_q[index].claimed < since) begin
+        cov_promote_order++;
       end
     end
   endtask
@@ -811,8 +864,8 @@ module tb_pb_core_port;
           end else begin
             svb_state[slot] = SV_CLAIMED;
             svb_claim_req[slot] = looked;
-            svb_due[slot] = cycle + 2 + pick(20);
-            svb_retry_after[slot] = chance(30);
+            svb_due[slot] = cycle + 2 + pick(due_max);
+            svb_retry_after[slot] = chance(retry_pct);
             promote_expect_q.push_back(pb_promote_t
 '{core: pb_core_t'(CORE), addr: svb_lookup_addr, victim_valid: looked.victim_valid,
                                  victim: looked.victim});
@@ -1320,6 +1373,8 @@ module tb_pb_core_port;
   task automatic set_knobs(int level);
     fetch_pct = level;
     victim_pct = 60;
+    retry_pct = 30;
+    due_max = 20;
     data_pct = level;
     retire_pct = level;
     svb_pct = 30;
@@ -1827,6 +1882,65 @@ module tb_pb_core_port;
     end
   endtask
 
+  // Count cycles in which a fetch or a retry waits behind a promotion naming its line
+  always @(posedge clk) begin
+    if (rst_n && ((u_dut.u_fetch.cand_valid && u_dut.u_fetch.lookup_guard) ||
+                  (svb_retry_valid && u_dut.u_fetch.retry_guard))) begin
+      cov_guard_wait++;
+    end
+  end
+
+  // A fetch or a retry of a line waits for the promotion that names the line as victim
+  task automatic phase_promote_order();
+    pb_line_addr_t victim;
+    pb_line_addr_t claimed;
+    pb_fetch_req_t req;
+    $display("cycle %0d: phase promotion before a fetch of its victim", cycle);
+    traffic_on = 0;
+    fetch_ready_pct = 100;
+    lane_pct[LF] = 100;
+    cov_promote_order = 0;
+    cov_guard_wait = 0;
+    for (int round = 0; round < 8; round++) begin
+      promote_ready_pct = (round % 2 == 0) ? 10 : 100;
+
+      // The claim names the victim and a miss of the victim follows at once
+      victim = random_addr();
+      claimed = same_bank_victim(victim);
+      svb_place(claimed, SV_PENDING);
+      req = plain_fetch(2 * round, claimed);
+      req.victim_valid = 1'b1;
+      req.victim = victim;
+      fetch_inject_q.push_back(req);
+      fetch_inject_q.push_back(victim_fetch(2 * round + 1, victim));
+      wait_cycles(30);
+      drain("miss after a claim naming it");
+
+      // A claimed line is retried while a later claim names it as victim
+      promote_ready_pct = (round % 2 == 0) ? 10 : 100;
+      retry_pct = 100;
+      due_max = 1;
+      victim = random_addr();
+      claimed = same_bank_victim(victim);
+      svb_place(victim, SV_PENDING);
+      svb_place(claimed, SV_PENDING);
+      fetch_inject_q.push_back(plain_fetch(2 * round, victim));
+      req = plain_fetch(2 * round + 1, claimed);
+      req.victim_valid = 1'b1;
+      req.victim = victim;
+      fetch_inject_q.push_back(req);
+      wait_cycles(30);
+      drain("retry after a claim naming it");
+      retry_pct = 30;
+      due_max = 20;
+    end
+    $display("  %0d fetches ordered behind promotions, %0d cycles waited", cov_promote_order,
+             cov_guard_wait);
+    if (cov_promote_order < 8 || cov_guard_wait == 0) begin
+      fail("no fetch waited behind a promotion naming its line");
+    end
+  endtask
+
   // Run one directed test alone
   task automatic run_directed(string name);
     reset_block(5, 10, 1);
@@ -1837,6 +1951,7 @@ module tb_pb_core_port;
       "tc_port_svb_notice":   phase_svb_notice();
       "tc_port_claim_victim": phase_claim_victim();
       "tc_port_victim_bank":  phase_victim_bank();
+      "tc_port_promote_order": phase_promote_order();
       default:                fail($sformatf("unknown test %s", name));
     endcase
     if (errors == 0) begin
@@ -1897,6 +2012,8 @@ module tb_pb_core_port;
     notices_expected = 0;
     notices_seen = 0;
     victim_bank_misses = 0;
+    cov_promote_order = 0;
+    cov_guard_wait = 0;
     lookup_req = '0;
     for (int slot = 0; slot < SVB_SLOTS; slot++) begin
       svb_addr[slot] = '0;

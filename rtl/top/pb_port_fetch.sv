@@ -101,6 +101,10 @@ module pb_port_fetch
   logic          [      PROMOTE_W-1:0] promote_head;
   logic          [PROMOTE_COUNT_W-1:0] promote_count;
   pb_promote_t                         promote_new;
+  logic                                promote_tail_valid_r;
+  pb_line_addr_t                       promote_tail_victim_r;
+  logic                                lookup_guard;
+  logic                                retry_guard;
 
   // Capture the pins
   always_ff @(posedge i_clk) begin
@@ -137,10 +141,26 @@ module pb_port_fetch
   assign cand_valid = !buffer_empty || in_valid_r;
   assign cand = buffer_empty ? in_req_r : pb_fetch_req_t'(buffer_head);
 
+  // Hold a fetch or a retry of a line that a waiting promotion names as its
+  // victim until the promotion has left. The crossbar delivers a promotion a
+  // cycle after taking it, in no order with the fetch channel, so the fetch
+  // could reach the bank first, and the victim's notice would then clear the
+  // L1-I bit of a line the core holds again. With two entries, the buffer
+  // holds just the head and the last promotion pushed.
+  assign lookup_guard = !promote_empty && ((o_promote.victim_valid &&
+                                             o_promote.victim == cand.addr) ||
+                                            (promote_tail_valid_r &&
+                                             promote_tail_victim_r == cand.addr));
+  assign retry_guard = !promote_empty && ((o_promote.victim_valid &&
+                                           o_promote.victim == i_svb_retry.addr) ||
+                                          (promote_tail_valid_r &&
+                                           promote_tail_victim_r == i_svb_retry.addr));
+
   // Look it up when its answer has a place whatever the SVB says
   assign out_free = !out_valid_r || i_xbar_ready;
-  assign retry_go = i_svb_retry_valid && out_free;
-  assign lookup_go = cand_valid && out_free && !i_svb_retry_valid && i_svb_room && !promote_full;
+  assign retry_go = i_svb_retry_valid && out_free && !retry_guard;
+  assign lookup_go = cand_valid && out_free && !i_svb_retry_valid && i_svb_room && !promote_full &&
+      !lookup_guard;
   assign miss = lookup_go && !i_svb_hit && !i_svb_claim;
   assign claim = lookup_go && i_svb_claim;
   assign notice = lookup_go && i_svb_hit && cand.victim_valid;
@@ -150,7 +170,7 @@ module pb_port_fetch
 
   assign o_lookup_valid = lookup_go;
   assign o_lookup = cand;
-  assign o_svb_retry_ready = out_free;
+  assign o_svb_retry_ready = out_free && !retry_guard;
 
   // Load the output register with a retry, a miss or the notice of a hit.
   // Every lookup writes the payload, so the SVB verdict, which comes late,
@@ -199,6 +219,20 @@ module pb_port_fetch
       .o_empty(promote_empty),
       .o_count(promote_count)
   );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      promote_tail_valid_r <= 1'b0;
+    end else if (claim) begin
+      promote_tail_valid_r <= cand.victim_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (claim) begin
+      promote_tail_victim_r <= cand.victim;
+    end
+  end
 
   assign o_promote_valid = !promote_empty;
   assign o_promote = pb_promote_t'(promote_head);
