@@ -151,18 +151,39 @@ class pb_tb_core;
     return r;
   endfunction
 
-  function pb_tb_req fetch(pb_pkg::pb_line_addr_t addr, bit demand = 1);
+  function pb_tb_req fetch(pb_pkg::pb_line_addr_t addr, bit demand = 1, bit victim_valid = 0,
+                           pb_pkg::pb_line_addr_t victim = '0);
     pb_tb_req r;
     int id;
     id = take_id(0, 32);
     if (id < 0) return null;
     r = make(pb_pkg::LANE_FETCH, pb_pkg::RQ_FETCH, addr, id);
     r.req.demand = demand;
+    r.req.victim_valid = victim_valid;
+    r.req.victim = victim;
+    if (victim_valid) give_up(victim);
+    refm.fetch_sent(core, addr);
     fetch_busy[addr] = 1;
     fetch_count++;
     refm.req_queued(r);
     fetch_queue.push_back(r);
     return r;
+  endfunction
+
+  // Notice-only transfer of an L1-I victim, sent when a fetch hits the SVB
+  function pb_tb_req notice(pb_pkg::pb_line_addr_t victim);
+    pb_tb_req r;
+    r = make(pb_pkg::LANE_FETCH, pb_pkg::RQ_NOTICE, victim, 0);
+    r.notice_only = 1;
+    give_up(victim);
+    fetch_queue.push_back(r);
+    return r;
+  endfunction
+
+  // The L1-I gives a line up, so it holds no copy from now on
+  function void give_up(pb_pkg::pb_line_addr_t victim);
+    if (icache.exists(victim)) icache.delete(victim);
+    refm.notices_sent++;
   endfunction
 
   function pb_tb_req data_op(pb_pkg::pb_req_op_e op, pb_pkg::pb_line_addr_t addr);
@@ -190,7 +211,7 @@ class pb_tb_core;
   endfunction
 
   function pb_tb_req low_op(pb_pkg::pb_req_op_e op, pb_pkg::pb_line_addr_t addr, pb_pkg::pb_log_line_t log_line = '0,
-                            pb_pkg::pb_line_t line = '0);
+                            pb_pkg::pb_line_t line = '0, bit stream_start = 0, bit demand = 0);
     pb_tb_req r;
     int id;
     if (op == pb_pkg::RQ_LOG_WRITE) begin
@@ -206,7 +227,8 @@ class pb_tb_core;
       r = make(pb_pkg::LANE_PREFETCH, op, addr, id);
       if (op == pb_pkg::RQ_LOG_READ && refm.log_mem.exists(log_line)) r.log_values.push_back(refm.log_mem[log_line]);
     end
-    r.req.demand = 0;
+    r.req.demand = demand;
+    r.req.stream_start = stream_start;
     r.req.log_line = log_line;
     r.line = line;
     low_count++;
@@ -217,16 +239,16 @@ class pb_tb_core;
     return r;
   endfunction
 
-  function pb_tb_req prefetch(pb_pkg::pb_line_addr_t addr);
-    return low_op(pb_pkg::RQ_PREFETCH, addr);
+  function pb_tb_req prefetch(pb_pkg::pb_line_addr_t addr, bit stream_start = 0, bit demand = 0);
+    return low_op(pb_pkg::RQ_PREFETCH, addr, '0, '0, stream_start, demand);
   endfunction
 
   function pb_tb_req log_write(pb_pkg::pb_log_line_t log_line, pb_pkg::pb_line_t line);
     return low_op(pb_pkg::RQ_LOG_WRITE, '0, log_line, line);
   endfunction
 
-  function pb_tb_req log_read(pb_pkg::pb_log_line_t log_line);
-    return low_op(pb_pkg::RQ_LOG_READ, '0, log_line);
+  function pb_tb_req log_read(pb_pkg::pb_log_line_t log_line, bit stream_start = 0);
+    return low_op(pb_pkg::RQ_LOG_READ, '0, log_line, '0, stream_start);
   endfunction
 
   // Store into an owned line
@@ -262,7 +284,17 @@ class pb_tb_core;
     // Fetch a line that is not in the L1-I
     if ($urandom_range(99) < knobs.fetch_rate && fetch_count < knobs.fetch_outstanding) begin
       addr = pool[$urandom_range(pool.size() - 1)];
-      if (!fetch_busy.exists(addr) && !icache.exists(addr)) void'(fetch(addr, $urandom_range(3) != 0));
+      if (!fetch_busy.exists(addr) && !icache.exists(addr)) begin
+        pb_pkg::pb_line_addr_t victim;
+        bit victim_valid;
+        victim_valid = 0;
+        victim = '0;
+        if (icache.size() > 0 && $urandom_range(99) < knobs.victim_rate) begin
+          void'(icache.first(victim));
+          victim_valid = victim != addr;
+        end
+        void'(fetch(addr, $urandom_range(3) != 0, victim_valid, victim));
+      end
     end
 
     // Load or store miss, upgrade or eviction
@@ -321,7 +353,10 @@ class pb_tb_core;
       addr = pool[$urandom_range(pool.size() - 1)];
       case ($urandom_range(2))
         0: if (!data_busy.exists(addr)) drop_clean(addr);
-        1: if (icache.exists(addr)) icache.delete(addr);
+        1: begin
+          if (icache.exists(addr) && $urandom_range(1) != 0) void'(notice(addr));
+          else if (icache.exists(addr)) icache.delete(addr);
+        end
         default: if (svb.exists(addr)) svb.delete(addr);
       endcase
     end
@@ -456,7 +491,7 @@ class pb_tb_core;
       pb_pkg::RQ_UPGRADE: return kind inside {pb_pkg::LB_DATA, pb_pkg::LB_ACK};
       pb_pkg::RQ_WRITEBACK, pb_pkg::RQ_CBO_CLEAN, pb_pkg::RQ_CBO_FLUSH, pb_pkg::RQ_CBO_INVAL:
       return kind == pb_pkg::LB_ACK;
-      pb_pkg::RQ_PREFETCH: return kind inside {pb_pkg::LB_PREFETCH_DATA, pb_pkg::LB_PREFETCH_DROP};
+      pb_pkg::RQ_PREFETCH: return kind inside {pb_pkg::LB_PREFETCH_DATA, pb_pkg::LB_PREFETCH_DROP, pb_pkg::LB_PREFETCH_SKIP};
       pb_pkg::RQ_LOG_READ: return kind == pb_pkg::LB_LOG_DATA;
       pb_pkg::RQ_LOG_WRITE: return kind == pb_pkg::LB_LOG_ACK;
       default: return 0;
@@ -534,6 +569,7 @@ class pb_tb_core;
       end
 
       pb_pkg::RQ_PREFETCH: begin
+        if (kind == pb_pkg::LB_PREFETCH_SKIP) refm.check_skip(core, r);
         if (kind == pb_pkg::LB_PREFETCH_DATA) begin
           if (prefetch_killed.exists(addr) && !prefetch_killed[addr]) begin
             refm.check_value(who, addr, r.rsp_line);

@@ -135,9 +135,20 @@ class pb_tb_env;
       index_queue.push_back(req);
     end else if (cores[0].traffic && pool.size() > 0 && $urandom_range(99) < knobs.index_rate) begin
       pb_pkg::pb_bank_req_t req;
+      int c;
       req = '0;
       req.op = pb_pkg::RQ_INDEX_UPDATE;
       req.addr = pool[$urandom_range(pool.size() - 1)];
+
+      // An update of a line that a core took from its SVB into the L1-I
+      c = $urandom_range(pb_pkg::NUM_CORES - 1);
+      if (knobs.victim_rate > 0 && cores[c].svb.size() > 0 && $urandom_range(1) != 0) begin
+        void'(cores[c].svb.first(req.addr));
+        cores[c].svb.delete(req.addr);
+        cores[c].icache[req.addr] = 1;
+        req.core = pb_pkg::pb_core_t'(c);
+        req.svb_hit = 1;
+      end
       req.idx_ptr.valid = 1;
       req.idx_ptr.line = pb_pkg::pb_log_line_t'($urandom);
       req.idx_ptr.slot = pb_pkg::pb_log_slot_t'($urandom_range(11));
@@ -149,6 +160,7 @@ class pb_tb_env;
       vif.i_index_valid = 1;
       vif.i_index_req = req;
       refm.note_index(req.addr, req.idx_ptr);
+      if (req.svb_hit) refm.svb_hit_sent(int'(req.core), req.addr);
       index_sent++;
     end
 
@@ -160,8 +172,14 @@ class pb_tb_env;
         foreach (cores[c].prefetch_killed[addr]) begin
           if (!cores[c].promote_pending.exists(addr)) begin
             pb_pkg::pb_promote_t promote;
+            promote = '0;
             promote.core = pb_pkg::pb_core_t'(c);
             promote.addr = addr;
+            if (cores[c].icache.size() > 0 && $urandom_range(99) < knobs.victim_rate) begin
+              void'(cores[c].icache.first(promote.victim));
+              promote.victim_valid = promote.victim != addr;
+              if (promote.victim_valid) cores[c].give_up(promote.victim);
+            end
             promote_queue.push_back(promote);
             cores[c].promote_pending[addr] = 1;
             break;
@@ -267,6 +285,9 @@ class pb_tb_env;
     if (ev.data_corrected) events["data_corrected"]++;
     if (ev.uncorrectable) events["uncorrectable"]++;
     if (ev.mshr_full) events["mshr_full"]++;
+    if (ev.victim_notice) events["victim_notice"]++;
+    if (ev.notice_drop) events["notice_drop"]++;
+    if (ev.prefetch_skip) events["prefetch_skip"]++;
     if (vif.o_err_valid === 1) begin
       pb_pkg::pb_err_rec_t rec;
       rec = vif.o_err;
@@ -395,6 +416,20 @@ class pb_tb_env;
   // Summary and verdict
   task finish();
     string mix;
+
+    // Every notice ends once, applied at the tags or dropped
+    if (resets == 1 && refm.notices_sent > 0) begin
+      for (int wait_cycles = 0; wait_cycles < 400; wait_cycles++) begin
+        if (event_count("victim_notice") + event_count("notice_drop") >= refm.notices_sent) break;
+        cycles(1);
+      end
+      pb_tb_log::info($sformatf("%0d notices sent: %0d applied, %0d dropped", refm.notices_sent,
+                                event_count("victim_notice"), event_count("notice_drop")));
+      if (event_count("victim_notice") + event_count("notice_drop") != refm.notices_sent) begin
+        pb_tb_log::error($sformatf("%0d notices sent, but %0d applied and %0d dropped", refm.notices_sent,
+                                   event_count("victim_notice"), event_count("notice_drop")));
+      end
+    end
     begin
       int total[string];
       foreach (cores[c]) begin

@@ -34,6 +34,12 @@ class pb_tb_ref;
   // Requests in flight, keyed by core, lane and ID
   pb_tb_req outstanding[int];
 
+  // L1-I bits the bank may hold: set from a core's fetch or an index update of a
+  // line it was served from its SVB, kept when a notice may have dropped, and
+  // cleared by an InvalidateI unless a later fetch or update can set it again
+  longint l1i_may[core_line_t];
+  int notices_sent = 0;
+
   // Own-core instruction copies count as other copies for a writer
   bit writer_own_instr = 1;
 
@@ -47,6 +53,25 @@ class pb_tb_ref;
   function new(pb_tb_knobs knobs, int bank_id);
     this.knobs = knobs;
     this.bank_id = bank_id;
+  endfunction
+
+  function void fetch_sent(int core, pb_pkg::pb_line_addr_t addr);
+    l1i_may[key(core, addr)] = pb_tb_log::cycle;
+  endfunction
+
+  function void svb_hit_sent(int core, pb_pkg::pb_line_addr_t addr);
+    l1i_may[key(core, addr)] = pb_tb_log::cycle;
+  endfunction
+
+  // A skip needs the core's L1-I bit and is never the answer to a promoted prefetch
+  function void check_skip(int core, pb_tb_req r);
+    if (r.req.demand) begin
+      pb_tb_log::error($sformatf("core %0d prefetch id %0d line %h was promoted at its push and skipped", core, r.req.id, r.req.addr));
+    end
+    if (!l1i_may.exists(key(core, r.req.addr))) begin
+      pb_tb_log::error($sformatf("core %0d prefetch id %0d line %h skipped, but no fetch or SVB-hit update of the core set its L1-I bit",
+                                 core, r.req.id, r.req.addr));
+    end
   endfunction
 
   static function core_line_t key(int core, pb_pkg::pb_line_addr_t addr);
@@ -136,6 +161,7 @@ class pb_tb_ref;
           pb_tb_log::error($sformatf("unneeded InvalidateI to core %0d for line %h: no fetch or prefetch data was sent since the last one", core, addr));
         end
         if (instr_given.exists(k)) instr_given.delete(k);
+        if (l1i_may.exists(k) && !cores[core].fetch_busy.exists(addr) && pb_tb_log::cycle - l1i_may[k] > 200) l1i_may.delete(k);
       end
       pb_pkg::LB_SNOOP_SHARED: begin
         if (!owner_given.exists(k)) begin
@@ -234,6 +260,7 @@ class pb_tb_ref;
     expect_override.delete();
     index_sent.delete();
     instr_given.delete();
+    l1i_may.delete();
     sharer_given.delete();
     owner_given.delete();
     foreach (outstanding[k]) begin

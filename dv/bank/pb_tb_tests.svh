@@ -607,6 +607,7 @@ class pb_tb_tests;
       end
       if (kind == 2) begin
         pb_pkg::pb_promote_t promote;
+        promote = '0;
         promote.core = 0;
         promote.addr = addr;
         env.promote_queue.push_back(promote);
@@ -1154,6 +1155,7 @@ class pb_tb_tests;
     knobs.log_rate = 10;
     knobs.index_rate = 5;
     knobs.promote_rate = 5;
+    knobs.victim_rate = 30;
     knobs.write_rate = 10;
     knobs.drop_rate = 3;
     knobs.ext_snoop_rate = 15;

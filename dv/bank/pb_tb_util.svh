@@ -32,6 +32,7 @@ class pb_tb_knobs;
   int log_rate = 0;
   int index_rate = 0;
   int promote_rate = 0;
+  int victim_rate = 0;
   int write_rate = 10;
   int drop_rate = 2;
   int ext_snoop_rate = 0;
@@ -128,6 +129,9 @@ class pb_tb_req;
   pb_pkg::pb_idx_ptr_t rsp_idx;
   bit rsp_log_bad;
   bit accepted = 0;
+
+  // A notice-only transfer on the fetch channel, which has no answer
+  bit notice_only = 0;
 
   // Log read: the values it may return, since a write of the line may overtake it
   pb_pkg::pb_line_t log_values[$];

@@ -54,6 +54,8 @@ module pb_bank_arb
   // Source numbering: three queues per core, then the bank sources
   localparam int CORE_QUEUES = ARB_CORE_QUEUES;
   localparam int SRC_INDEX_Q = ARB_SRC_INDEX;
+  localparam int SRC_NOTICE_Q = ARB_SRC_NOTICE;
+  localparam int IDLE_N = 2;
   localparam int SRC_WALK_Q = ARB_SRC_WALK;
   localparam int SRC_SNOOP_Q = ARB_SRC_SNOOP;
   localparam int SRC_MSHR_Q = ARB_SRC_MSHR;
@@ -83,6 +85,11 @@ module pb_bank_arb
   logic                              mshr_aged;
   logic                              coh_aged;
   logic                              index_drop;
+  logic                              notice_drop;
+  logic      [           IDLE_N-1:0] idle_req;
+  logic      [           IDLE_N-1:0] idle_grant;
+  logic                              idle_any;
+  logic                              idle_idx;
 
   // Grants
   src_vec_t                          pick_onehot;
@@ -179,7 +186,8 @@ module pb_bank_arb
       .o_coh_silent     (coh_silent),
       .o_mshr_aged      (mshr_aged),
       .o_coh_aged       (coh_aged),
-      .o_index_drop     (index_drop)
+      .o_index_drop     (index_drop),
+      .o_notice_drop    (notice_drop)
   );
 
   // Sort the candidates into the classes. Offers that answer no core wait
@@ -266,6 +274,22 @@ module pb_bank_arb
       .o_any      (low_any)
   );
 
+  // Index updates and L1-I victim notices share the lowest class
+  assign idle_req[0] = cand_ready[SRC_INDEX_Q];
+  assign idle_req[1] = cand_ready[SRC_NOTICE_Q];
+
+  pb_rr_arb #(
+      .N(IDLE_N)
+  ) u_idle_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (idle_req),
+      .i_advance  (pick && !urgent_any && !demand_any && !silent_any && !low_any && idle_any),
+      .o_grant    (idle_grant),
+      .o_grant_idx(idle_idx),
+      .o_any      (idle_any)
+  );
+
   // Hold the pick while the issued op waits out a stall of the tag pipeline.
   // A slot op must not follow another into A1, which is the issued op when
   // it moves on, or the op held in A1 when the register is empty.
@@ -275,8 +299,7 @@ module pb_bank_arb
   // Pick the winner by class. A low or walker slot op held back for a fetch,
   // or an aged walker step held back for a low head, can leave nothing to pick
   // in a cycle with ready sources.
-  assign pick = !hold && (urgent_any || demand_any || silent_any || low_any ||
-                          cand_ready[SRC_INDEX_Q]);
+  assign pick = !hold && (urgent_any || demand_any || silent_any || low_any || idle_any);
 
   // Gate each class's grant by the classes above it. A grant implies its class
   // has a request, so the pick itself need not gate the grants.
@@ -304,7 +327,8 @@ module pb_bank_arb
               end
               pick_onehot[SRC_WALK_Q] = low_grant[NUM_CORES];
               if (!low_any) begin
-                pick_onehot[SRC_INDEX_Q] = cand_ready[SRC_INDEX_Q];
+                pick_onehot[SRC_INDEX_Q]  = idle_grant[0];
+                pick_onehot[SRC_NOTICE_Q] = idle_grant[1];
               end
             end
           end
@@ -361,7 +385,7 @@ module pb_bank_arb
     end else if (low_any) begin
       pick_op = low_op;
     end else begin
-      pick_op = cand_op[SRC_INDEX_Q];
+      pick_op = idle_grant[1] ? cand_op[SRC_NOTICE_Q] : cand_op[SRC_INDEX_Q];
     end
   end
 
@@ -413,6 +437,7 @@ module pb_bank_arb
           (i_fb.src.core == pb_core_t'(queue % NUM_CORES));
     end
     match[SRC_INDEX_Q] = (i_fb.src.kind == SRC_INDEX);
+    match[SRC_NOTICE_Q] = (i_fb.src.kind == SRC_NOTICE);
     match[SRC_WALK_Q] = (i_fb.src.kind == SRC_WALK);
     match[SRC_SNOOP_Q] = (i_fb.src.kind == SRC_SNOOP);
     done_vec = (i_fb_valid && !i_fb.retry) ? match : '0;
@@ -432,12 +457,13 @@ module pb_bank_arb
   always_comb begin
     o_events = '0;
     o_events.index_drop = index_drop;
+    o_events.notice_drop = notice_drop;
     o_events.prefetch_aged = prefetch_aged;
   end
 
   // Unused indices of the round-robin cells and fields of the outcome
   logic unused_inputs;
-  assign unused_inputs = ^{urgent_idx, demand_idx, data_idx, silent_idx, low_idx, i_fb.op,
+  assign unused_inputs = ^{idle_idx, urgent_idx, demand_idx, data_idx, silent_idx, low_idx, i_fb.op,
                            i_fb.mshr, i_fb.tracker};
 
 `ifndef SYNTHESIS
@@ -508,7 +534,7 @@ module pb_bank_arb
   // Demand is never passed over for a lower class
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
       pick && demand_any |-> !(pick_onehot[SRC_WALK_Q] && !walk_aged) &&
-      !pick_onehot[SRC_INDEX_Q] &&
+      !pick_onehot[SRC_INDEX_Q] && !pick_onehot[SRC_NOTICE_Q] &&
       !(pick_op.src.kind == SRC_LOW && !pick_op.hurry) &&
       !(pick_onehot[SRC_MSHR_Q] && mshr_silent && !mshr_aged) &&
       !(pick_onehot[SRC_COH_Q] && coh_silent && !coh_aged))

@@ -65,15 +65,16 @@ package pb_bank_pkg;
   typedef logic [OUT_ROOM_W-1:0] pb_out_room_t;
 
   // Where an operation came from
-  typedef enum logic [2:0] {
-    SRC_FETCH = 3'd0,
-    SRC_DATA  = 3'd1,
-    SRC_LOW   = 3'd2,
-    SRC_INDEX = 3'd3,
-    SRC_WALK  = 3'd4,
-    SRC_SNOOP = 3'd5,
-    SRC_MSHR  = 3'd6,
-    SRC_COH   = 3'd7
+  typedef enum logic [3:0] {
+    SRC_FETCH  = 4'd0,
+    SRC_DATA   = 4'd1,
+    SRC_LOW    = 4'd2,
+    SRC_INDEX  = 4'd3,
+    SRC_WALK   = 4'd4,
+    SRC_SNOOP  = 4'd5,
+    SRC_MSHR   = 4'd6,
+    SRC_COH    = 4'd7,
+    SRC_NOTICE = 4'd8
   } pb_bk_src_e;
 
   // Arbiter sources: fetch, data and low queues of every core, then the bank's own
@@ -83,14 +84,23 @@ package pb_bank_pkg;
   localparam int ARB_SRC_SNOOP = ARB_CORE_QUEUES + 2;
   localparam int ARB_SRC_MSHR = ARB_CORE_QUEUES + 3;
   localparam int ARB_SRC_COH = ARB_CORE_QUEUES + 4;
-  localparam int ARB_SOURCES = ARB_CORE_QUEUES + 5;
+  localparam int ARB_SRC_NOTICE = ARB_CORE_QUEUES + 5;
+  localparam int ARB_SOURCES = ARB_CORE_QUEUES + 6;
+
+  // L1-I victim notices waiting in each core's share of the notice queue
+  localparam int NOTICE_DEPTH = 4;
+  localparam int NOTICE_SLOTS = NUM_CORES * NOTICE_DEPTH;
+
+  // A stream's first entries pass older low entries only while those have waited
+  // fewer cycles than this since they arrived
+  localparam int STREAM_PASS_LIMIT = AGING_LIMIT;
 
   typedef struct packed {
     pb_bk_src_e kind;
     pb_core_t   core;
   } pb_bk_src_t;
 
-  // Tag pipeline operations; the first twelve match pb_req_op_e
+  // Tag pipeline operations; the first thirteen match pb_req_op_e
   typedef enum logic [4:0] {
     BOP_FETCH        = 5'd0,
     BOP_READ_SHARED  = 5'd1,
@@ -104,14 +114,15 @@ package pb_bank_pkg;
     BOP_LOG_READ     = 5'd9,
     BOP_LOG_WRITE    = 5'd10,
     BOP_INDEX_UPDATE = 5'd11,
-    BOP_SNOOP_SHARED = 5'd12,
-    BOP_SNOOP_UNIQUE = 5'd13,
-    BOP_WALK_INIT    = 5'd14,
-    BOP_WALK_FLUSH   = 5'd15,
-    BOP_WALK_CLEAR   = 5'd16,
-    BOP_FILL         = 5'd17,
-    BOP_CMO_DONE     = 5'd18,
-    BOP_COH_DONE     = 5'd19
+    BOP_NOTICE       = 5'd12,
+    BOP_SNOOP_SHARED = 5'd13,
+    BOP_SNOOP_UNIQUE = 5'd14,
+    BOP_WALK_INIT    = 5'd15,
+    BOP_WALK_FLUSH   = 5'd16,
+    BOP_WALK_CLEAR   = 5'd17,
+    BOP_FILL         = 5'd18,
+    BOP_CMO_DONE     = 5'd19,
+    BOP_COH_DONE     = 5'd20
   } pb_bk_op_e;
 
   // One operation as issued by the arbiter and carried down the tag pipeline
@@ -125,6 +136,7 @@ package pb_bank_pkg;
     pb_way_t way;
     logic demand;
     logic hurry;
+    logic svb_hit;
     logic replay;
     pb_bk_op_e req_op;
     pb_fab_state_e fab_state;
@@ -395,7 +407,7 @@ package pb_bank_pkg;
 
   // Operations that may touch the data array and so need a data slot
   function automatic logic pb_bk_needs_slot(pb_bk_op_e op);
-    return !(op inside {BOP_INDEX_UPDATE, BOP_WALK_INIT, BOP_WALK_CLEAR, BOP_CMO_DONE});
+    return !(op inside {BOP_INDEX_UPDATE, BOP_NOTICE, BOP_WALK_INIT, BOP_WALK_CLEAR, BOP_CMO_DONE});
   endfunction
 
   // Reads of a line, which may join an MSHR

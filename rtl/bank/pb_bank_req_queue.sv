@@ -7,30 +7,34 @@ module pb_bank_req_queue
     parameter bit HAS_LINE = 1'b0,
     parameter int WAIT_CYCLES = 16,
     parameter int HEADS = 1,
-    parameter int AGE_LIMIT = AGING_LIMIT
+    parameter int AGE_LIMIT = AGING_LIMIT,
+    parameter int ARRIVAL_LIMIT = 0
 ) (
-    input  logic          i_clk,
-    input  logic          i_rst_n,
-    input  logic          i_push,
-    input  pb_bank_req_t  i_req,
-    input  pb_line_t      i_line,
-    output logic          o_full,
-    output logic          o_head_valid,
-    output pb_bank_req_t  o_head,
-    output logic          o_head_second,
-    output pb_bank_req_t  o_entries      [DEPTH],
-    output logic [DEPTH-1:0] o_live_mask,
-    output logic [DEPTH-1:0] o_write_onehot,
-    output logic [DEPTH-1:0] o_head_onehot,
-    output pb_line_t      o_head_line,
-    output logic          o_head_aged,
-    output logic          o_promoted,
-    input  logic          i_issue,
-    input  logic          i_done,
-    input  logic          i_retry,
-    input  logic          i_wake,
-    input  logic          i_promote_valid,
-    input  pb_line_addr_t i_promote_addr
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    input  logic                      i_push,
+    input  pb_bank_req_t              i_req,
+    input  pb_line_t                  i_line,
+    output logic                      o_full,
+    output logic                      o_head_valid,
+    output pb_bank_req_t              o_head,
+    output logic                      o_head_second,
+    output pb_bank_req_t              o_entries      [DEPTH],
+    output logic          [DEPTH-1:0] o_live_mask,
+    output logic          [DEPTH-1:0] o_write_onehot,
+    output logic          [DEPTH-1:0] o_head_onehot,
+    output pb_line_t                  o_head_line,
+    output logic                      o_head_aged,
+    output logic                      o_promoted,
+    output logic                      o_head_promoted,
+    output logic                      o_in_flight,
+    output logic                      o_oldest_aged,
+    input  logic                      i_issue,
+    input  logic                      i_done,
+    input  logic                      i_retry,
+    input  logic                      i_wake,
+    input  logic                      i_promote_valid,
+    input  pb_line_addr_t             i_promote_addr
 );
 
   localparam int PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
@@ -76,6 +80,8 @@ module pb_bank_req_queue
   assign o_full = (int'(count_r) == DEPTH);
   assign o_head_aged = (int'(age_r) >= AGE_LIMIT);
   assign o_promoted = |(promoted_r & live);
+  assign o_head_promoted = |(promoted_r & o_head_onehot);
+  assign o_in_flight = head_flight || second_flight_r;
 
   // Offer the head, or the next entry while the head is in the pipeline
   assign first_offer = !empty && !parked && !second_flight_r;
@@ -257,8 +263,8 @@ module pb_bank_req_queue
   // wide, and its select on the read pointer itself slowed the head's offer
   // into the arbiter.
   if (HAS_LINE) begin : g_line
-    pb_line_t         line_r[DEPTH];
-    logic [DEPTH-1:0] line_sel_r;
+    pb_line_t             line_r     [DEPTH];
+    logic     [DEPTH-1:0] line_sel_r;
 
     always_ff @(posedge i_clk) begin
       if (i_push) begin
@@ -286,6 +292,35 @@ module pb_bank_req_queue
     logic unused_line;
     assign unused_line = ^i_line;
     assign o_head_line = '0;
+  end
+
+  // Count how long each entry has waited since it arrived
+  if (ARRIVAL_LIMIT > 0) begin : g_arrival
+    localparam int ARRIVAL_W = $clog2(ARRIVAL_LIMIT + 1);
+
+    logic [ARRIVAL_W-1:0] arrival_r    [DEPTH];
+    logic [    DEPTH-1:0] arrived_aged;
+
+    always_ff @(posedge i_clk) begin
+      for (int entry = 0; entry < DEPTH; entry++) begin
+        if (!i_rst_n || (i_push && wr_ptr_r == ptr_t'(entry))) begin
+          arrival_r[entry] <= '0;
+        end else if (!arrived_aged[entry]) begin
+          arrival_r[entry] <= arrival_r[entry] + 1'b1;
+        end
+      end
+    end
+
+    always_comb begin
+      for (int entry = 0; entry < DEPTH; entry++) begin
+        arrived_aged[entry] = (int'(arrival_r[entry]) >= ARRIVAL_LIMIT);
+      end
+    end
+
+    // The oldest entry is the one at the read pointer
+    assign o_oldest_aged = !empty && arrived_aged[rd_ptr_r];
+  end else begin : g_no_arrival
+    assign o_oldest_aged = 1'b0;
   end
 
 `ifndef SYNTHESIS

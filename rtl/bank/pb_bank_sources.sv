@@ -55,7 +55,8 @@ module pb_bank_sources
     output logic                              o_coh_silent,
     output logic                              o_mshr_aged,
     output logic                              o_coh_aged,
-    output logic                              o_index_drop
+    output logic                              o_index_drop,
+    output logic                              o_notice_drop
 );
 
   localparam int CORE_QUEUES = ARB_CORE_QUEUES;
@@ -64,6 +65,7 @@ module pb_bank_sources
   localparam int SRC_SNOOP_Q = ARB_SRC_SNOOP;
   localparam int SRC_MSHR_Q = ARB_SRC_MSHR;
   localparam int SRC_COH_Q = ARB_SRC_COH;
+  localparam int SRC_NOTICE_Q = ARB_SRC_NOTICE;
   localparam int SOURCES = ARB_SOURCES;
   localparam int WALK_AGE_W = $clog2(AGING_LIMIT + 1);
   localparam int SILENT_AGE_W = $clog2(SILENT_AGE_LIMIT + 1);
@@ -71,26 +73,53 @@ module pb_bank_sources
   typedef logic [SOURCES-1:0] src_vec_t;
 
   // Core queue heads
-  logic                                  queue_push      [      CORE_QUEUES];
-  pb_bank_req_t                          queue_req       [      CORE_QUEUES];
-  pb_line_t                              queue_line      [      CORE_QUEUES];
-  logic                                  queue_full      [      CORE_QUEUES];
-  logic                                  head_valid      [      CORE_QUEUES];
-  logic                                  head_second     [      CORE_QUEUES];
-  pb_bank_req_t                          queue_entries   [      CORE_QUEUES] [FETCH_QUEUE_DEPTH];
-  logic          [FETCH_QUEUE_DEPTH-1:0] queue_live      [      CORE_QUEUES];
-  logic          [FETCH_QUEUE_DEPTH-1:0] queue_write     [      CORE_QUEUES];
-  logic          [FETCH_QUEUE_DEPTH-1:0] queue_offer     [      CORE_QUEUES];
-  logic          [FETCH_QUEUE_DEPTH-1:0] same_line_r     [        NUM_CORES];
-  pb_bank_req_t                          head_req        [      CORE_QUEUES];
-  pb_line_t                              head_line       [      CORE_QUEUES];
-  logic                                  head_aged       [      CORE_QUEUES];
-  logic                                  head_promoted   [      CORE_QUEUES];
-  logic                                  low_hurry       [        NUM_CORES];
+  logic                                  queue_push         [      CORE_QUEUES];
+  pb_bank_req_t                          queue_req          [      CORE_QUEUES];
+  pb_line_t                              queue_line         [      CORE_QUEUES];
+  logic                                  queue_full         [      CORE_QUEUES];
+  logic                                  head_valid         [      CORE_QUEUES];
+  logic                                  head_second        [      CORE_QUEUES];
+  pb_bank_req_t                          queue_entries      [      CORE_QUEUES] [FETCH_QUEUE_DEPTH];
+  logic          [FETCH_QUEUE_DEPTH-1:0] queue_live         [      CORE_QUEUES];
+  logic          [FETCH_QUEUE_DEPTH-1:0] queue_write        [      CORE_QUEUES];
+  logic          [FETCH_QUEUE_DEPTH-1:0] queue_offer        [      CORE_QUEUES];
+  logic          [FETCH_QUEUE_DEPTH-1:0] same_line_r        [        NUM_CORES];
+  pb_bank_req_t                          head_req           [      CORE_QUEUES];
+  pb_line_t                              head_line          [      CORE_QUEUES];
+  logic                                  head_aged          [      CORE_QUEUES];
+  logic                                  head_promoted      [      CORE_QUEUES];
+  logic                                  low_hurry          [        NUM_CORES];
   logic          [        NUM_CORES-1:0] low_slot_wait;
   logic          [        NUM_CORES-1:0] fetch_blocked;
   logic                                  fetch_held;
   logic                                  fetch_held_r;
+
+  // Own outputs of each queue, which the low queues share with their start queues
+  logic                                  own_valid          [      CORE_QUEUES];
+  pb_bank_req_t                          own_head           [      CORE_QUEUES];
+  logic                                  own_aged           [      CORE_QUEUES];
+  logic                                  own_promoted       [      CORE_QUEUES];
+  logic                                  own_head_promoted  [      CORE_QUEUES];
+  logic                                  own_in_flight      [      CORE_QUEUES];
+  logic                                  own_oldest_aged    [      CORE_QUEUES];
+  logic                                  own_issue          [      CORE_QUEUES];
+  logic                                  own_done           [      CORE_QUEUES];
+  logic                                  own_retry          [      CORE_QUEUES];
+  logic                                  head_self_promoted [      CORE_QUEUES];
+
+  // Start queues of the low class, one per core
+  logic                                  start_full         [        NUM_CORES];
+  logic                                  start_valid        [        NUM_CORES];
+  pb_bank_req_t                          start_head         [        NUM_CORES];
+  pb_bank_req_t                          start_entries      [        NUM_CORES] [  LOW_QUEUE_DEPTH];
+  logic          [  LOW_QUEUE_DEPTH-1:0] start_offer        [        NUM_CORES];
+  logic          [  LOW_QUEUE_DEPTH-1:0] start_room_ok      [        NUM_CORES];
+  logic          [  LOW_QUEUE_DEPTH-1:0] start_slot         [        NUM_CORES];
+  logic                                  start_aged         [        NUM_CORES];
+  logic                                  start_promoted     [        NUM_CORES];
+  logic                                  start_head_promoted[        NUM_CORES];
+  logic                                  start_in_flight    [        NUM_CORES];
+  logic                                  sel_start          [        NUM_CORES];
 
   // Bank queue heads
   logic                                  index_full;
@@ -99,7 +128,7 @@ module pb_bank_sources
   logic                                  index_aged;
   logic                                  index_promoted;
   logic                                  index_second;
-  pb_bank_req_t                          index_entries   [INDEX_QUEUE_DEPTH];
+  pb_bank_req_t                          index_entries      [INDEX_QUEUE_DEPTH];
   logic          [INDEX_QUEUE_DEPTH-1:0] index_live_mask;
   logic          [INDEX_QUEUE_DEPTH-1:0] index_write;
   logic          [INDEX_QUEUE_DEPTH-1:0] index_offer;
@@ -114,16 +143,21 @@ module pb_bank_sources
   pb_fab_snoop_t                         snoop_head;
 
   logic                                  index_drop;
+  logic                                  notice_valid;
+  pb_core_t                              notice_core;
+  pb_line_addr_t                         notice_addr;
+  logic                                  notice_drop;
+  logic                                  fetch_push         [        NUM_CORES];
 
   // Candidates
-  pb_bk_op_t                             cand_op         [          SOURCES];
+  pb_bk_op_t                             cand_op            [          SOURCES];
   src_vec_t                              cand_ready;
-  logic          [FETCH_QUEUE_DEPTH-1:0] entry_room_ok   [      CORE_QUEUES];
-  logic          [FETCH_QUEUE_DEPTH-1:0] entry_slot      [      CORE_QUEUES];
+  logic          [FETCH_QUEUE_DEPTH-1:0] entry_room_ok      [      CORE_QUEUES];
+  logic          [FETCH_QUEUE_DEPTH-1:0] entry_slot         [      CORE_QUEUES];
   logic          [INDEX_QUEUE_DEPTH-1:0] index_room_ok;
   logic          [INDEX_QUEUE_DEPTH-1:0] index_slot;
-  logic                                  head_room_ok    [      CORE_QUEUES];
-  logic                                  head_slot       [      CORE_QUEUES];
+  logic                                  head_room_ok       [      CORE_QUEUES];
+  logic                                  head_slot          [      CORE_QUEUES];
   src_vec_t                              pick_onehot;
   src_vec_t                              done_vec;
   src_vec_t                              retry_vec;
@@ -160,7 +194,7 @@ module pb_bank_sources
 
   // Build an op from a core request
   function automatic pb_bk_op_t req_op(pb_bank_req_t req, pb_bk_src_e kind, pb_core_t core,
-                                       logic hurry);
+                                       logic hurry, logic promoted);
     pb_bk_op_t op;
     op = '0;
     op.op = pb_bk_op_e'({1'b0, req.op});
@@ -169,8 +203,9 @@ module pb_bank_sources
     op.core = (kind == SRC_INDEX) ? req.core : core;
     op.id = req.id;
     op.addr = req.addr;
-    op.demand = req.demand;
+    op.demand = req.demand || promoted;
     op.hurry = hurry;
+    op.svb_hit = req.svb_hit;
     op.log_line = req.log_line;
     op.idx_ptr = req.idx_ptr;
     if (req.op inside {RQ_LOG_READ, RQ_LOG_WRITE}) begin
@@ -194,7 +229,8 @@ module pb_bank_sources
     localparam int QUEUE_AGE_LIMIT = (KIND == 1) ? DATA_AGE_LIMIT : AGING_LIMIT;
 
     if (KIND == 0) begin : g_fetch
-      assign queue_push[queue] = i_fetch_valid[CORE] && o_fetch_ready[CORE];
+      assign fetch_push[CORE] = i_fetch_valid[CORE] && o_fetch_ready[CORE];
+      assign queue_push[queue] = fetch_push[CORE] && (i_fetch_req[CORE].op != RQ_NOTICE);
       assign queue_req[queue] = i_fetch_req[CORE];
       assign queue_line[queue] = '0;
       assign o_fetch_ready[CORE] = i_rst_n && !queue_full[queue];
@@ -204,18 +240,20 @@ module pb_bank_sources
       assign queue_line[queue]  = i_data_line[CORE];
       assign o_data_ready[CORE] = i_rst_n && !queue_full[queue];
     end else begin : g_low
-      assign queue_push[queue] = i_low_valid[CORE] && o_low_ready[CORE];
-      assign queue_req[queue]  = i_low_req[CORE];
+      assign queue_push[queue] = i_low_valid[CORE] && o_low_ready[CORE] &&
+          !i_low_req[CORE].stream_start;
+      assign queue_req[queue] = i_low_req[CORE];
       assign queue_line[queue] = i_low_line[CORE];
-      assign o_low_ready[CORE] = i_rst_n && !queue_full[queue];
+      assign o_low_ready[CORE] = i_rst_n && !queue_full[queue] && !start_full[CORE];
     end
 
     pb_bank_req_queue #(
-        .DEPTH      (QUEUE_DEPTH),
-        .HAS_LINE   (KIND != 0),
-        .WAIT_CYCLES(WAIT_CYCLES),
-        .HEADS      ((KIND == 0) ? 2 : 1),
-        .AGE_LIMIT  (QUEUE_AGE_LIMIT)
+        .DEPTH        (QUEUE_DEPTH),
+        .HAS_LINE     (KIND != 0),
+        .WAIT_CYCLES  (WAIT_CYCLES),
+        .HEADS        ((KIND == 0) ? 2 : 1),
+        .AGE_LIMIT    (QUEUE_AGE_LIMIT),
+        .ARRIVAL_LIMIT((KIND == 2) ? STREAM_PASS_LIMIT : 0)
     ) u_queue (
         .i_clk          (i_clk),
         .i_rst_n        (i_rst_n),
@@ -223,23 +261,90 @@ module pb_bank_sources
         .i_req          (queue_req[queue]),
         .i_line         (queue_line[queue]),
         .o_full         (queue_full[queue]),
-        .o_head_valid   (head_valid[queue]),
-        .o_head         (head_req[queue]),
+        .o_head_valid   (own_valid[queue]),
+        .o_head         (own_head[queue]),
         .o_head_second  (head_second[queue]),
         .o_entries      (queue_entries[queue]),
         .o_live_mask    (queue_live[queue]),
         .o_write_onehot (queue_write[queue]),
         .o_head_onehot  (queue_offer[queue]),
         .o_head_line    (head_line[queue]),
-        .o_head_aged    (head_aged[queue]),
-        .o_promoted     (head_promoted[queue]),
-        .i_issue        (pick_onehot[queue]),
-        .i_done         (done_vec[queue]),
-        .i_retry        (retry_vec[queue]),
+        .o_head_aged    (own_aged[queue]),
+        .o_promoted     (own_promoted[queue]),
+        .o_head_promoted(own_head_promoted[queue]),
+        .o_in_flight    (own_in_flight[queue]),
+        .o_oldest_aged  (own_oldest_aged[queue]),
+        .i_issue        (own_issue[queue]),
+        .i_done         (own_done[queue]),
+        .i_retry        (own_retry[queue]),
         .i_wake         (i_wake),
         .i_promote_valid(i_promote_valid && (KIND == 2) && i_promote.core == pb_core_t'(CORE)),
         .i_promote_addr (i_promote.addr)
     );
+
+    if (KIND == 2) begin : g_start
+      logic unused_start;
+
+      // Queue a new stream's first entries apart from the older ones
+      pb_bank_req_queue #(
+          .DEPTH      (LOW_QUEUE_DEPTH),
+          .HAS_LINE   (1'b0),
+          .WAIT_CYCLES(WAIT_CYCLES),
+          .AGE_LIMIT  (AGING_LIMIT)
+      ) u_start_queue (
+          .i_clk          (i_clk),
+          .i_rst_n        (i_rst_n),
+          .i_push         (i_low_valid[CORE] && o_low_ready[CORE] && i_low_req[CORE].stream_start),
+          .i_req          (i_low_req[CORE]),
+          .i_line         ('0),
+          .o_full         (start_full[CORE]),
+          .o_head_valid   (start_valid[CORE]),
+          .o_head         (start_head[CORE]),
+          .o_head_second  (),
+          .o_entries      (start_entries[CORE]),
+          .o_live_mask    (),
+          .o_write_onehot (),
+          .o_head_onehot  (start_offer[CORE]),
+          .o_head_line    (),
+          .o_head_aged    (start_aged[CORE]),
+          .o_promoted     (start_promoted[CORE]),
+          .o_head_promoted(start_head_promoted[CORE]),
+          .o_in_flight    (start_in_flight[CORE]),
+          .o_oldest_aged  (unused_start),
+          .i_issue        (pick_onehot[queue] && sel_start[CORE]),
+          .i_done         (done_vec[queue] && start_in_flight[CORE]),
+          .i_retry        (retry_vec[queue] && start_in_flight[CORE]),
+          .i_wake         (i_wake),
+          .i_promote_valid(i_promote_valid && i_promote.core == pb_core_t'(CORE)),
+          .i_promote_addr (i_promote.addr)
+      );
+
+      // Offer the start head unless an older entry has waited its bound since
+      // it arrived. One of the two queues has an op in flight at a time, so
+      // the outcome goes to the one in flight.
+      assign sel_start[CORE] = start_valid[CORE] && !own_in_flight[queue] &&
+          !own_oldest_aged[queue];
+      assign head_valid[queue] = sel_start[CORE] || (own_valid[queue] && !start_in_flight[CORE]);
+      assign head_req[queue] = sel_start[CORE] ? start_head[CORE] : own_head[queue];
+      assign head_aged[queue] = sel_start[CORE] ? start_aged[CORE] : own_aged[queue];
+      assign head_promoted[queue] = own_promoted[queue] || start_promoted[CORE];
+      assign head_self_promoted[queue] = sel_start[CORE] ? start_head_promoted[CORE] :
+          own_head_promoted[queue];
+      assign own_issue[queue] = pick_onehot[queue] && !sel_start[CORE];
+      assign own_done[queue] = done_vec[queue] && !start_in_flight[CORE];
+      assign own_retry[queue] = retry_vec[queue] && !start_in_flight[CORE];
+    end else begin : g_own
+      logic unused_own;
+      assign unused_own = ^{own_head_promoted[queue], own_oldest_aged[queue]};
+      assign head_valid[queue] = own_valid[queue];
+      assign head_req[queue] = own_head[queue];
+      assign head_aged[queue] = own_aged[queue];
+      assign head_promoted[queue] = own_promoted[queue];
+      assign head_self_promoted[queue] = 1'b0;
+      assign own_issue[queue] = pick_onehot[queue];
+      assign own_done[queue] = done_vec[queue];
+      assign own_retry[queue] = retry_vec[queue];
+    end
   end
 
   // Let an aged or promoted low queue join the demand class
@@ -271,12 +376,30 @@ module pb_bank_sources
       .o_head_line    (index_line),
       .o_head_aged    (index_aged),
       .o_promoted     (index_promoted),
+      .o_head_promoted(),
+      .o_in_flight    (),
+      .o_oldest_aged  (),
       .i_issue        (pick_onehot[SRC_INDEX_Q]),
       .i_done         (done_vec[SRC_INDEX_Q]),
       .i_retry        (retry_vec[SRC_INDEX_Q]),
       .i_wake         (i_wake),
       .i_promote_valid(1'b0),
       .i_promote_addr ('0)
+  );
+
+  // L1-I victim notices of the fetch channels and promotions
+  pb_bank_notice_queue u_notice_queue (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_fetch_push   (fetch_push),
+      .i_fetch_req    (i_fetch_req),
+      .i_promote_valid(i_promote_valid),
+      .i_promote      (i_promote),
+      .i_issue        (pick_onehot[SRC_NOTICE_Q]),
+      .o_valid        (notice_valid),
+      .o_core         (notice_core),
+      .o_addr         (notice_addr),
+      .o_drop         (notice_drop)
   );
 
   // Walker queue
@@ -341,11 +464,20 @@ module pb_bank_sources
         head_req[queue],
         pb_bk_src_e'(queue / NUM_CORES),
         pb_core_t'(queue % NUM_CORES),
-        (queue >= 2 * NUM_CORES) && low_hurry[queue%NUM_CORES]
+        (queue >= 2 * NUM_CORES) && low_hurry[queue%NUM_CORES],
+        head_self_promoted[queue]
       );
     end
 
-    cand_op[SRC_INDEX_Q] = req_op(index_head, SRC_INDEX, '0, 1'b0);
+    cand_op[SRC_INDEX_Q] = req_op(index_head, SRC_INDEX, '0, 1'b0, 1'b0);
+
+    cand_op[SRC_NOTICE_Q] = '0;
+    cand_op[SRC_NOTICE_Q].op = BOP_NOTICE;
+    cand_op[SRC_NOTICE_Q].src.kind = SRC_NOTICE;
+    cand_op[SRC_NOTICE_Q].src.core = notice_core;
+    cand_op[SRC_NOTICE_Q].core = notice_core;
+    cand_op[SRC_NOTICE_Q].addr = notice_addr;
+    cand_op[SRC_NOTICE_Q].set = pb_addr_set(notice_addr);
 
     cand_op[SRC_WALK_Q] = '0;
     cand_op[SRC_WALK_Q].src.kind = SRC_WALK;
@@ -433,6 +565,19 @@ module pb_bank_sources
       head_room_ok[queue] = |(queue_offer[queue] & entry_room_ok[queue]);
       head_slot[queue] = |(queue_offer[queue] & entry_slot[queue]);
     end
+    for (int core = 0; core < NUM_CORES; core++) begin
+      for (int entry = 0; entry < LOW_QUEUE_DEPTH; entry++) begin
+        pb_bk_op_e op;
+        op = pb_bk_op_e'({1'b0, start_entries[core][entry].op});
+        start_room_ok[core][entry] =
+            has_room(pb_core_t'(core), pb_bk_resp_lane(op), int'(pb_bk_resp_beats(op)));
+        start_slot[core][entry] = pb_bk_needs_slot(op);
+      end
+      if (sel_start[core]) begin
+        head_room_ok[2*NUM_CORES+core] = |(start_offer[core] & start_room_ok[core]);
+        head_slot[2*NUM_CORES+core] = |(start_offer[core] & start_slot[core]);
+      end
+    end
     for (int entry = 0; entry < INDEX_QUEUE_DEPTH; entry++) begin
       pb_bk_op_e op;
       op = pb_bk_op_e'({1'b0, index_entries[entry].op});
@@ -457,6 +602,7 @@ module pb_bank_sources
     present[SRC_SNOOP_Q] = snoop_valid;
     present[SRC_MSHR_Q] = i_mshr_req_valid;
     present[SRC_COH_Q] = i_coh_req_valid;
+    present[SRC_NOTICE_Q] = notice_valid;
     room_ok[SRC_INDEX_Q] = |(index_offer & index_room_ok);
     slot[SRC_INDEX_Q] = |(index_offer & index_slot);
     for (int source = SRC_WALK_Q; source < SOURCES; source++) begin
@@ -568,6 +714,7 @@ module pb_bank_sources
   assign o_mshr_aged = mshr_aged;
   assign o_coh_aged = coh_aged;
   assign o_index_drop = index_drop;
+  assign o_notice_drop = notice_drop;
 
   // Unused outputs of shared cells. The queues report which head they offer
   // for the cover points only.

@@ -124,8 +124,8 @@ module pb_tag_core_op
     // Wait behind a tracker on the line
     if (i_trk.hit && !pb_bk_tagless(
             i_op.op
-        ) && !(i_op.op inside {BOP_INDEX_UPDATE, BOP_WALK_INIT, BOP_WALK_CLEAR, BOP_WALK_FLUSH,
-                               BOP_COH_DONE})) begin
+        ) && !(i_op.op inside {BOP_INDEX_UPDATE, BOP_NOTICE, BOP_WALK_INIT, BOP_WALK_CLEAR,
+                               BOP_WALK_FLUSH, BOP_COH_DONE})) begin
       o_retry = 1'b1;
 
       // Wait until a read of the line has sent its CompAck, because the home
@@ -143,7 +143,13 @@ module pb_tag_core_op
       end
 
     end else if (i_op.op inside {BOP_FETCH, BOP_READ_SHARED, BOP_PREFETCH} && hit) begin
-      if (i_op.op == BOP_PREFETCH && owned) begin
+      // Skip a prefetch of a line the core's L1-I holds, unless a fetch waits on it
+      if (i_op.op == BOP_PREFETCH && entry.l1i[i_op.core] && !i_op.demand) begin
+        o_answer = 1'b1;
+        o_answer_kind = LB_PREFETCH_SKIP;
+        o_answer_beats = pb_beats_t'(1);
+        o_events.prefetch_skip = 1'b1;
+      end else if (i_op.op == BOP_PREFETCH && owned) begin
         o_answer = 1'b1;
         o_answer_kind = LB_PREFETCH_DROP;
         o_answer_beats = pb_beats_t'(1);
@@ -320,6 +326,16 @@ module pb_tag_core_op
       if (hit) begin
         o_entry.idx_ptr = i_op.idx_ptr;
         o_events.index_update = 1'b1;
+        if (i_op.svb_hit) begin
+          o_entry.l1i = entry.l1i | self;
+        end
+      end
+
+      // Clear the L1-I bit of a victim line
+    end else if (i_op.op == BOP_NOTICE) begin
+      o_events.victim_notice = 1'b1;
+      if (hit) begin
+        o_entry.l1i = entry.l1i & ~self;
       end
 
     end else if (i_op.op inside {BOP_SNOOP_SHARED, BOP_SNOOP_UNIQUE}) begin
