@@ -88,7 +88,6 @@
     for (int round = 0; round < PRESENCE_ROUNDS; round++) begin
       pb_line_addr_t target;
       int first;
-      longint start;
       target = lines[3+round%6];
 
       // The L1-I holds the target as its least recently used line, beside a spare line
@@ -104,7 +103,6 @@
       presence_bank_total(pb_regs_map_pkg::BANK_COUNT_PREFETCH_SKIP, skips_before);
       presence_bank_total(pb_regs_map_pkg::BANK_COUNT_NOTICE_DROP, drops_before);
       first = env.cores[0].latencies.size();
-      start = env.cycle;
       cfg.miss_think_min = 0;
       cfg.miss_think_max = round % 4;
       presence_busy_bank(int'(pb_addr_bank(lines[0])), 1, 300);

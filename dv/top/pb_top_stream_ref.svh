@@ -241,6 +241,10 @@ class pb_top_stream_ref;
   longint victims[NUM_CORES][pb_line_addr_t][$];
   bit notices_lossy;
 
+  // Skips the model predicted lately, with the stream and cycle of each
+  pb_top_stream_track skip_track[NUM_CORES][pb_line_addr_t];
+  longint skip_time[NUM_CORES][pb_line_addr_t];
+
   suspect_t suspects[$];
   int errors;
   int streams_started;
@@ -288,6 +292,8 @@ class pb_top_stream_ref;
       blocks[core].delete();
       invalidations[core].delete();
       victims[core].delete();
+      skip_track[core].delete();
+      skip_time[core].delete();
       for (int slot = 0; slot < STREAMS; slot++) begin
         slots[core][slot].delete();
         slot_active[core][slot] = 0;
@@ -574,6 +580,8 @@ class pb_top_stream_ref;
 
   // An L1-I victim sent in a fetch request
   function void on_victim(int core, pb_line_addr_t addr, longint now);
+    // A line given up before the skip the model predicted reached the tags may be prefetched
+    if (skip_time[core].exists(addr) && skip_time[core][addr] + issue_settle > now) skip_track[core][addr].strict = 0;
     victims[core][addr].push_back(now);
     if (victims[core][addr].size() > UPDATES_KEPT) void'(victims[core][addr].pop_front());
   endfunction
@@ -795,6 +803,8 @@ class pb_top_stream_ref;
       case (l1i_presence(track.core, epoch.addr[seq]))
         2: begin
           skips_predicted++;
+          skip_track[track.core][epoch.addr[seq]] = track;
+          skip_time[track.core][epoch.addr[seq]] = now;
           cfg.note(epoch.addr[seq], now, $sformatf("stream model: skip for core %0d", track.core));
           continue;
         end
