@@ -34,6 +34,7 @@ const
   PROMOTED_NEVER_SKIPPED : true;
   SKIP_CLAIMED_DROPS : true;
   SVB_BIT_KEPT : true;
+  RETRY_NAMES_VICTIM : false;
 
 type
   core_t : scalarset(NUM_CORES);
@@ -45,7 +46,7 @@ type
   svb_t : enum { SVB_INV, SVB_PEND, SVB_CLAIMED, SVB_VALID, SVB_KILLED };
   fetch_t : enum { F_IDLE, F_WAIT, F_CLAIM };
   route_t : enum { NOTICE_QUEUED, NOTICE_DROPPED, NOTICE_WITH_FETCH,
-                   NOTICE_WITH_PROMOTION };
+                   NOTICE_WITH_PROMOTION, NOTICE_WITH_RETRY };
   dreq_t : enum { CORE_NONE, CORE_READ_SHARED, CORE_READ_UNIQUE, CORE_UPGRADE,
                   CORE_WRITE_BACK, CORE_CLEAN, CORE_FLUSH, CORE_INVAL };
   grant_t : enum { G_S, G_E, G_M };
@@ -180,7 +181,7 @@ var
   pref_req : array [core_t] of boolean;
   notice : array [core_t] of boolean;
   notice_carried : array [core_t] of boolean;
-  notice_promoted : array [core_t] of boolean;
+  notice_late : array [core_t] of boolean;
   data_req : array [core_t] of data_req_t;
   fetch_lane : array [core_t] of lane_t;
   pref_lane : array [core_t] of lane_t;
@@ -327,6 +328,8 @@ begin
     return !NOTICE_AT_ARRIVAL;
   case NOTICE_WITH_PROMOTION:
     return !PROMOTION_NOTICE_ORDERED;
+  case NOTICE_WITH_RETRY:
+    return RETRY_NAMES_VICTIM;
   end;
   return false;
 end;
@@ -869,7 +872,7 @@ begin
   return (exists c : core_t do
             fetch_lane[c].count > 0 | pref_lane[c].count > 0
             | data_lane[c].count > 0 | iqueue[c].count > 0
-            | notice[c] | notice_carried[c] | notice_promoted[c]
+            | notice[c] | notice_carried[c] | notice_late[c]
             | can_take_fetch(c) | can_take_prefetch(c) | can_take_data(c)
           end)
          | can_complete_tracker() | can_take_snoop() | can_complete_snoop()
@@ -889,7 +892,7 @@ begin
             & !fetch_req[c] & !pref_req[c] & !data_req[c].valid
             & fetch_lane[c].count = 0 & pref_lane[c].count = 0
             & data_lane[c].count = 0 & iqueue[c].count = 0
-            & !notice[c] & !notice_carried[c] & !notice_promoted[c]
+            & !notice[c] & !notice_carried[c] & !notice_late[c]
           end)
          & !trk.busy & !etrk.busy & !wb.valid
          & (forall m : mshr_t do
@@ -915,7 +918,7 @@ begin
     pref_req[c] := false;
     notice[c] := false;
     notice_carried[c] := false;
-    notice_promoted[c] := false;
+    notice_late[c] := false;
     undefine data_req[c];
     data_req[c].valid := false;
     clear_lane(fetch_lane[c]);
@@ -1038,13 +1041,8 @@ ruleset c : core_t do
       core[c].svb := SVB_INV;
       undefine core[c].sval;
       core[c].fetch := F_WAIT;
-      -- The notice-only transfer reaches the bank on the fetch channel
-      -- ahead of any later fetch, so it is applied here at once.
-      if notices_modelled() then
-        notice[c] := false;
-        if !SVB_BIT_KEPT then
-          dir.spres[c] := false;
-        end;
+      if notices_modelled() & !SVB_BIT_KEPT then
+        dir.spres[c] := false;
       end;
     case SVB_PEND:
       core[c].svb := SVB_CLAIMED;
@@ -1070,7 +1068,10 @@ ruleset c : core_t do
       case NOTICE_WITH_FETCH:
         notice_carried[c] := true;
       case NOTICE_WITH_PROMOTION:
-        notice_promoted[c] := true;
+        notice_late[c] := true;
+      case NOTICE_WITH_RETRY:
+        notice[c] := true;
+        notice_late[c] := true;
       else
       end;
     end;
@@ -1356,12 +1357,13 @@ ruleset c : core_t do
     notice_carried[c] := false;
   end;
 
-  rule "bank takes the victim of a promotion"
-    notice_promoted[c]
+  -- A promotion or a retry that is not ordered with the fetch channel
+  rule "bank takes a late victim"
+    notice_late[c]
   ==>
   begin
     notice[c] := true;
-    notice_promoted[c] := false;
+    notice_late[c] := false;
   end;
 
 

@@ -141,6 +141,8 @@ check msg_skip_frees_claim pb_msg.m 'outstanding work can progress' \
   "s/^  SKIP_CLAIMED_DROPS : true;/  SKIP_CLAIMED_DROPS : false;/;$NOTICE_SCOPE"
 check msg_svb_bit_cleared pb_msg.m 'every L1-I copy is covered' \
   "s/^  SVB_BIT_KEPT : true;/  SVB_BIT_KEPT : false;/;$NOTICE_SCOPE"
+check msg_retry_names_victim pb_msg.m 'every L1-I copy is covered' \
+  "s/^  RETRY_NAMES_VICTIM : false;/  RETRY_NAMES_VICTIM : true;/;$NOTICE_SCOPE"
 check pipe_no_match_ahead pb_pipe.m 'one MSHR per line' \
   's/^  MATCH_AHEAD : true;/  MATCH_AHEAD : false;/'
 check pipe_no_tracker_ahead pb_pipe.m 'core answer with no tracker waiting' \
