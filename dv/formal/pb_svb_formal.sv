@@ -17,6 +17,7 @@ module pb_svb_formal
     input logic [      ADDR_W-1:0] i_kill_addr,
     input logic                    i_pf_valid,
     input logic                    i_pf_drop,
+    input logic                    i_pf_skip,
     input logic                    i_pf_beat,
     input logic [       SVB_W-1:0] i_pf_entry,
     input logic                    i_alloc_valid,
@@ -29,46 +30,47 @@ module pb_svb_formal
 
   typedef logic [SVB_BLOCKS-1:0] entry_mask_t;
 
-  pb_line_addr_t   lookup_addr;
-  pb_line_addr_t   kill_addr;
-  pb_line_addr_t   alloc_addr;
-  pb_line_addr_t   probe_addr;
-  pb_lane_beat_t   pf_beat;
-  pb_prefetch_id_t pf_id;
-  logic            hit;
-  logic            claim;
-  logic            deliver_valid;
-  logic            beat_valid;
-  pb_fetch_rsp_t   beat;
-  logic            retry_valid;
-  pb_fetch_req_t   retry;
-  logic            alloc_ready;
-  logic [SVB_W-1:0] alloc_entry;
-  logic            probe_hit;
-  pb_svb_end_t     block_end[SVB_END_KINDS];
-  pb_core_events_t events;
+  pb_line_addr_t                      lookup_addr;
+  pb_line_addr_t                      kill_addr;
+  pb_line_addr_t                      alloc_addr;
+  pb_line_addr_t                      probe_addr;
+  pb_lane_beat_t                      pf_beat;
+  pb_prefetch_id_t                    pf_id;
+  logic                               hit;
+  logic                               claim;
+  logic                               deliver_valid;
+  logic                               beat_valid;
+  pb_fetch_rsp_t                      beat;
+  logic                               retry_valid;
+  pb_fetch_req_t                      retry;
+  logic                               alloc_ready;
+  logic            [       SVB_W-1:0] alloc_entry;
+  logic                               probe_hit;
+  pb_svb_end_t                        block_end      [SVB_END_KINDS];
+  pb_core_events_t                    events;
 
   // Harness state
-  logic                    started_r;
-  logic [SVB_W-1:0]        track_r;
-  logic                    probe_free_r;
-  logic [ADDR_W-1:0]       probe_addr_r;
-  entry_mask_t             in_flight_r;
-  logic                    pair_open_r;
-  logic [SVB_W-1:0]        pair_entry_r;
-  logic                    alloc_fire;
-  logic                    pf_answer;
-  logic                    pf_end;
+  logic                               started_r;
+  logic            [       SVB_W-1:0] track_r;
+  logic                               probe_free_r;
+  logic            [      ADDR_W-1:0] probe_addr_r;
+  entry_mask_t                        in_flight_r;
+  logic                               pair_open_r;
+  logic            [       SVB_W-1:0] pair_entry_r;
+  logic                               alloc_fire;
+  logic                               pf_answer;
+  logic                               pf_end;
 
   // Tracked entry: block open at the start of the previous cycle, and what that cycle did
-  logic                    open_r;
-  logic                    alloc_seen_r;
-  logic [    STREAM_W-1:0] stream_r;
-  logic [STREAM_GEN_W-1:0] gen_r;
-  logic [    STREAM_W-1:0] alloc_stream_r;
-  logic [STREAM_GEN_W-1:0] alloc_gen_r;
-  int                      ends;
-  logic                    ends_match;
+  logic                               open_r;
+  logic                               alloc_seen_r;
+  logic            [    STREAM_W-1:0] stream_r;
+  logic            [STREAM_GEN_W-1:0] gen_r;
+  logic            [    STREAM_W-1:0] alloc_stream_r;
+  logic            [STREAM_GEN_W-1:0] alloc_gen_r;
+  int                                 ends;
+  logic                               ends_match;
+  logic                               skip_seen_r;
 
   // Widen the small addresses and build the lane beat
   always_comb begin
@@ -79,9 +81,9 @@ module pb_svb_formal
     pf_id = '0;
     pf_id.entry = i_pf_entry;
     pf_beat = '0;
-    pf_beat.kind = i_pf_drop ? LB_PREFETCH_DROP : LB_PREFETCH_DATA;
+    pf_beat.kind = i_pf_skip ? LB_PREFETCH_SKIP : (i_pf_drop ? LB_PREFETCH_DROP : LB_PREFETCH_DATA);
     pf_beat.id = REQ_ID_W'(pf_id);
-    pf_beat.beat = i_pf_beat && !i_pf_drop;
+    pf_beat.beat = i_pf_beat && !i_pf_drop && !i_pf_skip;
   end
 
   pb_svb #(
@@ -120,7 +122,7 @@ module pb_svb_formal
 
   assign alloc_fire = i_rst_n && i_alloc_valid && alloc_ready;
   assign pf_answer = i_rst_n && i_pf_valid;
-  assign pf_end = pf_answer && (i_pf_drop || i_pf_beat);
+  assign pf_end = pf_answer && (i_pf_drop || i_pf_skip || i_pf_beat);
 
   // Allocate only a line that the probe found free a cycle before, answer only prefetches in
   // flight, and send the two beats of a line back to back
@@ -130,8 +132,10 @@ module pb_svb_formal
     if (i_rst_n) begin
       if (i_alloc_valid) assume (probe_free_r && (i_alloc_addr == probe_addr_r));
       if (i_pf_valid) assume (in_flight_r[i_pf_entry]);
-      if (pair_open_r) assume (i_pf_valid && !i_pf_drop && i_pf_beat && (i_pf_entry == pair_entry_r));
-      if (!pair_open_r && i_pf_valid && !i_pf_drop) assume (!i_pf_beat);
+      if (pair_open_r) begin
+        assume (i_pf_valid && !i_pf_drop && !i_pf_skip && i_pf_beat && (i_pf_entry == pair_entry_r));
+      end
+      if (!pair_open_r && i_pf_valid && !i_pf_drop && !i_pf_skip) assume (!i_pf_beat);
     end
   end
 
@@ -150,7 +154,7 @@ module pb_svb_formal
       if (alloc_fire) begin
         in_flight_r[alloc_entry] <= 1'b1;
       end
-      pair_open_r <= pf_answer && !i_pf_drop && !i_pf_beat;
+      pair_open_r  <= pf_answer && !i_pf_drop && !i_pf_skip && !i_pf_beat;
       pair_entry_r <= i_pf_entry;
     end
   end
@@ -176,7 +180,9 @@ module pb_svb_formal
     if (!i_rst_n) begin
       open_r <= 1'b0;
       alloc_seen_r <= 1'b0;
+      skip_seen_r <= 1'b0;
     end else begin
+      skip_seen_r <= pf_answer && i_pf_skip && (i_pf_entry == track_r);
       open_r <= (open_r && (ends == 0)) || alloc_seen_r;
       alloc_seen_r <= alloc_fire && (alloc_entry == track_r);
       alloc_stream_r <= i_alloc_stream;
@@ -201,5 +207,10 @@ module pb_svb_formal
 
   a_end_identity :
   assert property (@(posedge i_clk) !started_r || !i_rst_n || (ends == 0) || ends_match);
+
+  // A block ends skipped only on a skip of its entry
+  a_skip_from_lane :
+  assert property (@(posedge i_clk) !started_r || !i_rst_n ||
+      !(block_end[END_SKIPPED].valid && (block_end[END_SKIPPED].entry == track_r)) || skip_seen_r);
 
 endmodule

@@ -13,6 +13,8 @@ package pb_stream_tb_pkg;
   localparam int ENABLE_SLACK = 3;
   localparam int READ_SLACK = 2;
   localparam int POINTER_SLACK = 16;
+  // Cycles after a stream pauses, resumes or ends in which the engine may still see it as before
+  localparam int QUIET_SLACK = 6;
   localparam int LOOKUP_MISS = 0;
   localparam int LOOKUP_HIT = 1;
   localparam int LOOKUP_CLAIM = 2;
@@ -284,6 +286,10 @@ package pb_stream_tb_pkg;
     int issued;
     pb_stream_occ replaced_by;
     longint range_cycle;
+    bit quiet_last;
+    longint quiet_change;
+    bit uncertain;
+    bit open_choice;
 
     function new(int number);
       this.number = number;
@@ -300,6 +306,10 @@ package pb_stream_tb_pkg;
       draining = 0;
       issued = 0;
       range_cycle = -1000;
+      quiet_last = 0;
+      quiet_change = -1000;
+      uncertain = 0;
+      open_choice = 0;
     endfunction
 
     function string name();
@@ -373,6 +383,11 @@ package pb_stream_tb_pkg;
     int n_beats;
     int n_retries;
     int n_delivered;
+    int n_bank_skip;
+    int n_uncertain;
+    int n_line_open;
+    int n_start_read;
+    int n_start_prefetch;
 
     // Counts of pulses seen
     int seen_svb_hit;
@@ -424,6 +439,11 @@ package pb_stream_tb_pkg;
       n_beats = 0;
       n_retries = 0;
       n_delivered = 0;
+      n_bank_skip = 0;
+      n_uncertain = 0;
+      n_line_open = 0;
+      n_start_read = 0;
+      n_start_prefetch = 0;
       seen_svb_hit = 0;
       seen_svb_claim = 0;
       seen_consumed = 0;
@@ -588,6 +608,8 @@ package pb_stream_tb_pkg;
 
     function void expect_retry(int e);
       pb_fetch_req_t retry;
+      // A resend carries no victim, because the claim's promotion named it
+      retry = '0;
       retry.id = FETCH_ID_W'(entries[e].fetch_id);
       retry.addr = entries[e].addr;
       retry.next_line = entries[e].next_line;
@@ -662,6 +684,7 @@ package pb_stream_tb_pkg;
       step_engine(c);
       count_events(c);
       note_presence();
+      note_quiet();
     endfunction
 
     // SVB side: kill, prefetch lane, lookup, delivery, allocation
@@ -705,12 +728,12 @@ package pb_stream_tb_pkg;
       pf_entry = -1;
       pf_completes = 0;
       pf_drops = 0;
-      if (c.pf_valid && c.pf_beat.kind inside {LB_PREFETCH_DATA, LB_PREFETCH_DROP}) begin
+      if (c.pf_valid && c.pf_beat.kind inside {LB_PREFETCH_DATA, LB_PREFETCH_DROP, LB_PREFETCH_SKIP}) begin
         pb_prefetch_id_t id;
         id = pb_prefetch_id_t'(c.pf_beat.id);
         pf_entry = int'(id.entry);
         pf_completes = c.pf_beat.kind == LB_PREFETCH_DATA && c.pf_beat.beat;
-        pf_drops = c.pf_beat.kind == LB_PREFETCH_DROP;
+        pf_drops = c.pf_beat.kind inside {LB_PREFETCH_DROP, LB_PREFETCH_SKIP};
       end
 
       // Check the lookup against the state after the kill
@@ -751,8 +774,10 @@ package pb_stream_tb_pkg;
         pb_stream_report::error("o_hit or o_claim without a lookup");
       end
 
-      // Apply the prefetch lane beat
-      if (pf_entry >= 0) apply_pf(c, pf_entry);
+      // Apply the prefetch lane beat, which a claim of this cycle turns from a skip into a drop
+      if (pf_entry >= 0) begin
+        apply_pf(c, pf_entry, c.lookup_valid && seen == LOOKUP_CLAIM && lookup_entry == pf_entry);
+      end
 
       // Apply the lookup
       if (c.lookup_valid && seen == LOOKUP_HIT) begin
@@ -836,7 +861,7 @@ package pb_stream_tb_pkg;
       endcase
     endfunction
 
-    function void apply_pf(pb_stream_cycle_t c, int e);
+    function void apply_pf(pb_stream_cycle_t c, int e, bit claimed_now);
       pb_entry_state_e state;
       state = entries[e].state;
       if (!(state inside {ENTRY_PENDING, ENTRY_CLAIMED, ENTRY_KILLED}) ||
@@ -849,6 +874,25 @@ package pb_stream_tb_pkg;
         case (state)
           ENTRY_PENDING: begin
             expect_end(END_DROPPED, e);
+            entries[e].state = ENTRY_INVALID;
+          end
+          ENTRY_CLAIMED: begin
+            expect_end(END_DROPPED, e);
+            expect_retry(e);
+            entries[e].state = ENTRY_INVALID;
+          end
+          default: entries[e].state = ENTRY_INVALID;
+        endcase
+        return;
+      end
+
+      // A skip frees the entry: a pending block ends skipped, a claimed one as a drop with its
+      // fetch resent, and a killed one has ended already
+      if (c.pf_beat.kind == LB_PREFETCH_SKIP) begin
+        n_bank_skip++;
+        case (state)
+          ENTRY_PENDING: begin
+            expect_end(claimed_now ? END_DROPPED : END_SKIPPED, e);
             entries[e].state = ENTRY_INVALID;
           end
           ENTRY_CLAIMED: begin
@@ -1210,6 +1254,7 @@ package pb_stream_tb_pkg;
         END_CONSUMED: return "consumed";
         END_DISCARDED: return "discarded";
         END_INVALIDATED: return "invalidated";
+        END_SKIPPED: return "skipped";
         default: return "dropped";
       endcase
     endfunction
@@ -1243,9 +1288,14 @@ package pb_stream_tb_pkg;
         occ.ahead = 0;
       end
       if (ending.kind == END_CONSUMED) occ.last_active = pb_stream_report::cycle;
+      // A skip ends the pause like a consumption, without making the stream more recent
       if (occ.paused && occ.paused_entry == ending.entry) begin
-        if (ending.kind == END_CONSUMED) occ.paused = 0;
-        else occ.paused_for_good = 1;
+        if (ending.kind inside {END_CONSUMED, END_SKIPPED}) begin
+          occ.paused = 0;
+          occ.paused_for_good = 0;
+        end else begin
+          occ.paused_for_good = 1;
+        end
       end
     endfunction
 
@@ -1283,14 +1333,150 @@ package pb_stream_tb_pkg;
       end
     endfunction
 
-    // Least recently active stream, or the streams it could be
+    // A stream is quiet while it is paused or has ended
+    function bit quiet_now(pb_stream_occ occ);
+      if (occ.phase == OCC_ENDED) return 1;
+      return occ.phase == OCC_RUN && (occ.paused || skip_paused(occ));
+    endfunction
+
+    // The engine may hold the next entry with a clear hit bit in its issue stages, paused on it,
+    // before the model sees the allocation
+    function bit may_pause_unseen(pb_stream_occ occ);
+      if (occ.phase != OCC_RUN || occ.paused) return 0;
+      foreach (occ.fifo[i]) begin
+        if (!occ.fifo[i].hit) return 1;
+        if (!skippable(occ.fifo[i].addr, occ.fifo[i].push_cycle)) return 0;
+      end
+      return 0;
+    endfunction
+
+    // Note when each stream last changed between quiet and streaming
+    function void note_quiet();
+      pb_stream_occ occs[$];
+      for (int s = 0; s < STREAMS; s++) if (occ_by_stream[s] != null) occs.push_back(occ_by_stream[s]);
+      foreach (unbound[i]) occs.push_back(unbound[i]);
+      foreach (occs[i]) begin
+        bit quiet;
+        quiet = quiet_now(occs[i]);
+        if (quiet != occs[i].quiet_last) begin
+          occs[i].quiet_last = quiet;
+          occs[i].quiet_change = pb_stream_report::cycle;
+        end
+      end
+    endfunction
+
+    // 0 streaming, 1 either, 2 quiet, as the engine may see the stream this cycle
+    function int quiet_status(pb_stream_occ occ);
+      if (occ.uncertain || pb_stream_report::cycle - occ.quiet_change <= QUIET_SLACK) return 1;
+      if (occ.quiet_last) return 2;
+      // A stream that found its next line unreadable may have ended already
+      if (occ.phase == OCC_RUN && (occ.draining || occ.range_possible)) return 1;
+      return may_pause_unseen(occ) ? 1 : 0;
+    endfunction
+
+    // Streams a new stream may replace: the least recently active quiet one, else the least
+    // recently active one of all, over every way the engine may see the uncertain ones and every
+    // stream that each occupant not yet tied to a stream may hold
+    function void victims_of(pb_stream_occ holder[STREAMS], ref int streams[$],
+                             ref pb_stream_occ objects[$], ref bit no_holder);
+      int found[$];
+      int oldest_sure;
+      int oldest_all;
+      int status[STREAMS];
+      longint active[STREAMS];
+      for (int s = 0; s < STREAMS; s++) begin
+        status[s] = (holder[s] == null) ? 2 : quiet_status(holder[s]);
+        active[s] = (holder[s] == null) ? -1 : holder[s].last_active;
+      end
+      oldest_sure = -1;
+      oldest_all = -1;
+      for (int s = 0; s < STREAMS; s++) begin
+        if (oldest_all < 0 || active[s] < active[oldest_all]) oldest_all = s;
+        if (status[s] == 2 && (oldest_sure < 0 || active[s] < active[oldest_sure])) oldest_sure = s;
+      end
+      if (oldest_sure >= 0) begin
+        found.push_back(oldest_sure);
+        for (int s = 0; s < STREAMS; s++) begin
+          if (status[s] == 1 && active[s] < active[oldest_sure]) found.push_back(s);
+        end
+      end else begin
+        found.push_back(oldest_all);
+        for (int s = 0; s < STREAMS; s++) if (status[s] == 1 && s != oldest_all) found.push_back(s);
+      end
+      foreach (found[i]) begin
+        bit known;
+        if (!(found[i] inside {streams})) streams.push_back(found[i]);
+        if (holder[found[i]] == null) begin
+          no_holder = 1;
+          continue;
+        end
+        known = 0;
+        foreach (objects[j]) if (objects[j] == holder[found[i]]) known = 1;
+        if (!known) objects.push_back(holder[found[i]]);
+      end
+    endfunction
+
+    // Place each unbound occupant on one of its streams in turn, and collect the victims of
+    // every placement, with the occupant each victim stream has in each
+    function void place_unbound(int index, pb_stream_occ holder[STREAMS], ref int streams[$],
+                                ref pb_stream_occ objects[$], ref bit no_holder);
+      if (index == unbound.size()) begin
+        victims_of(holder, streams, objects, no_holder);
+        return;
+      end
+      foreach (unbound[index].candidates[i]) begin
+        pb_stream_occ placed[STREAMS];
+        int s;
+        s = unbound[index].candidates[i];
+        if (holder[s] != null && holder[s] != occ_by_stream[s]) continue;
+        placed = holder;
+        placed[s] = unbound[index];
+        place_unbound(index + 1, placed, streams, objects, no_holder);
+      end
+    endfunction
+
+    // Victim streams of a pointer this cycle, and the occupant replaced if it is known
+    function void replace_candidates(ref int streams[$], output pb_stream_occ victim);
+      pb_stream_occ holder[STREAMS];
+      pb_stream_occ objects[$];
+      bit no_holder;
+      streams.delete();
+      no_holder = 0;
+      for (int s = 0; s < STREAMS; s++) holder[s] = occ_by_stream[s];
+      place_unbound(0, holder, streams, objects, no_holder);
+      victim = null;
+      if (objects.size() == 1 && !no_holder) victim = objects[0];
+    endfunction
+
+    // The bench holds back a pointer that would end its stream at once while the model cannot
+    // tell which stream it replaces, because no log read would name the stream
+    function bit pointer_unsettled(pb_idx_ptr_t pointer);
+      int streams[$];
+      pb_stream_occ victim;
+      int free_streams;
+      int owner;
+      note_quiet();
+      foreach (unbound[i]) if (unbound[i].open_choice) return 1;
+      free_streams = 0;
+      for (int s = 0; s < STREAMS; s++) if (never_used[s]) free_streams++;
+      if (free_streams > unbound.size()) return 0;
+      replace_candidates(streams, victim);
+      if (victim != null) return 0;
+      owner = log.share_of(int'(pointer.line));
+      return owner < 0 || !log.readable(owner, int'(pointer.line) - int'(log.shares[owner].base));
+    endfunction
+
+    // Least recently active quiet stream, else least recently active stream, or the streams it
+    // could be
     function void allocate_stream(pb_line_addr_t miss_addr, pb_idx_ptr_t pointer);
       pb_stream_occ occ;
       pb_stream_occ victim;
+      int victim_streams[$];
       int free_streams[$];
       int line;
       int owner;
 
+      note_quiet();
       occ_count++;
       occ = new(occ_count);
       occ.alloc_cycle = pb_stream_report::cycle;
@@ -1306,20 +1492,18 @@ package pb_stream_tb_pkg;
       if (free_streams.size() > unbound.size()) begin
         occ.candidates = free_streams;
       end else begin
-        victim = null;
-        for (int s = 0; s < STREAMS; s++) begin
-          if (occ_by_stream[s] != null &&
-              (victim == null || occ_by_stream[s].last_active < victim.last_active)) begin
-            victim = occ_by_stream[s];
-          end
-        end
-        foreach (unbound[i]) begin
-          if (victim == null || unbound[i].last_active < victim.last_active) victim = unbound[i];
-        end
-        if (victim == null) begin
+        replace_candidates(victim_streams, victim);
+        if (victim_streams.size() == 0) begin
           pb_stream_report::error("model: no stream to replace");
           return;
         end
+        // The first log read names the stream, and binding it retires the occupant it replaced
+        if (victim == null) begin
+          occ.candidates = victim_streams;
+          occ.open_choice = 1;
+        end
+      end
+      if (victim != null) begin
         retire_occ(victim);
         if (victim.stream >= 0) begin
           occ.candidates.push_back(victim.stream);
@@ -1351,9 +1535,16 @@ package pb_stream_tb_pkg;
         occ.phase = OCC_ENDED;
         n_end_range++;
 
-        // Which unused stream it took stays open until the others are seen
+        // Which unused stream it took stays open until the others are seen. An occupant it may
+        // have replaced is no longer held to going on.
         if (occ.candidates.size() > 1) begin
           for (int i = 0; i < occ.candidates.size(); i++) gen_known[occ.candidates[i]] = -1;
+          if (victim_streams.size() > 1) begin
+            foreach (victim_streams[i]) begin
+              if (occ_by_stream[victim_streams[i]] != null) occ_by_stream[victim_streams[i]].uncertain = 1;
+            end
+            n_uncertain++;
+          end
           occ.read_line = -1;
           unbound.push_back(occ);
         end else begin
@@ -1462,7 +1653,11 @@ package pb_stream_tb_pkg;
       // Bind a new stream at its first read
       occ = null;
       foreach (unbound[i]) begin
-        if (int'(req.log_line) == unbound[i].read_line && (s inside {unbound[i].candidates})) begin
+        // A later read of a stream following its log can name the same line, so an open choice
+        // takes only a first read, which a new generation and the start mark tell apart
+        if (int'(req.log_line) == unbound[i].read_line && (s inside {unbound[i].candidates}) &&
+            !(unbound[i].open_choice && (!req.stream_start ||
+              (gen_known[s] >= 0 && int'(id.gen) != (gen_known[s] + 1) % (1 << STREAM_GEN_W))))) begin
           occ = unbound[i];
           unbound.delete(i);
           bind_stream(occ, s);
@@ -1781,6 +1976,15 @@ package pb_stream_tb_pkg;
         return;
       end
       occ.read_outstanding = 0;
+
+      // A stream that a new one may have replaced may have dropped its line, so a verdict that
+      // ends it is left open, and the stream is no longer held to going on
+      foreach (unbound[i]) begin
+        if (unbound[i].open_choice && (occ.stream inside {unbound[i].candidates})) begin
+          occ.uncertain = 1;
+        end
+      end
+      if (occ.uncertain) n_line_open++;
       if (bad) n_log_bad_current++;
       if (occ.phase == OCC_CHECK) begin
         bit mismatch;
@@ -1794,6 +1998,7 @@ package pb_stream_tb_pkg;
           occ.phase = OCC_ENDED;
         end else if (mismatch) begin
           n_end_check++;
+          pb_stream_report::note($sformatf("model: %s ends, check", occ.name()));
           occ.phase = OCC_ENDED;
         end else begin
           occ.phase = OCC_RUN;
@@ -1809,6 +2014,7 @@ package pb_stream_tb_pkg;
       end else if (pb_log_model::line_core(line) != occ.owner ||
                    pb_log_model::line_lap(line) != occ.read_lap) begin
         n_end_order++;
+        pb_stream_report::note($sformatf("model: %s ends, order", occ.name()));
         occ.phase = OCC_ENDED;
       end else begin
         occ.expected_lap = occ.read_lap;
@@ -1924,7 +2130,7 @@ package pb_stream_tb_pkg;
         pb_stream_occ occ;
         int left;
         occ = occ_by_stream[s];
-        if (occ == null || !stream_en) continue;
+        if (occ == null || !stream_en || occ.uncertain) continue;
         if (occ.phase == OCC_CHECK && !occ.read_outstanding) begin
           pb_stream_report::error($sformatf("%s never read its first log line %0d", occ.name(),
                                             occ.read_line));
@@ -1962,16 +2168,16 @@ package pb_stream_tb_pkg;
       compare_count("block_invalidated", seen_invalidated, n_end[END_INVALIDATED]);
       compare_count("block_dropped", seen_dropped, n_end[END_DROPPED]);
       compare_count("stream_alloc", seen_stream_alloc, n_alloc_stream);
-      compare_count("stream_end_check", seen_end_check + seen_end_bad - n_end_bad,
-                    n_end_check + n_end_either);
-      compare_range("stream_end_bad", seen_end_bad, n_end_bad, n_end_bad + n_end_either);
-      compare_count("stream_end_order", seen_end_order, n_end_order);
+      compare_range("stream_end_check", seen_end_check + seen_end_bad - n_end_bad,
+                    n_end_check + n_end_either - n_line_open, n_end_check + n_end_either);
+      compare_range("stream_end_bad", seen_end_bad, n_end_bad - n_line_open, n_end_bad + n_end_either);
+      compare_range("stream_end_order", seen_end_order, n_end_order - n_line_open, n_end_order);
       compare_range("stream_end_range", seen_end_range, n_end_range, n_end_range + n_range_possible);
       compare_count("prefetch_issued", seen_prefetch_issued, n_prefetch);
       compare_range("prefetch_skipped", seen_prefetch_skipped, n_skip_inferred,
                     n_skip_inferred + leftover_now);
       compare_count("log_read", seen_log_read, n_log_read);
-      compare_range("log_bad", seen_log_bad, n_log_bad_current, n_log_bad_any);
+      compare_range("log_bad", seen_log_bad, n_log_bad_current - n_line_open, n_log_bad_any);
     endfunction
 
     function void summary();
@@ -1979,12 +2185,16 @@ package pb_stream_tb_pkg;
           "model: %0d hits, %0d claims (%0d delivered), %0d resends, %0d beats", n_hit, n_claim,
           n_delivered, n_retries, n_beats));
       pb_stream_report::info($sformatf(
-          "model: endings consumed %0d discarded %0d invalidated %0d dropped %0d",
-          n_end[END_CONSUMED], n_end[END_DISCARDED], n_end[END_INVALIDATED], n_end[END_DROPPED]));
+          "model: endings consumed %0d discarded %0d invalidated %0d dropped %0d skipped %0d (%0d skips on the lane)",
+          n_end[END_CONSUMED], n_end[END_DISCARDED], n_end[END_INVALIDATED], n_end[END_DROPPED],
+          n_end[END_SKIPPED], n_bank_skip));
       pb_stream_report::info($sformatf(
           "model: %0d streams, %0d log reads, %0d prefetches, %0d skips seen, stream ends check %0d bad %0d order %0d range %0d, %0d aliased endings",
           n_alloc_stream, n_log_read, n_prefetch, seen_prefetch_skipped, n_end_check, n_end_bad,
           n_end_order, n_end_range, n_gen_alias));
+      pb_stream_report::info($sformatf(
+          "model: %0d stream starts marked on log reads, %0d on prefetches, %0d replacements and %0d log lines left open",
+          n_start_read, n_start_prefetch, n_uncertain, n_line_open));
     endfunction
   endclass
 
@@ -1993,7 +2203,8 @@ package pb_stream_tb_pkg;
     ANSWER_DATA,
     ANSWER_DROP,
     ANSWER_LOG,
-    ANSWER_ACK
+    ANSWER_ACK,
+    ANSWER_SKIP
   } pb_answer_kind_e;
 
   typedef struct {
@@ -2014,6 +2225,7 @@ package pb_stream_tb_pkg;
     int latency_min;
     int latency_max;
     int drop_percent;
+    int skip_percent;
     int poison_percent;
     int gap_percent;
     int ack_percent;
@@ -2021,6 +2233,7 @@ package pb_stream_tb_pkg;
     bit hold_line[pb_line_addr_t];
     bit hold_log[int];
     bit drop_line[pb_line_addr_t];
+    bit skip_line[pb_line_addr_t];
     pb_line_poison_t poison_line[pb_line_addr_t];
     bit sending;
     pb_answer_t current;
@@ -2033,6 +2246,7 @@ package pb_stream_tb_pkg;
       latency_min = 3;
       latency_max = 10;
       drop_percent = 0;
+      skip_percent = 0;
       poison_percent = 0;
       gap_percent = 0;
       ack_percent = 0;
@@ -2078,6 +2292,9 @@ package pb_stream_tb_pkg;
         else if ($urandom_range(99) < poison_percent) answer.poison = pb_line_poison_t'($urandom());
         if (drop_line.exists(req.addr)) answer.kind = drop_line[req.addr] ? ANSWER_DROP : ANSWER_DATA;
         else answer.kind = ($urandom_range(99) < drop_percent) ? ANSWER_DROP : ANSWER_DATA;
+        if (skip_line.exists(req.addr) ? skip_line[req.addr] : $urandom_range(99) < skip_percent) begin
+          answer.kind = ANSWER_SKIP;
+        end
       end
       answers.push_back(answer);
     endfunction
@@ -2125,13 +2342,14 @@ package pb_stream_tb_pkg;
       case (answer.kind)
         ANSWER_DATA: beat.kind = LB_PREFETCH_DATA;
         ANSWER_DROP: beat.kind = LB_PREFETCH_DROP;
+        ANSWER_SKIP: beat.kind = LB_PREFETCH_SKIP;
         ANSWER_LOG: beat.kind = LB_LOG_DATA;
         default: beat.kind = LB_LOG_ACK;
       endcase
       beat.id = answer.id;
       beat.addr = answer.addr;
       beat.beat = number;
-      beat.last = number || answer.kind inside {ANSWER_DROP, ANSWER_ACK};
+      beat.last = number || answer.kind inside {ANSWER_DROP, ANSWER_SKIP, ANSWER_ACK};
       beat.log_bad = answer.log_bad;
       beat.data = answer.data[BEAT_W*number+:BEAT_W];
       beat.poison = answer.poison[GRANULES_PER_BEAT*number+:GRANULES_PER_BEAT];
@@ -2257,7 +2475,7 @@ package pb_stream_tb_pkg;
       int e;
       e = ref_model.find_entry(addr, 1);
       if (e < 0) return 1;
-      if (pf_valid && pf_beat.kind inside {LB_PREFETCH_DATA, LB_PREFETCH_DROP}) begin
+      if (pf_valid && pf_beat.kind inside {LB_PREFETCH_DATA, LB_PREFETCH_DROP, LB_PREFETCH_SKIP}) begin
         pb_prefetch_id_t id;
         id = pb_prefetch_id_t'(pf_beat.id);
         if (int'(id.entry) == e) return 0;

@@ -154,6 +154,7 @@ module tb_pb_stream #(
   int hit_latency[$];
   longint hit_cycles[$];
   int bad_latency;
+  int held_pointers;
 
   // Random pointer into the logs, mostly to a readable entry
   function automatic void random_pointer(output pb_pointer_t pointer);
@@ -250,15 +251,21 @@ module tb_pb_stream #(
     // A pointer comes with beat 0 of a line, so never in two consecutive cycles
     if (!rst_n || last.fetch_ptr_valid) begin
     end else if (pointers.size() > 0) begin
-      pointer = pointers.pop_front();
-      fetch_ptr_valid = 1'b1;
-      fetch_ptr_addr = pointer.addr;
-      fetch_ptr = pointer.pointer;
+      if (!ref_model.pointer_unsettled(pointers[0].pointer)) begin
+        pointer = pointers.pop_front();
+        fetch_ptr_valid = 1'b1;
+        fetch_ptr_addr = pointer.addr;
+        fetch_ptr = pointer.pointer;
+      end
     end else if (pointer_percent > 0 && $urandom_range(999) < pointer_percent) begin
       random_pointer(pointer);
-      fetch_ptr_valid = 1'b1;
-      fetch_ptr_addr = pointer.addr;
-      fetch_ptr = pointer.pointer;
+      if (!ref_model.pointer_unsettled(pointer.pointer)) begin
+        fetch_ptr_valid = 1'b1;
+        fetch_ptr_addr = pointer.addr;
+        fetch_ptr = pointer.pointer;
+      end else begin
+        held_pointers++;
+      end
     end
 
     // Let the combinational answers settle, and keep a random kill off the line being allocated
@@ -574,6 +581,8 @@ module tb_pb_stream #(
     ref_model.summary();
     $display("[%0d] port: %0d lookups, %0d kills; bank: %0d prefetches, %0d log reads", cycle,
              port.lookups, port.kills, bank.prefetches, bank.log_reads);
+    $display("[%0d] bench: %0d random pointers held back while the replaced stream was open", cycle,
+             held_pointers);
     if (pb_stream_report::errors == 0) begin
       $display("PASS %s", test_name);
       $finish;
@@ -1379,9 +1388,15 @@ module tb_pb_stream #(
     lookup(log_addr(1, 5, 2));
     step(20);
 
-    // Replace core 0's stream with pointers outside every share
+    // Replace core 0's stream with pointers into core 2's share. Their first reads wait on the
+    // stalled channel, so the new streams stay checking and a quiet stream is never replaced
+    // ahead of core 0's, which is the least recently active.
     $display("[%0d] stream holding the allocation replaced", cycle);
-    for (int i = 0; i < 3; i++) start_stream_at(1000 + i, 0, log_addr(3, 60, i));
+    for (int i = 0; i < 4 && stream_of_line(0) >= 0; i++) begin
+      start_stream(128 + 3 + i, 0);
+      step(4);
+    end
+    if (stream_of_line(0) >= 0) pb_stream_report::error("core 0's stream was never replaced");
     replaced_cycle = cycle;
     step(20);
     bank.ready_percent = 100;

@@ -26,6 +26,7 @@ package pb_log_pkg;
   // Index update waiting for the crossbar
   typedef struct packed {
     pb_line_addr_t addr;
+    logic          svb_hit;
     pb_idx_ptr_t   idx_ptr;
   } pb_log_index_t;
 

@@ -395,6 +395,7 @@ module pb_log_writer
   always_comb begin
     index_in = '0;
     index_in.addr = i_retire.addr;
+    index_in.svb_hit = i_retire.svb_hit;
     index_in.idx_ptr.valid = 1'b1;
     index_in.idx_ptr.line = pack_line_r;
     index_in.idx_ptr.slot = slot_r;
@@ -426,6 +427,7 @@ module pb_log_writer
     o_index_req.op = RQ_INDEX_UPDATE;
     o_index_req.addr = index_out.addr;
     o_index_req.idx_ptr = index_out.idx_ptr;
+    o_index_req.svb_hit = index_out.svb_hit;
   end
 
   // Count entries, writes and index updates
@@ -560,6 +562,17 @@ module pb_log_writer
   a_take_or_drop :
   assert property (!(take && drop))
   else $error("pb_log_writer %0d: report both logged and dropped", CORE_ID);
+
+  // An index update carries its entry's hit bit and no stream mark
+  a_index_hit :
+  assert property (index_push |-> index_in.svb_hit == i_retire.svb_hit &&
+      index_in.addr == i_retire.addr)
+  else $error("pb_log_writer %0d: index update of %0h lost its hit bit", CORE_ID, i_retire.addr);
+
+  a_index_fields :
+  assert property (o_index_valid |-> o_index_req.svb_hit == index_out.svb_hit &&
+      !o_index_req.stream_start && !o_index_req.victim_valid)
+  else $error("pb_log_writer %0d: index update fields changed on the way out", CORE_ID);
 `endif
 
 endmodule

@@ -30,6 +30,7 @@ module pb_stream
     // Issue of the FIFO head
     output logic                      o_issue_req,
     output pb_log_entry_t             o_head,
+    output logic                      o_head_first,
     input  logic                      i_pop,
     input  logic                      i_held,
     input  logic                      i_staged,
@@ -38,6 +39,7 @@ module pb_stream
     input  logic                      i_block_dropped,
     input  logic                      i_block_alloc,
     input  logic                      i_block_alloc_pause,
+    input  logic                      i_block_alloc_first,
     input  logic          [SVB_W-1:0] i_block_entry,
     input  logic                      i_block_withdrawn,
 
@@ -69,6 +71,7 @@ module pb_stream
   typedef logic [AHEAD_W-1:0] ahead_t;
   typedef logic [AHEAD_SUM_W-1:0] ahead_sum_t;
   typedef logic [1:0] out_count_t;
+  typedef logic [START_COUNT_W-1:0] start_count_t;
 
   // State
   pb_stream_state_e                     state_r;
@@ -95,6 +98,12 @@ module pb_stream
   logic                                 setup_wait_nxt;
   logic                                 drain_r;
   logic                                 drain_nxt;
+
+  // Entries of the first log line still in the FIFO, and first prefetches left to mark
+  pb_stream_count_t                     first_left_r;
+  pb_stream_count_t                     first_left_nxt;
+  start_count_t                         start_left_r;
+  start_count_t                         start_left_nxt;
 
   // Share and pointer
   pb_line_addr_t                        miss_addr_r;
@@ -127,6 +136,7 @@ module pb_stream
   out_count_t                           out_nxt           [       SVB_BLOCKS];
   ahead_sum_t                           ended;
   logic                                 consumed;
+  logic                                 skipped;
   logic                                 resume;
   logic                                 line_taken;
   logic                                 line_push;
@@ -170,11 +180,13 @@ module pb_stream
   end
 
   assign consumed = end_mine[END_CONSUMED];
-  // A pause on an issued block ends when that block is consumed or withdrawn
-  // for a lookup of its line, and a pause on a skipped line when the core
-  // looks that line up
+  assign skipped = end_mine[END_SKIPPED];
+  // A pause on an issued block ends when that block is consumed, skipped by
+  // the bank or withdrawn for a lookup of its line, and a pause on a skipped
+  // line when the core looks that line up
   assign resume = (state_r == STREAM_PAUSED) &&
       ((consumed && pause_known_r && (i_end[END_CONSUMED].entry == pause_entry_r)) ||
+       (skipped && pause_known_r && (i_end[END_SKIPPED].entry == pause_entry_r)) ||
        (i_block_withdrawn && !pause_known_r && !pause_line_on_r) ||
        (pause_line_on_r && i_lookup_valid && (i_lookup_addr == pause_line_r)));
 
@@ -217,6 +229,8 @@ module pb_stream
     rd_ptr_nxt = rd_ptr_r;
     wr_ptr_nxt = wr_ptr_r;
     count_nxt = count_r;
+    first_left_nxt = first_left_r;
+    start_left_nxt = start_left_r;
     o_end_range = 1'b0;
 
     // Count blocks issued and ended
@@ -247,6 +261,14 @@ module pb_stream
     if (i_pop) begin
       rd_ptr_nxt = rd_ptr_r + 1'b1;
       count_nxt  = count_r - 1'b1;
+      if (first_left_r != '0) begin
+        first_left_nxt = first_left_r - 1'b1;
+      end
+    end
+
+    // Use up a mark on a first prefetch
+    if (i_block_alloc && i_block_alloc_first && (start_left_r != '0)) begin
+      start_left_nxt = start_left_r - 1'b1;
     end
 
     // Take a log line, or end on its verdict
@@ -256,6 +278,8 @@ module pb_stream
         rd_ptr_nxt = pb_stream_ptr_t'(slot_r) + 1'b1;
         wr_ptr_nxt = LINE_STEP;
         count_nxt = LINE_COUNT - pb_stream_count_t'(slot_r) - 1'b1;
+        first_left_nxt = LINE_COUNT - pb_stream_count_t'(slot_r) - 1'b1;
+        start_left_nxt = start_count_t'(START_PREFETCHES);
         lap_nxt = i_line_result.lap;
         state_nxt = STREAM_STREAMING;
       end else if (line_push) begin
@@ -313,6 +337,8 @@ module pb_stream
       rd_ptr_nxt = '0;
       wr_ptr_nxt = '0;
       count_nxt = '0;
+      first_left_nxt = '0;
+      start_left_nxt = '0;
     end
     if (i_setup_valid) begin
       state_nxt = i_setup.ok ? STREAM_CHECK : STREAM_ENDED;
@@ -367,6 +393,8 @@ module pb_stream
       rd_ptr_r        <= '0;
       wr_ptr_r        <= '0;
       count_r         <= '0;
+      first_left_r    <= '0;
+      start_left_r    <= '0;
     end else begin
       state_r         <= state_nxt;
       gen_r           <= gen_nxt;
@@ -387,6 +415,8 @@ module pb_stream
       rd_ptr_r        <= rd_ptr_nxt;
       wr_ptr_r        <= wr_ptr_nxt;
       count_r         <= count_nxt;
+      first_left_r    <= first_left_nxt;
+      start_left_r    <= start_left_nxt;
     end
   end
 
@@ -419,6 +449,7 @@ module pb_stream
       !(i_held && i_held_pause) &&
       (ahead_sum_t'(ahead_r) + ahead_sum_t'(i_held) < ahead_sum_t'(BLOCKS_AHEAD));
   assign o_head = fifo_r[rd_ptr_r];
+  assign o_head_first = (first_left_r != '0);
 
   assign o_read_req = i_stream_en && read_req_r && !read_out_r;
   assign o_read_line = read_line_r;
@@ -429,17 +460,20 @@ module pb_stream
   assign unused_setup = ^i_setup.stream;
 
   always_comb begin
-    o_view           = '0;
-    o_view.gen       = gen_r;
-    o_view.live      = (state_r == STREAM_STREAMING) || (state_r == STREAM_WAITING);
-    o_view.ended     = (state_r == STREAM_ENDED);
-    o_view.reading   = read_wait_r;
-    o_view.first     = (state_r == STREAM_CHECK);
+    o_view = '0;
+    o_view.gen = gen_r;
+    o_view.live = (state_r == STREAM_STREAMING) || (state_r == STREAM_WAITING);
+    o_view.ended = (state_r == STREAM_ENDED);
+    o_view.reading = read_wait_r;
+    o_view.first = (state_r == STREAM_CHECK);
+    o_view.quiet     = (state_r == STREAM_IDLE) || (state_r == STREAM_PAUSED) ||
+        (state_r == STREAM_ENDED);
+    o_view.start_open = (start_left_r != '0);
     o_view.miss_addr = miss_addr_r;
-    o_view.slot      = slot_r;
-    o_view.core      = core_r;
-    o_view.lap       = lap_r;
-    o_view.wr_ptr    = wr_ptr_r;
+    o_view.slot = slot_r;
+    o_view.core = core_r;
+    o_view.lap = lap_r;
+    o_view.wr_ptr = wr_ptr_r;
   end
 
 `ifndef SYNTHESIS
@@ -537,6 +571,32 @@ module pb_stream
     i_skip_pause |-> state_r inside {STREAM_STREAMING, STREAM_WAITING} && !i_block_issued)
   else
     $error("pb_stream %0d: skipped entry paused the stream in state %s", STREAM_ID, state_r.name());
+
+  // A skip of the block paused on resumes the stream
+  a_skip_resumes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+    (state_r == STREAM_PAUSED) && skipped && pause_known_r &&
+      (i_end[END_SKIPPED].entry == pause_entry_r) && !i_replace && !i_line_valid |=>
+      state_r != STREAM_PAUSED)
+  else $error("pb_stream %0d: still paused after its block was skipped", STREAM_ID);
+
+  // The first line's entries are a prefix of the FIFO, and at most four prefetches are marked
+  a_first_left_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+    first_left_r <= count_r && int'(start_left_r) <= START_PREFETCHES)
+  else
+    $error(
+        "pb_stream %0d: %0d first-line entries with %0d in the FIFO",
+        STREAM_ID,
+        first_left_r,
+        count_r
+    );
+
+  a_start_marks_first_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+    i_block_alloc && i_block_alloc_first |-> state_r inside {STREAM_STREAMING, STREAM_WAITING,
+      STREAM_PAUSED})
+  else $error("pb_stream %0d: first prefetch allocated in state %s", STREAM_ID, state_r.name());
 
   a_issue_live :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)

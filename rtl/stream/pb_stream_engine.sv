@@ -71,6 +71,8 @@ module pb_stream_engine
   logic                [                       STREAMS-1:0] older_nxt          [          STREAMS];
   logic                [                       STREAMS-1:0] older_touched      [          STREAMS];
   logic                [                       STREAMS-1:0] victim;
+  logic                [                       STREAMS-1:0] quiet;
+  logic                [                       STREAMS-1:0] pool;
   pb_stream_t                                               victim_idx;
   logic                [                       STREAMS-1:0] stream_touch;
 
@@ -78,6 +80,7 @@ module pb_stream_engine
   pb_stream_view_t                                          views              [          STREAMS];
   logic                [                       STREAMS-1:0] issue_req;
   pb_log_entry_t                                            heads              [          STREAMS];
+  logic                [                       STREAMS-1:0] head_first;
   logic                [                       STREAMS-1:0] pop;
   logic                [                       STREAMS-1:0] held;
   logic                [                       STREAMS-1:0] staged;
@@ -109,6 +112,7 @@ module pb_stream_engine
   pb_log_entry_t                                            probe_entry_r;
   pb_stream_t                                               probe_stream_r;
   pb_stream_gen_t                                           probe_gen_r;
+  logic                                                     probe_first_r;
   logic                                                     probe_live;
   logic                                                     probe_pause;
   pb_stream_gen_t                                           probe_gen_now;
@@ -127,6 +131,8 @@ module pb_stream_engine
   pb_stream_t                                               alloc_stream_r;
   pb_stream_gen_t                                           alloc_gen_r;
   logic                                                     alloc_pause_r;
+  logic                                                     alloc_first_r;
+  logic                                                     alloc_start;
   logic                                                     alloc_fire;
   logic                                                     alloc_free;
   logic                                                     alloc_drop;
@@ -204,14 +210,23 @@ module pb_stream_engine
     make_recent(older_touched, stream_touch);
   end
 
-  // Replace the least recently active stream
+  // Replace the least recently active paused or ended stream, else the least
+  // recently active one of all
+  always_comb begin
+    for (int stream = 0; stream < STREAMS; stream++) begin
+      quiet[stream] = views[stream].quiet;
+    end
+  end
+
+  assign pool = (quiet != '0) ? quiet : '1;
+
   always_comb begin
     victim_idx = '0;
     for (int stream = 0; stream < STREAMS; stream++) begin
       logic [STREAMS-1:0] self_mask;
       self_mask = '0;
       self_mask[stream] = 1'b1;
-      victim[stream] = ((older_touched[stream] | self_mask) == '1);
+      victim[stream] = pool[stream] && ((older_touched[stream] | self_mask | ~pool) == '1);
       if (victim[stream]) begin
         victim_idx = pb_stream_t'(stream);
       end
@@ -273,6 +288,7 @@ module pb_stream_engine
         .i_fifo_data        (fifo_data),
         .o_issue_req        (issue_req[stream]),
         .o_head             (heads[stream]),
+        .o_head_first       (head_first[stream]),
         .i_pop              (pop[stream]),
         .i_held             (held[stream]),
         .i_staged           (staged[stream]),
@@ -281,6 +297,7 @@ module pb_stream_engine
         .i_block_dropped    (block_dropped[stream]),
         .i_block_alloc      (block_alloc[stream]),
         .i_block_alloc_pause(alloc_pause_r),
+        .i_block_alloc_first(alloc_first_r),
         .i_block_withdrawn  (block_withdrawn[stream]),
         .i_block_entry      (i_alloc_entry),
         .i_skip_pause       (skip_pause && (probe_stream_r == pb_stream_t'(stream))),
@@ -373,11 +390,13 @@ module pb_stream_engine
       probe_entry_r  <= '0;
       probe_stream_r <= '0;
       probe_gen_r    <= '0;
+      probe_first_r  <= 1'b0;
     end else if (issue_fire) begin
       probe_valid_r  <= 1'b1;
       probe_entry_r  <= heads[issue_idx];
       probe_stream_r <= issue_idx;
       probe_gen_r    <= views[issue_idx].gen;
+      probe_first_r  <= head_first[issue_idx];
     end else if (probe_free) begin
       probe_valid_r <= 1'b0;
     end
@@ -406,20 +425,27 @@ module pb_stream_engine
       alloc_stream_r <= '0;
       alloc_gen_r    <= '0;
       alloc_pause_r  <= 1'b0;
+      alloc_first_r  <= 1'b0;
     end else if (probe_move) begin
       alloc_valid_r  <= 1'b1;
       alloc_addr_r   <= probe_entry_r.addr;
       alloc_stream_r <= probe_stream_r;
       alloc_gen_r    <= probe_gen_r;
       alloc_pause_r  <= probe_pause;
+      alloc_first_r  <= probe_first_r;
     end else if (alloc_fire || alloc_drop) begin
       alloc_valid_r <= 1'b0;
     end
   end
 
+  // Mark the first prefetches of a new stream, those of its first log line
+  // while the stream has marks left
+  assign alloc_start = alloc_first_r && views[alloc_stream_r].start_open;
+
   // Queue the prefetch with its SVB entry
   always_comb begin
     prefetch_push = '0;
+    prefetch_push.start = alloc_start;
     prefetch_push.addr = alloc_addr_r;
     prefetch_push.id.stream = alloc_stream_r;
     prefetch_push.id.gen = alloc_gen_r;
@@ -474,12 +500,14 @@ module pb_stream_engine
     low_req_nxt = '0;
     low_req_nxt.core = pb_core_t'(CORE_ID);
     if (low_prefetch) begin
-      low_req_nxt.op   = RQ_PREFETCH;
-      low_req_nxt.id   = REQ_ID_W'(prefetch_head.id);
+      low_req_nxt.op = RQ_PREFETCH;
+      low_req_nxt.id = REQ_ID_W'(prefetch_head.id);
       low_req_nxt.addr = prefetch_head.addr;
+      low_req_nxt.stream_start = prefetch_head.start;
     end else begin
       low_req_nxt.op = RQ_LOG_READ;
       low_req_nxt.id = REQ_ID_W'(read_id);
+      low_req_nxt.stream_start = views[pb_stream_t'(low_idx)].first;
       low_req_nxt.log_line = read_line[pb_stream_t'(low_idx)];
     end
   end
@@ -556,6 +584,25 @@ module pb_stream_engine
       replace
   ) : (replace == '0))
   else $error("pb_stream_engine %0d: replacement of streams %b", CORE_ID, replace);
+
+  // A paused or ended stream is replaced before a streaming one
+  a_replace_quiet_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+    fetch_ptr_valid && (quiet != '0) |-> (replace & ~quiet) == '0)
+  else
+    $error("pb_stream_engine %0d: streaming stream replaced with quiet streams %b", CORE_ID, quiet);
+
+  // Only a log read of a stream checking its first line, or a prefetch of
+  // its first line's entries, is marked as a stream start
+  a_start_read_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+    low_load && !low_prefetch |-> low_req_nxt.stream_start == views[pb_stream_t'(low_idx)].first)
+  else $error("pb_stream_engine %0d: log read start mark %0b", CORE_ID, low_req_nxt.stream_start);
+
+  a_start_prefetch_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+    alloc_fire && alloc_start |-> alloc_first_r)
+  else $error("pb_stream_engine %0d: prefetch marked outside the first log line", CORE_ID);
 
   a_low_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)

@@ -13,6 +13,8 @@ package pb_stream_pkg;
   localparam int REFILL_LEVEL = 4;
   localparam int LOG_LINE_USED_W = LOG_LAP_BIT + 1;
   localparam int RECENT_FETCHES = 16;
+  localparam int START_PREFETCHES = 4;
+  localparam int START_COUNT_W = $clog2(START_PREFETCHES + 1);
 
   typedef logic [STREAM_PTR_W-1:0] pb_stream_ptr_t;
   typedef logic [STREAM_COUNT_W-1:0] pb_stream_count_t;
@@ -52,6 +54,8 @@ package pb_stream_pkg;
     logic ended;
     logic reading;
     logic first;
+    logic quiet;
+    logic start_open;
     pb_line_addr_t miss_addr;
     pb_log_slot_t slot;
     pb_core_t core;
@@ -76,6 +80,7 @@ package pb_stream_pkg;
   typedef struct packed {
     pb_line_addr_t   addr;
     pb_prefetch_id_t id;
+    logic            start;
   } pb_stream_prefetch_t;
 
   // Log lines that the current log ways can hold

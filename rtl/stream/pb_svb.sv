@@ -131,9 +131,12 @@ module pb_svb
   logic                               pf_data;
   logic                               pf_last;
   logic                               pf_drop;
+  logic                               pf_skip;
+  logic                               pf_free;
   entry_mask_t                        pf_entry_vec;
   entry_mask_t                        fill_vec;
   entry_mask_t                        drop_vec;
+  entry_mask_t                        skip_claimed;
   logic                               fill_write;
 
   // Reservation toward the data store
@@ -163,6 +166,7 @@ module pb_svb
   logic                               retry_valid_r;
   logic                               retry_valid_nxt;
   pb_fetch_req_t                      retry_r;
+  pb_fetch_req_t                      retry_nxt;
 
   // Endings
   pb_svb_end_t                        end_nxt         [SVB_END_KINDS];
@@ -246,9 +250,15 @@ module pb_svb
   assign pf_data = i_pf_valid && (i_pf_beat.kind == LB_PREFETCH_DATA);
   assign pf_last = pf_data && i_pf_beat.beat;
   assign pf_drop = i_pf_valid && (i_pf_beat.kind == LB_PREFETCH_DROP);
+  assign pf_skip = i_pf_valid && (i_pf_beat.kind == LB_PREFETCH_SKIP);
   assign pf_entry_vec = entry_decode(pf_id.entry);
   assign fill_vec = pf_last ? pf_entry_vec : '0;
-  assign drop_vec = pf_drop ? pf_entry_vec : '0;
+
+  // Free the entry on a drop or a skip alike. A skip differs only in its
+  // ending, and one that finds its entry claimed is reported as a drop.
+  assign pf_free = pf_drop || pf_skip;
+  assign drop_vec = pf_free ? pf_entry_vec : '0;
+  assign skip_claimed = pf_entry_vec & (claimed_r | claim_vec) & ~kill_match;
 
   // Store the line only for an entry still waiting for it
   assign fill_write = pf_last && ((pf_entry_vec & (pending_r | claimed_r)) != '0);
@@ -388,7 +398,7 @@ module pb_svb
   end
 
   assign drop_claiming = i_lookup_valid && ((pf_entry_vec & lookup_match & pending_r) != '0);
-  assign drop_resend   = pf_drop && ((pf_entry_vec & (claimed_r | claim_vec) & ~kill_match) != '0);
+  assign drop_resend   = pf_free && (skip_claimed != '0);
 
   always_comb begin
     drop_retry           = '0;
@@ -412,7 +422,7 @@ module pb_svb
     if (i_kill_valid) begin
       kill_retry_r <= kill_retry;
     end
-    if (pf_drop) begin
+    if (pf_free) begin
       drop_retry_r <= drop_retry;
     end
   end
@@ -472,11 +482,17 @@ module pb_svb
     end
   end
 
+  // Send the resent fetch without its victim, which its promotion carried
+  always_comb begin
+    retry_nxt           = '0;
+    retry_nxt.id        = resend_idx;
+    retry_nxt.addr      = resend_addr_r[resend_idx];
+    retry_nxt.next_line = resend_next_r[resend_idx];
+  end
+
   always_ff @(posedge i_clk) begin
     if (retry_load) begin
-      retry_r.id        <= resend_idx;
-      retry_r.addr      <= resend_addr_r[resend_idx];
-      retry_r.next_line <= resend_next_r[resend_idx];
+      retry_r <= retry_nxt;
     end
   end
 
@@ -484,7 +500,8 @@ module pb_svb
   assign o_retry = retry_r;
 
   // Report each block's ending once. A kill or a hit wins over a
-  // replacement of the same entry in the same cycle, and a kill over a drop.
+  // replacement of the same entry in the same cycle, and a kill over a drop
+  // or a skip. A killed entry has ended already, so its skip reports nothing.
   assign discard_idx = victim_idx;
   assign kill_idx = entry_encode(kill_match);
 
@@ -508,11 +525,18 @@ module pb_svb
     end_nxt[END_INVALIDATED].stream = stream_r[kill_idx];
     end_nxt[END_INVALIDATED].gen = gen_r[kill_idx];
 
-    end_nxt[END_DROPPED].valid = pf_drop &&
-        ((pf_entry_vec & (pending_r | claimed_r) & ~kill_match) != '0);
+    end_nxt[END_DROPPED].valid = (pf_drop &&
+        ((pf_entry_vec & (pending_r | claimed_r) & ~kill_match) != '0)) ||
+        (pf_skip && (skip_claimed != '0));
     end_nxt[END_DROPPED].entry = pf_id.entry;
     end_nxt[END_DROPPED].stream = stream_r[pf_id.entry];
     end_nxt[END_DROPPED].gen = gen_r[pf_id.entry];
+
+    end_nxt[END_SKIPPED].valid = pf_skip &&
+        ((pf_entry_vec & pending_r & ~claim_vec & ~kill_match) != '0);
+    end_nxt[END_SKIPPED].entry = pf_id.entry;
+    end_nxt[END_SKIPPED].stream = stream_r[pf_id.entry];
+    end_nxt[END_SKIPPED].gen = gen_r[pf_id.entry];
   end
 
   always_ff @(posedge i_clk) begin
@@ -553,6 +577,10 @@ module pb_svb
   end
   logic unused_victim_valid;
   assign unused_victim_valid = victim_valid;
+
+  logic unused_retry;
+  assign unused_retry = ^{kill_retry_r.victim_valid, kill_retry_r.victim, drop_retry_r.victim_valid,
+                          drop_retry_r.victim};
 
   logic unused_lane;
   assign unused_lane = ^{i_pf_beat.addr, i_pf_beat.tracker, i_pf_beat.grant, i_pf_beat.idx_ptr,
@@ -673,7 +701,7 @@ module pb_svb
   // The lane answers only prefetches in flight
   a_lane_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
-    (pf_data || pf_drop) |-> (pf_entry_vec & (pending_r | claimed_r | killed_r)) != '0)
+    (pf_data || pf_free) |-> (pf_entry_vec & (pending_r | claimed_r | killed_r)) != '0)
   else $error("pb_svb %0d: prefetch answer for idle entry %0d", CORE_ID, pf_id.entry);
 
   a_lane_pairs :
@@ -689,6 +717,32 @@ module pb_svb
     !(kill_resend_r && resend_r[kill_retry_r.id]) && !(drop_resend_r && resend_r[drop_retry_r.id]) &&
       !(kill_resend_r && drop_resend_r && kill_retry_r.id == drop_retry_r.id))
   else $error("pb_svb %0d: second resend for one fetch id", CORE_ID);
+
+  // A skip frees its entry, ends a pending block as skipped and a claimed one
+  // as dropped with a resend, and leaves a killed one without an ending
+  a_skip_frees :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) pf_skip |=> ($past(
+      pf_entry_vec
+  ) & (pending_r | claimed_r | killed_r)) == '0)
+  else $error("pb_svb %0d: entry %0d held after its skip", CORE_ID, $past(pf_id.entry));
+
+  a_skip_ending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+    pf_skip |-> (end_nxt[END_SKIPPED].valid == ((pf_entry_vec & pending_r & ~claim_vec &
+      ~kill_match) != '0)) && (((pf_entry_vec & killed_r) != '0) -> !end_nxt[END_SKIPPED].valid &&
+      !end_nxt[END_DROPPED].valid && !end_nxt[END_INVALIDATED].valid))
+  else $error("pb_svb %0d: skip of entry %0d reported with the wrong ending", CORE_ID, pf_id.entry);
+
+  a_skip_claimed_resend :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+    pf_skip && (skip_claimed != '0) |-> drop_resend && end_nxt[END_DROPPED].valid &&
+      !end_nxt[END_SKIPPED].valid)
+  else $error("pb_svb %0d: claimed entry %0d skipped without a resend", CORE_ID, pf_id.entry);
+
+  a_skip_data_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+    end_nxt[END_SKIPPED].valid |-> pf_skip)
+  else $error("pb_svb %0d: skipped ending without a skip on the lane", CORE_ID);
 
   // A resent fetch is held until the port takes it
   a_retry_held :
