@@ -17,17 +17,20 @@ You run both models with ``make model``, which calls ``dv/murphi/run.sh``. The
 script needs ``rumur`` (the Debian package of that name) and ``gcc``. For each
 run it generates the verifier into ``build/murphi/``, compiles it with
 ``gcc -O2 -mcx16``, runs it on one thread under a time limit of 300 s, and
-prints the state count. It ends with a line such as ``11 passed, 0 failed``
+prints the state count. It ends with a line such as ``19 passed, 0 failed``
 and exits non-zero if any run fails, stops on an error, or reaches the time
-limit. You can change the limit with ``MODEL_TIME_LIMIT`` (in seconds).
+limit. You can change the limit with ``MODEL_TIME_LIMIT`` (in seconds) and the
+build folder with ``MODEL_BUILD_DIR``.
 
 A run either has to finish clean or has to find a given counterexample. The
 clean runs check the shipped models. The others each copy a model into
 ``build/murphi/``, undo one rule of the protocol in the copy with ``sed``, and
-pass only when the checker reports the expected error. The models themselves
-always hold the protocol as designed. Each rule that is undone this way is a
-named constant near the top of its model (for example ``MATCH_AHEAD`` in the
-pipeline model).
+pass only when the checker reports the expected error. These planted faults
+are deliberate test bugs, and they exist only in the copies. The models
+themselves always hold the protocol as designed. Each rule that is undone this
+way is a named constant near the top of its model (for example
+``MATCH_AHEAD`` in the pipeline model), and no such constant stands for a
+switch of the design.
 
 When a run fails, the error trace is at the end of
 ``build/murphi/<run>.log``. It lists the rules fired from reset and the state
@@ -46,15 +49,19 @@ The message model contains one line in one bank. Its parts are listed below.
    * - Core (2)
      - L1-D in MESI, plus the two writeback states (dirty copy kept until the
        WriteBack is acknowledged, and copy given to a snoop while the
-       acknowledgment is still due). L1-I line. One SVB entry (invalid,
+       acknowledgment is still due). L1-I line, which the L1-I can give up as
+       the victim of a fetch of another line. One SVB entry (invalid,
        pending, claimed, valid, killed). One fetch and one prefetch.
    * - Port
-     - SVB lookup on a fetch, claim of a pending entry, kill of the entry by a
-       passing InvalidateI, the ordered queue toward the core for SVB-hit data
+     - SVB lookup on a fetch, claim of a pending entry with its promotion,
+       kill of the entry by a passing InvalidateI, the retry of a claimed
+       fetch as demand, the ordered queue toward the core for SVB-hit data
        and forwarded invalidations.
    * - Directory entry
      - Fabric state (I, S, E, M), data, L1-D sharers with the exclusive-owner
        flag, L1-I presence, SVB presence.
+   * - Notice queue
+     - One waiting victim notice of the line per core.
    * - MSHRs (2)
      - A fabric read with its requester, a victim writeback, or a CMO. The
        address match covers the read line and the victim line.
@@ -74,6 +81,15 @@ The message model contains one line in one bank. Its parts are listed below.
 An L2 eviction of the line is modelled as a miss to another line of the set
 that chooses this line as its victim. The miss takes an MSHR, and its own read
 is not modelled.
+
+In the same way, the L1-I gives the line up as the victim of a fetch of
+another line, and only the victim notice of that fetch is modelled. The notice
+reaches the bank with the fetch, with the notice-only transfer of an SVB hit,
+or with the promotion of a claimed entry. Each of these reaches the notice
+queue ahead of any later fetch of the same core, so the model queues the
+notice, or drops it as if the queue were full, in the step that gives the line
+up. A fetch of the modelled line names a victim of another line, which does
+not matter here.
 
 A core stores once when it gains M, and once more if it upgrades E to M
 silently. The other cluster stores once when it gains the line unique, and on
@@ -100,7 +116,7 @@ Channels
      - Fetch data, InvalidateI
      - FIFO
    * - Prefetch lane
-     - SVB fill data, prefetch drop
+     - SVB fill data, prefetch drop, prefetch skip
      - FIFO, not ordered with the other lanes
    * - Data lane
      - Read data with its grant, Upgrade, WriteBack and CMO
@@ -110,6 +126,18 @@ Channels
      - SVB-hit data (a claimed entry's fill included), forwarded InvalidateI
      - FIFO. Fetch data from the bank goes from the fetch lane to the L1-I
        directly, so it keeps its order against later invalidations.
+   * - Victim notice
+     - The line's victim notice from a fetch, a notice-only transfer or a
+       promotion of the same core
+     - Queued at once. A queued notice is applied, or cancelled by a fetch
+       or promotion of the line from its core, in any order with the other
+       steps.
+   * - Promotion
+     - Promotion of the line's queued prefetch
+     - Applied at once when the fetch claims the entry
+   * - Index update
+     - Sets the L1-I bit of a line that the SVB served
+     - Applied at once when the line retires, or dropped
    * - Snoop response
      - Core answers to InvalidateI and L1-D snoops
      - Delivered to the tracker at once
@@ -130,8 +158,8 @@ behaviour. The other cluster is abstract, so its snoops and responses are also
 handled at once.
 
 A message that arrives where its receiver does not expect it stops the check
-with an error, for example fill data for an SVB entry that is neither pending
-nor killed, or a core answer with no tracker waiting.
+with an error, for example fill data or a skip for an SVB entry that is
+neither pending, claimed nor killed, or a core answer with no tracker waiting.
 
 Properties
 ~~~~~~~~~~
@@ -154,7 +182,9 @@ Properties
        written value. Each load, fetch and consumed SVB block is also checked
        when it is delivered.
    * - Directory records every copy
-     - Each copy has its sharer, owner or presence bit set.
+     - Each L1-D and SVB copy has its sharer, owner or presence bit set.
+   * - Every L1-I copy is covered
+     - Each L1-I copy has its core's L1-I bit or SVB bit set.
    * - Owner flag names one sharer
      - The owner flag is set only with exactly one L1-D sharer.
    * - Tag data is current without an owner
@@ -162,6 +192,10 @@ Properties
    * - Outstanding work can progress
      - Every state with a request, message or entry outstanding has a protocol
        step that can fire.
+   * - Claimed fetch answered by its promoted prefetch
+     - A skip that reaches a claimed entry was decided before the promotion.
+       The skip carries a marker for this check that the design does not
+       have.
 
 The last property is the deadlock check. New requests are always optional in
 the model, so a request that can never finish is also reached in a state where
@@ -184,15 +218,24 @@ belongs to one scope and is always true in the other.
   InvalidateI, a store invalidating a valid SVB copy, a store meeting an
   in-flight prefetch, an external snoop invalidating an SVB copy, and an
   eviction back-invalidating an SVB copy.
-* Both scopes: an external snoop meeting an outstanding read.
+* Notice scope: a notice waiting while a fetch of its line from its core is
+  at the bank, while its line's prefetch is pending and the core can claim
+  it, during an InvalidateI to its core, and during an eviction of its line,
+  an InvalidateI to a core that no longer holds the line, a prefetch skipped,
+  a skip that finds its entry claimed and one that finds it killed, a
+  promoted prefetch filling its claimed entry, a stale L1-I bit with a
+  prefetch waiting, and an L1-I copy covered by its SVB bit alone.
+* Data and instruction scopes: an external snoop meeting an outstanding read.
 
 Scopes
 ~~~~~~
 
 Checked whole, the model is too large for the time limit. A run of the whole
 model (in a version that still had silent L1-I evictions) was stopped after
-14 million states with 2 million more queued. The model therefore runs in two
-scopes, chosen by the constant ``SCOPE``.
+14 million states with 2 million more queued. The model therefore runs in
+three scopes, chosen by the constant ``SCOPE``. A first notice scope that
+kept the loads, upgrades and writebacks of the cores was stopped after
+1.8 million states with 580,000 queued and the queue still growing.
 
 .. list-table::
    :header-rows: 1
@@ -202,8 +245,15 @@ scopes, chosen by the constant ``SCOPE``.
    * - Data (``SCOPE_DATA``)
      - Fetches and prefetches, so L1-I and SVB stay empty.
    * - Instruction (``SCOPE_INST``)
-     - CMOs, silent drops of clean L1-D lines, and the other cluster's
-       ReadShared and silent store (it only reads unique and writes back).
+     - CMOs, silent drops of clean L1-D lines, the other cluster's
+       ReadShared and silent store (it only reads unique and writes back),
+       and L1-I victims and index updates (an L1-I line leaves only through
+       InvalidateI).
+   * - Notice (``SCOPE_NOTICE``)
+     - CMOs, silent drops of clean L1-D lines, and the loads, Upgrades and
+       WriteBacks of the cores (a core's data side only issues ReadUnique
+       from I). The other cluster issues nothing, so there are no external
+       snoops.
 
 Pipeline model
 --------------
@@ -342,8 +392,16 @@ Counterexamples
 Each case below is the trace that the checker printed, shortened to its
 steps, and is to become a directed test at the bank or top level. Where
 *Test plan* already names a test for the case, the case is added to that
-test. X is the line, core 0 and core 1 are two cores, and B is another
-cluster.
+test. X is the line, Y is another line of its bank, core 0 and core 1 are two
+cores, and B is another cluster.
+
+The cases of the victim notices and the skip are covered at the top level by
+tests that the verification engineer writes from *Interface*. Of these,
+``tc_victim_notice_vs_fetch``, ``tc_skip_claimed_entry`` and
+``tc_notice_drop_full`` are already in *Test plan*. ``tc_notice_meets_fetch``,
+``tc_skip_claimed``, ``tc_tr1_skip_claimed_hang`` and ``tc_stream_all_in_l1i``
+are new and are still to be written. ``tc_port_promote_order`` belongs to the
+core port's unit bench.
 
 ``tc_same_line_back_to_back``, miss then miss
   Core 0 and core 1 each issue a ReadShared of X, which misses. The two
@@ -422,6 +480,83 @@ cluster.
   eviction. This is the failing case of DR-2, closed by the one ordered queue
   for SVB-hit data and forwarded invalidations.
 
+``tc_victim_notice_vs_fetch``
+  Core 1 fetches X, which misses, and the fill leaves X in its L1-I with the
+  L1-I bit set. The L1-I gives X up as the victim of a fetch of Y, and the
+  notice of X waits. Core 1 fetches X again and the bank serves it from the
+  tags, which sets the bit again. If the fetch does not drop the waiting
+  notice, the notice is applied after it and clears the bit while the L1-I
+  holds X, with no SVB bit to cover it, so a later write sends core 1 no
+  InvalidateI (run ``msg_notice_not_cancelled``).
+
+``tc_notice_meets_fetch``
+  As above, but the notice is queued only when the bank decides the fetch of
+  Y that carries it. That fetch waits for Y's line while the fetch of X,
+  sent later, is decided first, because a fetch can be decided ahead of an
+  older fetch of its core to another line (*Interface*, Ordering). The
+  notice then arrives after the fetch of X and clears its bit (run
+  ``msg_notice_at_decision``). A notice is therefore split from its fetch
+  and queued when the fetch reaches the bank. The test holds Y's line busy
+  with an MSHR while the fetch of X follows.
+
+``tc_port_promote_order``
+  Core 1 holds X with the L1-I bit set. The fetch of Y gives X up, claims
+  Y's pending SVB entry and sends a promotion that names X as its victim.
+  Core 1 then fetches X, which misses the SVB and goes to the bank on the
+  fetch channel. The promotion channel has no order against the fetch
+  channel, so the fetch can reach the bank first and set the bit. The notice
+  from the promotion then arrives with no fetch behind it to drop it, and it
+  clears the bit while the L1-I holds X (run ``msg_promotion_unordered``).
+  The plan did not order the two channels. The port now holds a lookup or a
+  retry of a line that a waiting promotion names as its victim until the
+  promotion has left (*Microarchitecture*, Core port and crossbar), and the
+  shipped model queues the notice of a promotion at once for that reason.
+
+``tc_skip_claimed``
+  As above, but the promotion is delivered in order. The fetch of X drops
+  the notice and sets the bit. Y's claimed entry then ends by a kill, a drop
+  or a skip, and the fetch of Y is retried as demand. If the retry names X
+  as its victim again, its notice reaches the bank after the fetch of X and
+  clears the bit (run ``msg_retry_names_victim``). The promotion has already
+  delivered the victim, so a retry names none. The test lets a skip reach
+  Y's claimed entry after core 1 has fetched X again, and then writes X.
+
+``tc_tr1_skip_claimed_hang``
+  Core 1 holds X. The stream prefetches X, the L1-I gives X up, and the
+  notice waits. The prefetch reaches the tags, finds the bit set and is
+  answered with a skip. Core 1 then fetches X and claims the pending entry.
+  If the skip frees the claimed entry, the fetch is never answered and the
+  model stops in a state with work outstanding and no step to fire (run
+  ``msg_skip_frees_claim``). Here the skip was decided before the claim, so
+  the rule that a promoted prefetch is never skipped does not help. Only the
+  rule that a skip of a claimed entry is handled as a drop closes this case.
+
+``tc_skip_claimed_entry``
+  Core 1 holds X, the L1-I gives it up, and the notice waits. The stream
+  prefetches X and core 1 claims the entry, and the promotion drops the
+  notice, so the bit stays set. If the promoted prefetch is skipped, the
+  port handles the skip as a drop and retries the fetch as demand (run
+  ``msg_promoted_skipped``, found only by the marker check). With that drop
+  rule in place the case costs a second request and latency but nothing
+  else. The same run without the marker check passed with 701,475 states.
+  The test counts the demand retries of promoted prefetches, which must be
+  zero.
+
+``tc_stream_all_in_l1i``
+  Core 0 prefetches X into its SVB, which sets its SVB bit, and fetches X
+  from the SVB. If the SVB hit clears the SVB bit of the served line and the
+  index update of the line is dropped, the L1-I holds X with neither bit set
+  (run ``msg_svb_bit_cleared``). The test streams a loop into the L1-I with
+  the index queue full, so every index update is dropped, then writes each
+  line and checks that every core holding one received its InvalidateI.
+
+``tc_notice_drop_full``
+  This case comes from the covers rather than from a fault. A dropped notice
+  leaves the bit set, and the next write sends an InvalidateI to a core that
+  no longer holds the line, which the core answers without data. A
+  prefetch of the line by that core is then skipped, and a fetch of the line
+  misses the SVB and is served by the bank.
+
 Decisions
 ---------
 
@@ -475,6 +610,32 @@ SVB
   bank as demand.
 * A consumed SVB block leaves its presence bit set until an invalidation
   clears it, and the bit then covers the L1-I copy that the block became.
+
+Victim notices and the skip
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* The notice of a fetch's victim is queued when the fetch reaches the bank,
+  not when the bank decides it.
+* A notice-only transfer names only the victim. It drops a waiting notice
+  of the same line from its core, which in the model is the same as keeping
+  one notice per core and line.
+* The promotion of a claimed entry reaches the notice queue ahead of any
+  later fetch of its core, as the port's hold on lookups and retries
+  ensures. A retry of a claimed fetch names no victim.
+* A notice and an index update are tag-only operations. They wait for no
+  MSHR or tracker and do nothing on a tag miss.
+* A notice waiting during an InvalidateI or an eviction of its line may be
+  applied at any point. The tracker has already chosen its cores, and its
+  completion clears the bits anyway.
+* An index update sets the bit on a tag hit even when the line has been
+  invalidated and filled again since it was served. The bit is then stale,
+  which is safe.
+* The bank checks for a skip first, then for a miss or an L1-D owner. A
+  prefetch whose entry is claimed at the port when the bank decides it
+  counts as promoted.
+* The rule that a promoted prefetch is never skipped is not needed for
+  coherence or progress once a skip of a claimed entry is handled as a drop.
+  It saves the demand retry.
 
 CMOs
 ~~~~
@@ -536,8 +697,9 @@ Both models hold one line, so nothing is checked between different lines of a
 set, such as a victim chosen under a snoop tracker (DR-3 in *Design review*)
 or set/way flushes.
 Both leave out poison and ECC, including the stall for a correctable tag
-error, logs and index updates, the maintenance engine, reset, credits, and
-the prefetch promotion message, which only changes priority. Memory fills are
+error, logs and the index pointer, the maintenance engine, reset and credits.
+The pipeline model also leaves out the prefetch promotion, and both leave out
+its effect on priority. Memory fills are
 disabled, so a prefetch that misses is dropped. Arbitration priority and aging
 are replaced by a free choice, so starvation is not checked. Lanes are deep
 enough for the traffic of the model, and an overflow stops the check with an
@@ -547,10 +709,29 @@ The message model has these further limits:
 
 * A core has its data side or its instruction side busy, never both, so a
   core's own fetch never races its own data request.
-* An L1-I line leaves only through InvalidateI, and SVB entries leave only by
-  being consumed or killed. Silent L1-I evictions and LRU discards are not
-  modelled.
+* Outside the notice scope an L1-I line leaves only through InvalidateI. SVB
+  entries leave only by being consumed, killed, dropped or skipped, so LRU
+  discards are not modelled.
 * The scope restrictions in the table above.
+* The L1-I gives the line up only as the victim of a fetch of another line,
+  and that fetch is not modelled beyond its notice. A fetch of the line
+  itself names no victim that the model tracks.
+* The notice queue holds one notice of the line per core. Whether the queue
+  is full is a free choice when the line is given up. Two notices of the line
+  from one core are kept as one, and they clear the same bit.
+* A waiting notice is dropped when the bank decides the fetch of its line,
+  not when the fetch arrives. This adds orders in which the notice is applied
+  while the fetch waits, which are safe. In the shipped model every notice
+  arrives ahead of the later fetch, so no order is lost.
+* The promotion is applied in the step that claims the entry, and the index
+  update in the step that retires the line, or never. A late index update,
+  which can only set a stale bit, is not checked, and neither is a promotion
+  that arrives after its prefetch has been decided.
+* Stream accounting is not modelled: the allowance of blocks ahead, the one
+  ending of each block (a skip of a killed entry ends it once, as the kill),
+  pauses, the stream engine's own skip of recent fetch lines, and the
+  generation of a replaced stream (TR-4 and TR-5 in *Design review*). A skip
+  here only frees the SVB entry.
 * The modelled home always grants E for a ReadUnique and writes snoop data to
   memory first. The dirty grant (M) that *Interface* also allows is not
   covered.

@@ -10,7 +10,8 @@ const
   -- scopes. The data scope has no fetches or prefetches. The instruction
   -- scope has no CMOs and no silent L1-D drops, and the other agent only
   -- reads unique there. The notice scope adds L1-I victims and index
-  -- updates to the instruction scope and leaves out the other agent.
+  -- updates to the instruction scope, and leaves out the other agent and
+  -- the loads, upgrades and writebacks of the cores.
   SCOPE_DATA : 1;
   SCOPE_INST : 2;
   SCOPE_NOTICE : 3;
@@ -63,7 +64,8 @@ type
     val : value_t;
   end;
 
-  -- promoted is a check only, no field of the design
+  -- promoted marks a skip of a promoted prefetch for the check at the port
+  -- and is no field of the design
   msg_t : record
     kind : msg_kind_t;
     grant : grant_t;
@@ -1047,7 +1049,7 @@ ruleset c : core_t do
     case SVB_PEND:
       core[c].svb := SVB_CLAIMED;
       core[c].fetch := F_CLAIM;
-      -- the promotion reaches the bank at once and drops a waiting notice
+      -- Apply the promotion at once. It drops a waiting notice of the line.
       notice[c] := false;
     else
       send_fetch(c);
@@ -1177,8 +1179,8 @@ ruleset c : core_t do
     pop(pref_lane[c]);
   end;
 
-  -- A streamed line's retire report sends an index update, which is
-  -- applied at once or dropped
+  -- Retire a streamed line. Its index update is applied at once or
+  -- dropped, as chosen by update.
   ruleset update : boolean do
   rule "core takes instruction queue"
     iqueue[c].count > 0
@@ -1357,7 +1359,7 @@ ruleset c : core_t do
     notice_carried[c] := false;
   end;
 
-  -- A promotion or a retry that is not ordered with the fetch channel
+  -- Queue a victim that a promotion or a retry brings out of fetch order
   rule "bank takes a late victim"
     notice_late[c]
   ==>
