@@ -93,6 +93,7 @@ module pb_port_fetch
   // Output register toward the crossbar
   logic                                out_valid_r;
   logic                                out_valid_nxt;
+  logic                                out_load;
   pb_bank_req_t                        out_req_r;
 
   // Promotions
@@ -147,6 +148,12 @@ module pb_port_fetch
   // could reach the bank first, and the victim's notice would then clear the
   // L1-I bit of a line the core holds again. With two entries, the buffer
   // holds just the head and the last promotion pushed.
+  if (PROMOTE_DEPTH != 2) begin : g_promote_depth_check
+    $error(
+        "pb_port_fetch: the victim guard covers two promotions, the buffer holds %0d", PROMOTE_DEPTH
+    );
+  end
+
   assign lookup_guard = !promote_empty && ((o_promote.victim_valid &&
                                              o_promote.victim == cand.addr) ||
                                             (promote_tail_valid_r &&
@@ -173,8 +180,10 @@ module pb_port_fetch
   assign o_svb_retry_ready = out_free && !retry_guard;
 
   // Load the output register with a retry, a miss or the notice of a hit.
-  // Every lookup writes the payload, so the SVB verdict, which comes late,
-  // only picks the form and gates the valid.
+  // The payload is written whenever the register is free and has a candidate,
+  // so neither the lookup's room nor the late SVB verdict drives the enable of
+  // its wide data. The verdict picks the form, and the valid says what was loaded.
+  assign out_load = out_free && (i_svb_retry_valid || cand_valid);
   assign out_valid_nxt = (out_valid_r && !i_xbar_ready) || retry_go || miss || notice;
 
   always_ff @(posedge i_clk) begin
@@ -186,10 +195,14 @@ module pb_port_fetch
   end
 
   always_ff @(posedge i_clk) begin
-    if (retry_go) begin
-      out_req_r <= bank_fetch(i_svb_retry);
-    end else if (lookup_go) begin
-      out_req_r <= i_svb_hit ? bank_notice(cand.id, cand.victim) : bank_fetch(cand);
+    if (out_load) begin
+      if (i_svb_retry_valid) begin
+        out_req_r <= bank_fetch(i_svb_retry);
+      end else if (i_svb_hit) begin
+        out_req_r <= bank_notice(cand.id, cand.victim);
+      end else begin
+        out_req_r <= bank_fetch(cand);
+      end
     end
   end
 
