@@ -90,10 +90,12 @@
       int first;
       target = lines[3+round%6];
 
-      // The L1-I holds the target as its least recently used line, beside a spare line
+      // The L1-I holds the target as its least recently used line, beside a spare line, and 16
+      // fetches of other L1-I sets take the target out of the stream engine's filter
       env.cores[0].push_op(OP_FETCH, target);
       env.wait_quiet(100000);
       env.cores[0].push_op(OP_FETCH, spare);
+      for (int i = 0; i < pb_top_core::RECENT_FETCHES; i++) env.cores[0].push_op(OP_FETCH, pb_top_addr(data_base, 600 + i));
       env.wait_quiet(100000);
       review_settle();
       if (withheld) env.cores[0].victim_unnamed[target] = 1;

@@ -608,10 +608,12 @@
       fail($sformatf("%0d prefetches issued after the block of a replaced paused stream ended",
                      review_delta(start_counts, end_counts, pb_regs_map_pkg::CORE_COUNT_PREFETCH_ISSUED)));
 
-    // Every streaming stream survived: each goes on past the blocks it held, and so does the new one
-    for (int k = 1; k <= STREAMS + 1; k++) begin
+    // The new stream goes on past the blocks it issued, and so does each streaming stream
+    for (int turn = 0; turn <= STREAMS; turn++) begin
+      int k;
       int first;
       int last;
+      k = turn == 0 ? STREAMS + 1 : turn;
       first = k == STREAMS + 1 ? 1 : 5;
       last = first + 2 * BLOCKS_AHEAD - 1;
       ahead.delete();
@@ -621,6 +623,8 @@
         env.wait_cycles(REVIEW_THINK);
         if (i > last - BLOCKS_AHEAD) ahead.push_back(loops[k][i]);
       end
+      $display("[test] cycle %0d: loop %0d lines %0d to %0d fetched, %0d of them streamed", env.cycle, k, first, last,
+               streamed_since(0, env.cores[0].latencies.size() - 2 * BLOCKS_AHEAD));
       expect_streamed(0, ahead, 1, $sformatf("line of loop %0d after a paused stream was replaced", k));
     end
   endtask

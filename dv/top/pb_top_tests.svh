@@ -1050,6 +1050,7 @@ class pb_top_tests;
     pb_line_addr_t trace[$];
     pb_line_addr_t pool[$];
     logic [31:0] counts[NUM_CORES][pb_regs_map_pkg::CORE_COUNT_EVENTS];
+    longint skips;
     boot();
     if (!pb_top_read_trace(TRACE_FILE, trace) || trace.size() == 0) begin
       fail($sformatf("cannot read the trace %s", TRACE_FILE));
@@ -1090,7 +1091,8 @@ class pb_top_tests;
         apb.read_core_count(core, e, counts[core][e]);
       end
     end
-    check_streaming_counts(counts, coverage);
+    apb.read_bank_total(pb_regs_map_pkg::BANK_COUNT_PREFETCH_SKIP, skips);
+    check_streaming_counts(counts, coverage, skips);
     if (coverage) probe.report(demand_total);
     check_demand_bound();
     env.ref_model.report_misses();
@@ -1099,9 +1101,13 @@ class pb_top_tests;
 
   // Block endings add up, and the counters agree with the pins
   function void check_streaming_counts(
-      logic [31:0] counts[NUM_CORES][pb_regs_map_pkg::CORE_COUNT_EVENTS], bit coverage);
+      logic [31:0] counts[NUM_CORES][pb_regs_map_pkg::CORE_COUNT_EVENTS], bit coverage, longint skips);
     int streamed_total;
+    longint issued_total;
+    longint ended_total;
     streamed_total = 0;
+    issued_total = 0;
+    ended_total = 0;
     foreach (env.cores[core]) begin
       longint issued;
       longint ended;
@@ -1116,7 +1122,9 @@ class pb_top_tests;
           "[test] core %0d: %0d prefetches issued, %0d blocks ended, %0d streamed responses, %0d SVB hits",
           core, issued, ended, model.streamed_responses,
           counts[core][pb_regs_map_pkg::CORE_COUNT_SVB_HIT]);
-      if (issued != ended)
+      issued_total += issued;
+      ended_total += ended;
+      if (skips == 0 ? issued != ended : issued < ended)
         fail($sformatf("core %0d issued %0d prefetches but %0d blocks ended", core, issued, ended));
       if (counts[core][pb_regs_map_pkg::CORE_COUNT_FETCH] != model.fetches_sent) begin
         fail($sformatf(
@@ -1150,6 +1158,10 @@ class pb_top_tests;
       streamed_total += model.streamed_responses;
       if (coverage) check_coverage(core, counts[core]);
     end
+    $display("[test] %0d prefetches issued, %0d blocks ended, %0d skipped by the banks", issued_total, ended_total,
+             skips);
+    if (issued_total > ended_total + skips)
+      fail($sformatf("%0d prefetches issued, %0d blocks ended and %0d skipped", issued_total, ended_total, skips));
     if (streamed_total == 0) fail("no fetch was served from an SVB");
     if (coverage) begin
       $display("FIGURE coverage_opportunity %0.1f %% target >= 80",
