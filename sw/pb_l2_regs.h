@@ -211,7 +211,7 @@
 /* BANK_COUNT: one block of counters per bank */
 #define PB_L2_BANK_COUNT_OFFSET(n, event) (0x400u + 0x80u * (n) + 0x4u * (event))
 #define PB_L2_BANK_COUNT_INSTANCES 8u
-#define PB_L2_BANK_COUNT_EVENTS 15u
+#define PB_L2_BANK_COUNT_EVENTS 18u
 #define PB_L2_BANK_COUNT_ACCESS 0u
 #define PB_L2_BANK_COUNT_HIT 1u
 #define PB_L2_BANK_COUNT_MISS 2u
@@ -227,6 +227,9 @@
 #define PB_L2_BANK_COUNT_DATA_CORRECTED 12u
 #define PB_L2_BANK_COUNT_UNCORRECTABLE 13u
 #define PB_L2_BANK_COUNT_MSHR_FULL 14u
+#define PB_L2_BANK_COUNT_VICTIM_NOTICE 15u
+#define PB_L2_BANK_COUNT_NOTICE_DROP 16u
+#define PB_L2_BANK_COUNT_PREFETCH_SKIP 17u
 
 /* FABRIC_COUNT: one block of counters per fabric interface */
 #define PB_L2_FABRIC_COUNT_OFFSET(n, event) (0x800u + 0x80u * (n) + 0x4u * (event))

@@ -184,6 +184,9 @@ COUNTERS = [
         ("DATA_CORRECTED", "Corrected data errors"),
         ("UNCORRECTABLE", "Uncorrectable errors"),
         ("MSHR_FULL", "Cycles with every MSHR of the bank in use"),
+        ("VICTIM_NOTICE", "L1-I victim notices applied at the tags, tag misses included"),
+        ("NOTICE_DROP", "L1-I victim notices dropped on a full queue or cancelled by the same core naming the line again"),
+        ("PREFETCH_SKIP", "Prefetches answered with a skip because the core's L1-I holds the line"),
     ], "pb_bank_events_t"),
     Counters("FABRIC_COUNT", 0x800, 0x80, 1, "fabric interface", [
         ("REQ_READ", "ReadShared and ReadUnique requests sent for demand"),

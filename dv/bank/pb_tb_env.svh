@@ -143,7 +143,9 @@ class pb_tb_env;
       // An update of a line that a core took from its SVB into the L1-I
       c = $urandom_range(pb_pkg::NUM_CORES - 1);
       if (knobs.victim_rate > 0 && cores[c].svb.size() > 0 && $urandom_range(1) != 0) begin
-        void'(cores[c].svb.first(req.addr));
+        pb_pkg::pb_line_addr_t served;
+        void'(cores[c].svb.first(served));
+        req.addr = served;
         cores[c].svb.delete(req.addr);
         cores[c].icache[req.addr] = 1;
         req.core = pb_pkg::pb_core_t'(c);
@@ -176,7 +178,9 @@ class pb_tb_env;
             promote.core = pb_pkg::pb_core_t'(c);
             promote.addr = addr;
             if (cores[c].icache.size() > 0 && $urandom_range(99) < knobs.victim_rate) begin
-              void'(cores[c].icache.first(promote.victim));
+              pb_pkg::pb_line_addr_t victim;
+              void'(cores[c].icache.first(victim));
+              promote.victim = victim;
               promote.victim_valid = promote.victim != addr;
               if (promote.victim_valid) cores[c].give_up(promote.victim);
             end

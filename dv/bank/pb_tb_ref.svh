@@ -38,6 +38,8 @@ class pb_tb_ref;
   // line it was served from its SVB, kept when a notice may have dropped, and
   // cleared by an InvalidateI unless a later fetch or update can set it again
   longint l1i_may[core_line_t];
+  longint l1i_cleared[core_line_t];
+  bit svb_hit_seen[core_line_t];
   int notices_sent = 0;
 
   // Own-core instruction copies count as other copies for a writer
@@ -59,8 +61,11 @@ class pb_tb_ref;
     l1i_may[key(core, addr)] = pb_tb_log::cycle;
   endfunction
 
+  // An update may wait in the bank's index queue past a later InvalidateI and set
+  // the bit again, so the line keeps its mark from then on
   function void svb_hit_sent(int core, pb_pkg::pb_line_addr_t addr);
     l1i_may[key(core, addr)] = pb_tb_log::cycle;
+    svb_hit_seen[key(core, addr)] = 1;
   endfunction
 
   // A skip needs the core's L1-I bit and is never the answer to a promoted prefetch
@@ -68,7 +73,10 @@ class pb_tb_ref;
     if (r.req.demand) begin
       pb_tb_log::error($sformatf("core %0d prefetch id %0d line %h was promoted at its push and skipped", core, r.req.id, r.req.addr));
     end
-    if (!l1i_may.exists(key(core, r.req.addr))) begin
+    // The prefetch and fetch lanes are not ordered with each other, so a skip
+    // decided before a write may arrive after that write's InvalidateI
+    if (!l1i_may.exists(key(core, r.req.addr)) &&
+        !(l1i_cleared.exists(key(core, r.req.addr)) && pb_tb_log::cycle - l1i_cleared[key(core, r.req.addr)] < 100)) begin
       pb_tb_log::error($sformatf("core %0d prefetch id %0d line %h skipped, but no fetch or SVB-hit update of the core set its L1-I bit",
                                  core, r.req.id, r.req.addr));
     end
@@ -161,7 +169,11 @@ class pb_tb_ref;
           pb_tb_log::error($sformatf("unneeded InvalidateI to core %0d for line %h: no fetch or prefetch data was sent since the last one", core, addr));
         end
         if (instr_given.exists(k)) instr_given.delete(k);
-        if (l1i_may.exists(k) && !cores[core].fetch_busy.exists(addr) && pb_tb_log::cycle - l1i_may[k] > 200) l1i_may.delete(k);
+        if (l1i_may.exists(k) && !cores[core].fetch_busy.exists(addr) && !svb_hit_seen.exists(k) &&
+            pb_tb_log::cycle - l1i_may[k] > 200) begin
+          l1i_may.delete(k);
+          l1i_cleared[k] = pb_tb_log::cycle;
+        end
       end
       pb_pkg::LB_SNOOP_SHARED: begin
         if (!owner_given.exists(k)) begin
@@ -261,6 +273,8 @@ class pb_tb_ref;
     index_sent.delete();
     instr_given.delete();
     l1i_may.delete();
+    svb_hit_seen.delete();
+    l1i_cleared.delete();
     sharer_given.delete();
     owner_given.delete();
     foreach (outstanding[k]) begin

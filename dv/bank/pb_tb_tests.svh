@@ -46,6 +46,13 @@ class pb_tb_tests;
       "tc_replay_miss_same_line": replay_miss_same_line();
       "tc_walk_flush_bank": walk_flush();
       "tc_log_grow_bank": log_grow();
+      "tc_notice_clears_bit_bank": notice_clears_bit();
+      "tc_notice_cancel_bank": notice_cancel();
+      "tc_notice_full_bank": notice_full();
+      "tc_prefetch_skip_bank": prefetch_skip();
+      "tc_promoted_not_skipped_bank": promoted_not_skipped();
+      "tc_index_svb_hit_bank": index_svb_hit();
+      "tc_stream_start_order_bank": stream_start_order();
       "rt_bank_mixed_1", "rt_bank_mixed_2", "rt_bank_mixed_3": random_mixed(name);
       "rt_bank_errors": random_errors();
       default: pb_tb_log::error($sformatf("no test named %s", name));
@@ -1724,5 +1731,321 @@ class pb_tb_tests;
                                 env.refm.answered, env.refm.outstanding.size(), pb_tb_log::errors));
     end
     env.sweep();
+  endtask
+  // Fetch a line into a core's L1-I and wait for the answer
+  task fetch_into(int core, pb_pkg::pb_line_addr_t addr);
+    pb_tb_req r;
+    r = env.cores[core].fetch(addr);
+    env.wait_done(r);
+  endtask
+
+  // Prefetch a line and check the kind of its answer
+  task prefetch_expect(int core, pb_pkg::pb_line_addr_t addr, pb_pkg::pb_lane_kind_e kind, string what);
+    pb_tb_req r;
+    r = env.cores[core].prefetch(addr);
+    env.wait_done(r);
+    expect_answer(r, kind, pb_pkg::GRANT_NONE, what);
+  endtask
+
+  // Wait until every notice sent has been applied or dropped
+  task wait_notices(int limit = 400);
+    for (int step = 0; step < limit; step++) begin
+      if (env.event_count("victim_notice") + env.event_count("notice_drop") >= env.refm.notices_sent) return;
+      env.cycles(1);
+    end
+    pb_tb_log::error($sformatf("%0d notices sent, %0d applied and %0d dropped after %0d cycles", env.refm.notices_sent,
+                               env.event_count("victim_notice"), env.event_count("notice_drop"), limit));
+  endtask
+
+  // A notice clears the core's L1-I bit, so a later prefetch of the line reads data
+  task notice_clears_bit();
+    pb_pkg::pb_line_addr_t addr;
+    pb_pkg::pb_line_addr_t other;
+    setup();
+    addr = line(7, 60);
+    other = line(7, 61);
+    fetch_into(0, addr);
+    prefetch_expect(0, addr, pb_pkg::LB_PREFETCH_SKIP, "prefetch of a line in the L1-I");
+
+    // Notice-only transfer
+    void'(env.cores[0].notice(addr));
+    wait_notices();
+    if (env.event_count("victim_notice") != 1 || env.event_count("notice_drop") != 0) begin
+      pb_tb_log::error($sformatf("notice of an idle bank: %0d applied, %0d dropped, expected 1 and 0",
+                                 env.event_count("victim_notice"), env.event_count("notice_drop")));
+    end
+    prefetch_expect(0, addr, pb_pkg::LB_PREFETCH_DATA, "prefetch after the notice");
+
+    // Victim named by a fetch
+    fetch_into(1, other);
+    fetch_into(1, line(7, 62));
+    void'(env.cores[1].fetch(line(7, 63), 1, 1, other));
+    env.drain();
+    wait_notices();
+    prefetch_expect(1, other, pb_pkg::LB_PREFETCH_DATA, "prefetch of the victim of a fetch");
+    prefetch_expect(1, line(7, 63), pb_pkg::LB_PREFETCH_SKIP, "prefetch of the line that fetch brought");
+
+    // A notice of an absent line changes nothing
+    void'(env.cores[2].notice(line(30, 700)));
+    wait_notices();
+    pb_tb_log::info($sformatf("notices applied %0d, dropped %0d, prefetches skipped %0d", env.event_count("victim_notice"),
+                              env.event_count("notice_drop"), env.event_count("prefetch_skip")));
+    if (env.event_count("notice_drop") != 0) pb_tb_log::error("a notice of an idle bank was dropped");
+    if (env.event_count("prefetch_skip") != 2) pb_tb_log::error($sformatf("%0d prefetches skipped, expected 2", env.event_count("prefetch_skip")));
+  endtask
+
+  // A fetch of a line cancels the waiting notice of that line from its core
+  task notice_cancel();
+    pb_pkg::pb_line_addr_t addr;
+    int skipped;
+    setup();
+    for (int round = 0; round < 8; round++) fetch_into(0, line(9, 70 + round));
+    env.cycles(20);
+    env.index_storm = 1;
+    skipped = 0;
+    for (int round = 0; round < 8; round++) begin
+      pb_tb_req r;
+      addr = line(9, 70 + round);
+
+      // Other cores keep the notice queue busy with notices of absent lines
+      for (int c = 1; c < pb_pkg::NUM_CORES; c++) begin
+        for (int k = 0; k < 3; k++) void'(env.cores[c].notice(line(31, 200 + 40 * round + 10 * c + k)));
+      end
+      env.cycles(2);
+
+      // The L1-I gives the line up and fetches it again at once
+      void'(env.cores[0].notice(addr));
+      r = env.cores[0].fetch(addr);
+      env.wait_done(r);
+      env.cycles(40);
+    end
+    env.index_storm = 0;
+    wait_notices();
+    pb_tb_log::info($sformatf("notices applied %0d, dropped %0d of %0d", env.event_count("victim_notice"),
+                              env.event_count("notice_drop"), env.refm.notices_sent));
+    if (env.event_count("notice_drop") == 0) pb_tb_log::error("no notice was cancelled by the fetch of its line");
+
+    // Every line keeps its L1-I bit, so prefetches skip and writes invalidate the L1-I
+    for (int round = 0; round < 8; round++) begin
+      pb_tb_req r;
+      addr = line(9, 70 + round);
+      r = env.cores[0].prefetch(addr);
+      env.wait_done(r);
+      if (r.rsp_kind == pb_pkg::LB_PREFETCH_SKIP) skipped++;
+      else pb_tb_log::error($sformatf("line %h lost the L1-I bit of core 0 to a notice older than its fetch (%s)", addr, r.rsp_kind.name()));
+      r = env.cores[1].data_op(pb_pkg::RQ_READ_UNIQUE, addr);
+      env.wait_done(r);
+      if (env.cores[0].icache.exists(addr)) pb_tb_log::error($sformatf("core 0 still holds line %h after a ReadUnique of core 1", addr));
+    end
+    pb_tb_log::info($sformatf("%0d of 8 refetched lines skipped their prefetch", skipped));
+  endtask
+
+  // A full notice queue drops new notices, which leave their L1-I bits set
+  task notice_full();
+    pb_pkg::pb_line_addr_t lines[$];
+    int skipped;
+    int sent;
+    setup();
+    for (int i = 0; i < 24; i++) begin
+      lines.push_back(line(11 + i % 3, 100 + i / 3));
+      fetch_into(0, lines[i]);
+    end
+    env.cycles(20);
+
+    // Two notices a cycle from one core, against index updates at full rate
+    env.index_storm = 1;
+    sent = env.refm.notices_sent;
+    for (int i = 0; i < 12; i++) begin
+      pb_pkg::pb_promote_t promote;
+      void'(env.cores[0].notice(lines[2*i]));
+      promote = '0;
+      promote.core = 0;
+      promote.addr = line(20, 500 + i);
+      promote.victim_valid = 1;
+      promote.victim = lines[2*i+1];
+      env.cores[0].give_up(lines[2*i+1]);
+      env.promote_queue.push_back(promote);
+      env.cycles(1);
+    end
+    env.cycles(10);
+    env.index_storm = 0;
+    wait_notices();
+    pb_tb_log::info($sformatf("%0d notices in 12 cycles: %0d applied, %0d dropped", env.refm.notices_sent - sent,
+                              env.event_count("victim_notice"), env.event_count("notice_drop")));
+    if (env.event_count("notice_drop") == 0) pb_tb_log::error("no notice was dropped at two a cycle");
+
+    // The lines of dropped notices keep their bits
+    skipped = 0;
+    foreach (lines[i]) begin
+      pb_tb_req r;
+      r = env.cores[0].prefetch(lines[i]);
+      env.wait_done(r);
+      if (r.rsp_kind == pb_pkg::LB_PREFETCH_SKIP) skipped++;
+      else if (r.rsp_kind != pb_pkg::LB_PREFETCH_DATA) pb_tb_log::error($sformatf("prefetch of line %h answered %s", lines[i], r.rsp_kind.name()));
+    end
+    pb_tb_log::info($sformatf("%0d of 24 lines kept the L1-I bit", skipped));
+    if (skipped != env.event_count("notice_drop")) begin
+      pb_tb_log::error($sformatf("%0d lines kept the L1-I bit, but %0d notices were dropped", skipped, env.event_count("notice_drop")));
+    end
+  endtask
+
+  // A prefetch of a line in the core's own L1-I is skipped and reads no data
+  task prefetch_skip();
+    pb_tb_req r;
+    pb_pkg::pb_line_addr_t addr;
+    setup();
+    addr = line(13, 80);
+    fetch_into(0, addr);
+    fetch_into(1, line(13, 81));
+    env.cycles(20);
+    r = env.cores[0].prefetch(addr);
+    env.wait_done(r);
+    expect_answer(r, pb_pkg::LB_PREFETCH_SKIP, pb_pkg::GRANT_NONE, "prefetch of an own L1-I line");
+    pb_tb_log::info($sformatf("skip answered %0d cycles after the prefetch was accepted", r.beat0_at - r.accepted_at));
+    prefetch_expect(1, addr, pb_pkg::LB_PREFETCH_DATA, "prefetch of another core's L1-I line");
+    prefetch_expect(0, line(13, 81), pb_pkg::LB_PREFETCH_DATA, "prefetch of a line only core 1 fetched");
+    if (env.event_count("prefetch_skip") != 1) pb_tb_log::error($sformatf("%0d skips counted, expected 1", env.event_count("prefetch_skip")));
+  endtask
+
+  // A promoted prefetch is never skipped
+  task promoted_not_skipped();
+    pb_tb_req fillers[$];
+    pb_tb_req r;
+    pb_pkg::pb_line_addr_t addr;
+    pb_pkg::pb_promote_t promote;
+    setup();
+    addr = line(15, 90);
+    fetch_into(0, addr);
+    for (int i = 0; i < 4; i++) fetch_into(3, line(15, 91 + i));
+    env.cycles(20);
+
+    // Promoted before it reached the bank
+    r = env.cores[0].prefetch(addr, 0, 1);
+    env.wait_done(r);
+    expect_answer(r, pb_pkg::LB_PREFETCH_DATA, pb_pkg::GRANT_NONE, "prefetch promoted at its push");
+
+    // Promoted while it waits in the queue for lane room
+    env.cores[0].lane_stall_left[pb_pkg::LANE_PREFETCH] = 1000;
+    for (int i = 0; i < 4; i++) fillers.push_back(env.cores[0].prefetch(line(15, 91 + i)));
+    env.cycles(20);
+    r = env.cores[0].prefetch(addr);
+    env.cycles(10);
+    promote = '0;
+    promote.core = 0;
+    promote.addr = addr;
+    env.cores[0].promote_pending[addr] = 1;
+    env.promote_queue.push_back(promote);
+    env.cycles(10);
+    env.cores[0].lane_stall_left[pb_pkg::LANE_PREFETCH] = 0;
+    wait_all(fillers);
+    env.wait_done(r);
+    expect_answer(r, pb_pkg::LB_PREFETCH_DATA, pb_pkg::GRANT_NONE, "prefetch promoted in the queue");
+
+    // The same prefetch without a promotion is skipped
+    prefetch_expect(0, addr, pb_pkg::LB_PREFETCH_SKIP, "prefetch without a promotion");
+  endtask
+
+  // An index update of a line served from the SVB sets the core's L1-I bit
+  task index_svb_hit();
+    pb_pkg::pb_bank_req_t update;
+    pb_pkg::pb_line_addr_t addr;
+    pb_tb_req r;
+    setup();
+    addr = line(17, 95);
+    fetch_into(3, addr);
+    env.cycles(20);
+    prefetch_expect(2, addr, pb_pkg::LB_PREFETCH_DATA, "prefetch before the update");
+
+    // The core takes the line from its SVB into the L1-I, and the update follows
+    env.cores[2].svb.delete(addr);
+    env.cores[2].icache[addr] = 1;
+    update = '0;
+    update.op = pb_pkg::RQ_INDEX_UPDATE;
+    update.core = 2;
+    update.addr = addr;
+    update.svb_hit = 1;
+    update.idx_ptr.valid = 1;
+    update.idx_ptr.line = 13'h0123;
+    update.idx_ptr.slot = 4'd5;
+    env.index_queue.push_back(update);
+    env.cycles(30);
+    prefetch_expect(2, addr, pb_pkg::LB_PREFETCH_SKIP, "prefetch after an SVB-hit update");
+    r = env.cores[1].fetch(addr);
+    env.wait_done(r);
+    if (r.rsp_idx !== update.idx_ptr) pb_tb_log::error($sformatf("fetch after the update returned pointer %h, expected %h", r.rsp_idx, update.idx_ptr));
+
+    // An update without the hit bit leaves the bit alone
+    update.core = 0;
+    update.svb_hit = 0;
+    env.index_queue.push_back(update);
+    env.cycles(30);
+    prefetch_expect(0, addr, pb_pkg::LB_PREFETCH_DATA, "prefetch after a plain update");
+
+    // An SVB-hit update of an absent line does nothing
+    update.core = 1;
+    update.svb_hit = 1;
+    update.addr = line(17, 900);
+    env.index_queue.push_back(update);
+    env.cycles(30);
+    prefetch_expect(1, update.addr, pb_pkg::LB_PREFETCH_DROP, "prefetch of the absent line");
+
+    // A write reaches core 2's L1-I through the bit the update set
+    r = env.cores[3].data_op(pb_pkg::RQ_READ_UNIQUE, addr);
+    env.wait_done(r);
+    if (env.cores[2].icache.exists(addr)) pb_tb_log::error("core 2 kept the line after a ReadUnique: no InvalidateI reached it");
+  endtask
+
+  // A stream's first entries pass younger low entries, never one that waited 64 cycles
+  task stream_start_order();
+    pb_tb_req fillers[$];
+    pb_tb_req older[$];
+    pb_tb_req start;
+    setup();
+    for (int i = 0; i < 12; i++) fetch_into(3, line(19, 110 + i));
+    env.cycles(20);
+
+    // Younger entries are passed
+    env.cores[0].lane_stall_left[pb_pkg::LANE_PREFETCH] = 1000;
+    for (int i = 0; i < 4; i++) fillers.push_back(env.cores[0].prefetch(line(19, 110 + i)));
+    env.cycles(20);
+    older.push_back(env.cores[0].prefetch(line(19, 114)));
+    older.push_back(env.cores[0].prefetch(line(19, 115)));
+    env.cycles(10);
+    start = env.cores[0].prefetch(line(19, 116), 1);
+    env.cycles(5);
+    env.cores[0].lane_stall_left[pb_pkg::LANE_PREFETCH] = 0;
+    wait_all(fillers);
+    wait_all(older);
+    env.wait_done(start);
+    pb_tb_log::info($sformatf("start entry accepted %0d cycles after the older ones, answered in cycle %0d, older in %0d and %0d",
+                              start.accepted_at - older[0].accepted_at, start.beat0_at, older[0].beat0_at, older[1].beat0_at));
+    if (start.beat0_at > older[0].beat0_at || start.beat0_at > older[1].beat0_at) begin
+      pb_tb_log::error("a new stream's prefetch did not pass the younger entries of its queue");
+    end
+    if (older[0].beat0_at > older[1].beat0_at) pb_tb_log::error("older low entries left out of order");
+
+    // An entry that waited 64 cycles is not passed
+    fillers.delete();
+    older.delete();
+    env.cycles(20);
+    env.cores[0].lane_stall_left[pb_pkg::LANE_PREFETCH] = 1000;
+    for (int i = 0; i < 4; i++) fillers.push_back(env.cores[0].prefetch(line(19, 110 + i)));
+    env.cycles(20);
+    older.push_back(env.cores[0].prefetch(line(19, 117)));
+    env.cycles(pb_pkg::AGING_LIMIT + 10);
+    start = env.cores[0].prefetch(line(19, 118), 1);
+    env.cycles(5);
+    env.cores[0].lane_stall_left[pb_pkg::LANE_PREFETCH] = 0;
+    wait_all(fillers);
+    env.wait_done(older[0]);
+    env.wait_done(start);
+    pb_tb_log::info($sformatf("older entry waited %0d cycles before the start entry came, answered in cycle %0d, start in %0d",
+                              start.accepted_at - older[0].accepted_at, older[0].beat0_at, start.beat0_at));
+    if (start.beat0_at < older[0].beat0_at) pb_tb_log::error("a new stream's prefetch passed an entry that had waited 64 cycles");
+
+    // Start entries still below demand, and a log read with the mark
+    fillers.delete();
+    for (int i = 0; i < 4; i++) fillers.push_back(env.cores[0].prefetch(line(19, 110 + i), 1));
+    wait_all(fillers);
   endtask
 endclass

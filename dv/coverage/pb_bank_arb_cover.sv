@@ -3,6 +3,7 @@
 // Ports take the names of the arbiter's own signals, which the bind connects by name
 module pb_bank_arb_cover
   import pb_pkg::*;
+  import pb_bank_pkg::*;
 (
     input logic                   i_clk,
     input logic                   i_rst_n,
@@ -15,10 +16,10 @@ module pb_bank_arb_cover
     input logic                   first_any,
     input logic                   data_any,
     input logic                   silent_any,
-    input logic [3*NUM_CORES+4:0] pick_onehot,
+    input logic [ARB_SOURCES-1:0] pick_onehot,
     input logic                   fetch_held,
     input logic [    NUM_CORES:0] low_req,
-    input logic [3*NUM_CORES+4:0] cand_ready,
+    input logic [ARB_SOURCES-1:0] cand_ready,
     input logic                   low_hurry       [  NUM_CORES],
     input logic                   i_mshr_req_valid,
     input logic                   i_coh_req_valid,
@@ -89,7 +90,7 @@ module pb_bank_arb_cover
   // An aged walker step held back for a low head that waits for the slot
   c_walk_held_for_low :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      walk_aged && cand_ready[3*NUM_CORES+1] && slot_busy && |low_slot_wait);
+      walk_aged && cand_ready[ARB_SRC_WALK] && slot_busy && |low_slot_wait);
 
   // A demand head waiting on class 1
   c_demand_waits_urgent :

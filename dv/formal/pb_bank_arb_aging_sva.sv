@@ -4,25 +4,25 @@ module pb_bank_arb_aging_sva
   import pb_pkg::*;
   import pb_bank_pkg::*;
 #(
-    parameter  int SOURCES  = 3 * NUM_CORES + 5,
+    parameter  int SOURCES  = ARB_SOURCES,
     localparam int DEMAND_N = 3 * NUM_CORES + 1
 ) (
-    input logic                    i_clk,
-    input logic                    i_rst_n,
-    input logic      [SOURCES-1:0] i_cand_ready,
-    input logic      [SOURCES-1:0] i_issue_onehot,
-    input logic                    i_head_valid  [3*NUM_CORES],
-    input logic                    i_head_aged   [3*NUM_CORES],
-    input logic                    i_urgent_any,
-    input logic                    i_first_any,
-    input logic                    i_demand_any,
-    input logic      [DEMAND_N-1:0] i_demand_mask,
-    input logic      [DEMAND_N-1:0] i_demand_grant,
-    input logic     [NUM_CORES-1:0] i_low_slot_wait,
-    input logic                    i_issue_valid,
-    input pb_bk_op_t               i_issue,
-    input logic                    i_fb_valid,
-    input pb_bk_fb_t               i_fb
+    input logic                      i_clk,
+    input logic                      i_rst_n,
+    input logic      [  SOURCES-1:0] i_cand_ready,
+    input logic      [  SOURCES-1:0] i_issue_onehot,
+    input logic                      i_head_valid   [3*NUM_CORES],
+    input logic                      i_head_aged    [3*NUM_CORES],
+    input logic                      i_urgent_any,
+    input logic                      i_first_any,
+    input logic                      i_demand_any,
+    input logic      [ DEMAND_N-1:0] i_demand_mask,
+    input logic      [ DEMAND_N-1:0] i_demand_grant,
+    input logic      [NUM_CORES-1:0] i_low_slot_wait,
+    input logic                      i_issue_valid,
+    input pb_bk_op_t                 i_issue,
+    input logic                      i_fb_valid,
+    input pb_bk_fb_t                 i_fb
 );
 
   localparam int PASS_W = $clog2(DEMAND_N + 1);
@@ -104,9 +104,7 @@ module pb_bank_arb_aging_sva
         i_issue_valid && !i_urgent_any && i_first_any && i_low_slot_wait[core] &&
         i_demand_mask[2*NUM_CORES+core] |-> (i_demand_grant >> (2 * NUM_CORES + core + 1)) == '0)
     else
-      $error(
-          "pb_bank_arb_aging_sva: first-tier round robin passed the low head of core %0d", core
-      );
+      $error("pb_bank_arb_aging_sva: first-tier round robin passed the low head of core %0d", core);
 
     a_ages_in_time :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
@@ -125,20 +123,20 @@ endmodule
 bind pb_bank_arb pb_bank_arb_aging_sva #(
     .SOURCES(SOURCES)
 ) u_aging_sva (
-    .i_clk         (i_clk),
-    .i_rst_n       (i_rst_n),
-    .i_cand_ready  (cand_ready),
-    .i_issue_onehot(pick_onehot),
-    .i_head_valid  (head_valid),
-    .i_head_aged   (head_aged),
-    .i_urgent_any  (urgent_any),
-    .i_first_any   (first_any),
-    .i_demand_any  (demand_any),
-    .i_demand_mask (u_demand_arb.priority_mask_r),
-    .i_demand_grant(demand_grant),
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_cand_ready   (cand_ready),
+    .i_issue_onehot (pick_onehot),
+    .i_head_valid   (head_valid),
+    .i_head_aged    (head_aged),
+    .i_urgent_any   (urgent_any),
+    .i_first_any    (first_any),
+    .i_demand_any   (demand_any),
+    .i_demand_mask  (u_demand_arb.priority_mask_r),
+    .i_demand_grant (demand_grant),
     .i_low_slot_wait(low_slot_wait),
-    .i_issue_valid (pick),
-    .i_issue       (pick_op),
-    .i_fb_valid    (i_fb_valid),
-    .i_fb          (i_fb)
+    .i_issue_valid  (pick),
+    .i_issue        (pick_op),
+    .i_fb_valid     (i_fb_valid),
+    .i_fb           (i_fb)
 );

@@ -14,7 +14,7 @@ module pb_bank_arb_formal
     input logic     [NUM_CORES-1:0] i_low_valid,
     input logic                     i_index_valid,
     input logic                     i_walk_valid,
-    input logic     [            1:0] i_walk_op,
+    input logic     [          1:0] i_walk_op,
     input logic                     i_ext_snoop_valid,
     input logic                     i_mshr_req_valid,
     input logic                     i_coh_req_valid,
@@ -484,6 +484,26 @@ module pb_bank_arb_formal
         a_data_queued :
         assert (!demand_in_flight[NUM_CORES+core] || (demand_count[NUM_CORES+core] != 0));
       end
+    end
+  end
+
+  // The harness pushes no stream's first entries and no notice, so the start queues and the
+  // notice queue stay empty
+  for (genvar core = 0; core < NUM_CORES; core++) begin : g_start_idle
+    always_comb begin
+      if (i_rst_n && started_r) begin
+        a_start_empty :
+        assert (u_arb.u_sources.g_queue[LOW_POSITION+core].g_start.u_start_queue.count_r == '0);
+        a_start_idle :
+        assert (!u_arb.u_sources.g_queue[LOW_POSITION+core].g_start.u_start_queue.u_park.in_flight_r &&
+            !u_arb.u_sources.g_queue[LOW_POSITION+core].g_start.u_start_queue.u_park.waiting_r);
+      end
+    end
+  end
+
+  always_comb begin
+    if (i_rst_n && started_r) begin
+      a_notice_empty : assert (u_arb.u_sources.u_notice_queue.valid_r == '0);
     end
   end
 

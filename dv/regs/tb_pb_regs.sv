@@ -5,7 +5,7 @@ module tb_pb_regs;
   import pb_fabric_pkg::*;
 
   localparam int CORE_EVENTS = 21;
-  localparam int BANK_EVENTS = 15;
+  localparam int BANK_EVENTS = 18;
   localparam int FABRIC_EVENTS = 12;
   localparam int FABRIC_WB_LINES = 9;
   localparam int FABRIC_FABRIC_ID = 8;
@@ -506,7 +506,10 @@ module tb_pb_regs;
       11: events.tag_corrected = value;
       12: events.data_corrected = value;
       13: events.uncorrectable = value;
-      default: events.mshr_full = value;
+      14: events.mshr_full = value;
+      15: events.victim_notice = value;
+      16: events.notice_drop = value;
+      default: events.prefetch_skip = value;
     endcase
     return events;
   endfunction

@@ -235,15 +235,22 @@ module pb_bank_notice_queue
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) !twin_waiting)
   else $error("pb_bank_notice_queue: two notices of one line wait for one core");
 
-  // A notice of a line leaves when the same core names that line
+  // A notice of a line leaves when the same core fetches that line, unless
+  // its slot takes a new notice in the same cycle
+  logic [NOTICE_SLOTS-1:0] fetched_r;
+  logic [NOTICE_SLOTS-1:0] refilled_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int slot = 0; slot < NOTICE_SLOTS; slot++) begin
+      fetched_r[slot] <= valid_r[slot] && !taken[slot] && line_fetch[slot/NOTICE_DEPTH] &&
+          addr_r[slot] == i_fetch_req[slot/NOTICE_DEPTH].addr;
+      refilled_r[slot] <= fill_fetch[slot] || fill_promote[slot];
+    end
+  end
+
   for (genvar slot = 0; slot < NOTICE_SLOTS; slot++) begin : g_cancel_check
-    localparam int CORE = slot / NOTICE_DEPTH;
     assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
-        valid_r[slot] && !taken[slot] && line_fetch[CORE] &&
-        addr_r[slot] == i_fetch_req[CORE].addr |=> !valid_r[slot] ||
-        addr_r[slot] != $past(
-        addr_r[slot]
-    ))
+        fetched_r[slot] |-> !valid_r[slot] || refilled_r[slot])
     else $error("pb_bank_notice_queue: notice of slot %0d outlived a fetch of its line", slot);
   end
 

@@ -244,7 +244,7 @@ package pb_regs_map_pkg;
   localparam logic [11:0] BANK_COUNT_BASE = 12'h400;
   localparam int BANK_COUNT_STRIDE = 128;
   localparam int BANK_COUNT_INSTANCES = 8;
-  localparam int BANK_COUNT_EVENTS = 15;
+  localparam int BANK_COUNT_EVENTS = 18;
   localparam int BANK_COUNT_ACCESS = 0;
   localparam int BANK_COUNT_HIT = 1;
   localparam int BANK_COUNT_MISS = 2;
@@ -260,6 +260,9 @@ package pb_regs_map_pkg;
   localparam int BANK_COUNT_DATA_CORRECTED = 12;
   localparam int BANK_COUNT_UNCORRECTABLE = 13;
   localparam int BANK_COUNT_MSHR_FULL = 14;
+  localparam int BANK_COUNT_VICTIM_NOTICE = 15;
+  localparam int BANK_COUNT_NOTICE_DROP = 16;
+  localparam int BANK_COUNT_PREFETCH_SKIP = 17;
 
   // FABRIC_COUNT, one block per fabric interface
   localparam logic [11:0] FABRIC_COUNT_BASE = 12'h800;
