@@ -243,7 +243,7 @@ because the macros have no write mask. Each entry carries a SECDED code.
    * - L1-I presence
      - 4
      - 4
-     - One bit per core, conservative
+     - One bit per core, exact except after a dropped victim notice
    * - SVB presence
      - 4
      - 4
@@ -364,8 +364,20 @@ the data array issues only when its T3 falls on a slot start, which A ensures
 by never placing two data operations next to each other in I and A1. A data
 operation is not picked while I holds one, nor while I is empty and a stall
 holds one in A1. Tag-only
-operations (index updates, coherence completions without data, snoops that
-move no data, directory updates, walker steps) use the other cycles.
+operations (index updates, L1-I victim notices, coherence completions without
+data, snoops that move no data, directory updates, walker steps) use the other
+cycles.
+
+A fetch sets its core's L1-I bit, and an index update with ``svb_hit`` set
+sets the bit of its core on a tag hit as it rewrites the pointer. A victim
+notice (``BOP_NOTICE``) clears the bit of its core on a tag hit and does
+nothing on a miss. Neither waits behind a tracker, and a notice is ordered
+against later operations on its set by the row forwarding of the pipeline. A
+prefetch that hits a line with its core's L1-I bit set is answered with one
+``LB_PREFETCH_SKIP`` beat carrying its ID and line, reads no data and leaves
+the row as it was, unless it carries ``demand`` (promoted), in which case it is
+served as before. The skip is decided ahead of the drop of a prefetch to a
+line with an L1-D owner.
 
 The victim of a miss is chosen in T1 on the raw row. When T1 finds a tag
 error, the pipeline stalls for one cycle, in which T2 compares the tag and
@@ -451,9 +463,15 @@ Bank queues and arbitration
    * - Low, per core (``LOW_QUEUE_DEPTH``)
      - 4
      - Prefetches, log reads and log writes in arrival order
+   * - Stream start, per core (``LOW_QUEUE_DEPTH``)
+     - 4
+     - Prefetches and log reads marked ``stream_start``
    * - Index update (``INDEX_QUEUE_DEPTH``)
      - 4
      - Drops new updates when full
+   * - L1-I victim notices, per core (``NOTICE_DEPTH``)
+     - 4
+     - Drops new notices when full, cancelled by the core naming the line again
    * - Walker (``WALK_QUEUE_DEPTH``)
      - 2
      - Maintenance engine operations
@@ -473,7 +491,7 @@ marks its request in flight in the next cycle.
 Priority
 ~~~~~~~~
 
-A picks one operation per cycle from five classes, highest first. Each class
+A picks one operation per cycle from six classes, highest first. Each class
 is a round robin, and the demand class has two tiers with a pointer each.
 
 .. list-table::
@@ -498,8 +516,8 @@ is a round robin, and the demand class has two tiers with a pointer each.
        lane room), before they age
    * - Low
      - Low queues and the walker queue
-   * - Index
-     - Index updates
+   * - Idle
+     - Index updates and L1-I victim notices, round robin between the two
 
 A demand fetch therefore goes ahead of a demand data request, and a data head
 that has waited 32 cycles competes with the fetches as an equal, so data is
@@ -512,7 +530,34 @@ starves, and the MSHR offer behind it is delayed by at most that bound.
 
 A promotion (``pb_promote_t``) for a prefetch still in a low queue marks it,
 and the queue joins the first tier until that prefetch issues. For a prefetch
-already in an MSHR, the MSHR is promoted instead.
+already in an MSHR, the MSHR is promoted instead. A prefetch pushed with
+``demand`` set, or marked by a promotion, issues with ``demand`` set, and the
+tag decision never answers it with a skip.
+
+Each core's low class has two queues. Entries marked ``stream_start`` (a new
+stream's first log read and first prefetches) go to the start queue and the
+rest to the low queue, and the core's low channel is ready only while both
+have room. The start queue's head is offered in place of the low queue's head
+unless the low queue's oldest entry has waited ``STREAM_PASS_LIMIT`` = 64
+cycles since it arrived (each entry has a saturating arrival counter), so a
+new stream's traffic passes younger entries but never one that has waited the
+bound. The two queues of a core have at most one operation in the pipeline
+between them, and the decision returns to the one in flight. Each queue keeps
+its own head age, and the offered head's age decides whether the core's low
+source joins the first demand tier, so the aging rule is unchanged.
+
+L1-I victim notices come from three places: the victim of a fetch
+(``victim_valid`` of an ``RQ_FETCH``), an ``RQ_NOTICE`` transfer on the fetch
+channel, which never enters the fetch queue, and the victim of a promotion.
+Each core has four notice slots, and one core can add two notices in a cycle
+(its fetch channel and a promotion). A fetch or promotion of line X, or a new
+notice of X, from core c cancels a waiting notice of X from c. A notice that
+finds no free slot of its core is dropped. The idle class offers the lowest
+waiting slot of the cores in round robin, and the slot is freed at the pick,
+because a notice never waits for a line or retries. A notice picked in the
+cycle that a fetch of its line arrives goes into the pipeline first, so the
+fetch sets the bit after the clear. The drops of one cycle can exceed one,
+so they are added to a backlog that reports one ``notice_drop`` per cycle.
 
 A low or walker operation that needs the data slot is not picked while a fetch
 queue offers a head that is held back only by its lane room or by a data
@@ -1259,7 +1304,7 @@ ports. Arrays are indexed by core ``c`` and lane ``l`` (``pb_lane_e``).
 Bank messages
 ~~~~~~~~~~~~~
 
-.. list-table:: ``pb_bank_req_t`` (87 bits)
+.. list-table:: ``pb_bank_req_t`` (130 bits)
    :header-rows: 1
    :widths: 16 10 74
 
@@ -1283,6 +1328,18 @@ Bank messages
      - 1
      - Fetch: a demand miss, so the index pointer is returned. Prefetch:
        claimed before it was sent
+   * - ``stream_start``
+     - 1
+     - Prefetch or log read: one of a new stream's first entries
+   * - ``svb_hit``
+     - 1
+     - Index update: the logged fetch was served from the SVB
+   * - ``victim_valid``
+     - 1
+     - Fetch: the fetch names an L1-I victim
+   * - ``victim``
+     - 40
+     - Fetch: line address of the L1-I victim
    * - ``log_line``
      - 13
      - Log line of a log read or write
@@ -1293,8 +1350,9 @@ Bank messages
 ``pb_req_op_e`` values are ``RQ_FETCH`` (0), ``RQ_READ_SHARED`` (1),
 ``RQ_READ_UNIQUE`` (2), ``RQ_UPGRADE`` (3), ``RQ_WRITEBACK`` (4),
 ``RQ_CBO_CLEAN`` (5), ``RQ_CBO_FLUSH`` (6), ``RQ_CBO_INVAL`` (7),
-``RQ_PREFETCH`` (8), ``RQ_LOG_READ`` (9), ``RQ_LOG_WRITE`` (10) and
-``RQ_INDEX_UPDATE`` (11). ``pb_prefetch_id_t`` holds ``stream`` (2), ``gen``
+``RQ_PREFETCH`` (8), ``RQ_LOG_READ`` (9), ``RQ_LOG_WRITE`` (10),
+``RQ_INDEX_UPDATE`` (11) and ``RQ_NOTICE`` (12), whose ``addr`` is the victim
+line. ``pb_prefetch_id_t`` holds ``stream`` (2), ``gen``
 (2) and ``entry`` (5).
 
 .. list-table:: ``pb_lane_beat_t`` (339 bits)
@@ -1340,8 +1398,8 @@ Bank messages
 
 ``pb_lane_kind_e`` values are ``LB_FETCH_DATA`` (0), ``LB_INVALIDATE_I``
 (1), ``LB_PREFETCH_DATA`` (2), ``LB_PREFETCH_DROP`` (3), ``LB_LOG_DATA`` (4),
-``LB_LOG_ACK`` (5), ``LB_DATA`` (6), ``LB_ACK`` (7), ``LB_SNOOP_SHARED`` (8)
-and ``LB_SNOOP_INV_D`` (9). The lanes are ``LANE_FETCH`` (0),
+``LB_LOG_ACK`` (5), ``LB_DATA`` (6), ``LB_ACK`` (7), ``LB_SNOOP_SHARED`` (8),
+``LB_SNOOP_INV_D`` (9), ``LB_PREFETCH_SKIP`` (10) and ``LB_POINTER`` (11). The lanes are ``LANE_FETCH`` (0),
 ``LANE_PREFETCH`` (1) and ``LANE_DATA`` (2).
 
 .. list-table:: Other bank messages
@@ -1351,7 +1409,7 @@ and ``LB_SNOOP_INV_D`` (9). The lanes are ``LANE_FETCH`` (0),
    * - Structure
      - Fields
    * - ``pb_promote_t``
-     - ``core`` (2), ``addr`` (40)
+     - ``core`` (2), ``addr`` (40), ``victim_valid`` (1), ``victim`` (40)
    * - ``pb_bank_snoop_rsp_t``
      - ``core`` (2), ``tracker`` (3), ``kind`` (2), ``has_data`` (1), ``line``
        (``pb_line_t``, 512 data and 8 poison bits)
@@ -1378,7 +1436,8 @@ and ``LB_SNOOP_INV_D`` (9). The lanes are ``LANE_FETCH`` (0),
      - One pulse each: ``access``, ``hit``, ``miss``, ``fill``,
        ``writeback``, ``ext_snoop``, ``back_invalidate``, ``index_update``,
        ``index_drop``, ``prefetch_drop``, ``prefetch_aged``,
-       ``tag_corrected``, ``data_corrected``, ``uncorrectable``
+       ``tag_corrected``, ``data_corrected``, ``uncorrectable``,
+       ``mshr_full``, ``victim_notice``, ``notice_drop``, ``prefetch_skip``
 
 The walker operation codes are ``WALK_INIT`` (0), ``WALK_FLUSH`` (1),
 ``WALK_FLUSH_WAY`` (2) and ``WALK_CLEAR_WAY`` (3). A ``log_ways`` value of 3
