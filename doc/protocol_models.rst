@@ -86,7 +86,8 @@ In the same way, the L1-I gives the line up as the victim of a fetch of
 another line, and only the victim notice of that fetch is modelled. The notice
 reaches the bank with the fetch, with the notice-only transfer of an SVB hit,
 or with the promotion of a claimed entry. Each of these reaches the notice
-queue ahead of any later fetch of the same core, so the model queues the
+queue ahead of any later fetch of the same core (the promotion because the
+port holds back a later fetch of its victim line), so the model queues the
 notice, or drops it as if the queue were full, in the step that gives the line
 up. A fetch of the modelled line names a victim of another line, which does
 not matter here.
@@ -206,7 +207,7 @@ steps that never completes a request.
 A clean run also has to reach each case in the list below, written as cover
 properties at the end of the model. A cover that is never hit fails the run,
 so a change that makes a case unreachable cannot pass unnoticed. Each cover
-belongs to one scope and is always true in the other.
+belongs to one scope or two and is always true in the others.
 
 * Data scope: WriteBack from a former owner, Upgrade from a former sharer, a
   request waiting for a victim writeback, SnoopUnique meeting an unsent
@@ -233,9 +234,10 @@ Scopes
 Checked whole, the model is too large for the time limit. A run of the whole
 model (in a version that still had silent L1-I evictions) was stopped after
 14 million states with 2 million more queued. The model therefore runs in
-three scopes, chosen by the constant ``SCOPE``. A first notice scope that
-kept the loads, upgrades and writebacks of the cores was stopped after
-1.8 million states with 580,000 queued and the queue still growing.
+three scopes, chosen by the constant ``SCOPE``. A first notice scope, which
+kept the loads, upgrades and writebacks of the cores and delivered promotions
+and index updates as messages of their own, was stopped after 1.8 million
+states with 580,000 queued and the queue still growing.
 
 .. list-table::
    :header-rows: 1
@@ -309,7 +311,9 @@ Every run uses rumur v2025.02.02, one verifier thread, ``gcc -O2 -mcx16``, and
 symmetry reduction over the cores and the data values. The sizes checked are
 two cores, one line, two MSHRs, one coherence tracker, one external-snoop
 tracker, one writeback buffer entry, lanes three deep in the message model
-and two deep in the pipeline model, and two data values.
+and two deep in the pipeline model, a notice queue of one entry per core, and
+two data values. This is the smallest size at which a notice meets a fetch,
+a claim, an InvalidateI and an eviction of its line, as the covers show.
 
 .. list-table::
    :header-rows: 1
@@ -325,21 +329,29 @@ and two deep in the pipeline model, and two data values.
      - 5
      - No error, every cover hit
    * - ``msg_inst``
-     - 2,870,500
-     - 11,980,739
-     - 141
+     - 2,970,969
+     - 12,581,942
+     - 167
+     - No error, every cover hit
+   * - ``msg_notice``
+     - 830,145
+     - 4,569,952
+     - 54
      - No error, every cover hit
    * - ``pipe``
      - 2,410,749
      - 10,206,339
-     - 113
+     - 107
      - No error, every cover hit
 
 The times come from one run of ``run.sh`` on a shared eight-core machine that
-was busy with other work (load average about 13), so expect them to vary. The
-message model's state is 451 bits and the pipeline model's 345 bits.
+was busy with other work (load average about 35), so expect them to vary.
+``msg_inst`` took 205 s in another run under the same load, so it is the run
+closest to the limit. The message model's state is 511 bits and the pipeline
+model's 345 bits.
 
-The planted faults below each produced their counterexample within a second.
+The planted faults below are deliberate test bugs, each applied to a copy of
+its model. Each produced its counterexample within two seconds.
 
 .. list-table::
    :header-rows: 1
@@ -347,39 +359,83 @@ The planted faults below each produced their counterexample within a second.
    * - Run
      - Rule undone
      - Error found
+     - States
      - Directed test
    * - ``pipe_no_match_ahead``
      - T2 match of entries allocated ahead
      - One MSHR per line
+     - 245
      - ``tc_same_line_back_to_back``
    * - ``pipe_no_tracker_ahead``
      - Same, for tracker allocations only
      - Core answer with no tracker waiting
+     - 7,588
      - ``tc_fetch_read_same_line``
    * - ``pipe_prefetch_no_ahead``
      - Same, for prefetches only
      - Directory records every copy
+     - 25,032
      - ``tc_same_line_back_to_back``
    * - ``msg_no_victim_match``
      - MSHR match of the victim line
      - Read returned stale data
+     - 11,369
      - ``tc_reread_writeback_buffer``
    * - ``msg_no_home_owner_check``
      - Home ignores a WriteBack from a former owner
      - Agent read stale data
+     - 4,352
      - ``tc_stale_writeback_after_snoop``
    * - ``msg_cmo_released``
      - Fabric CMO held in an MSHR (the copy holds nothing)
      - Every copy is current
+     - 3,575
      - ``tc_cmo_outstanding_snoop``
    * - ``msg_cmo_holds_tracker``
      - Fabric CMO held in an MSHR (the copy keeps the tracker)
      - Outstanding work can progress
+     - 7,379
      - ``tc_cmo_outstanding_snoop``
    * - ``msg_unordered_iqueue``
      - One ordered queue for SVB-hit data and InvalidateI
-     - Directory records every copy
+     - Every L1-I copy is covered
+     - 33,565
      - ``tc_svb_hit_vs_invalidate``
+   * - ``msg_notice_not_cancelled``
+     - A fetch drops a waiting notice of its line from its core
+     - Every L1-I copy is covered
+     - 1,519
+     - ``tc_victim_notice_vs_fetch``
+   * - ``msg_notice_at_decision``
+     - A notice is queued when its fetch arrives, not when it is decided
+     - Every L1-I copy is covered
+     - 3,260
+     - ``tc_notice_meets_fetch``
+   * - ``msg_promotion_unordered``
+     - The notice of a promotion reaches the bank ahead of later fetches
+     - Every L1-I copy is covered
+     - 3,260
+     - ``tc_port_promote_order``
+   * - ``msg_retry_names_victim``
+     - A retry of a claimed fetch names no victim (the copy names it again)
+     - Every L1-I copy is covered
+     - 3,831
+     - ``tc_skip_claimed``
+   * - ``msg_skip_frees_claim``
+     - A skip of a claimed entry is handled as a drop
+     - Outstanding work can progress
+     - 1,463
+     - ``tc_tr1_skip_claimed_hang``
+   * - ``msg_promoted_skipped``
+     - A promoted prefetch is never skipped
+     - Claimed fetch answered by its promoted prefetch
+     - 1,460
+     - ``tc_skip_claimed_entry``
+   * - ``msg_svb_bit_cleared``
+     - The SVB bit of a line served from the SVB stays set
+     - Every L1-I copy is covered
+     - 796
+     - ``tc_stream_all_in_l1i``
 
 The conversion of an unsent WriteBack into an Evict by a SnoopUnique was also
 removed in a copy of the data scope, which then passed (93,509 states). The
