@@ -73,6 +73,7 @@ class pb_tb_core;
   int sent[string];
   int got[string];
   int writeback_snoops = 0;
+  pb_tb_req last_fetch[int];
   int second_snoops = 0;
   longint last_fetch_beat0 = -1;
 
@@ -446,6 +447,15 @@ class pb_tb_core;
       return;
     end
 
+    // Index pointer sent ahead of a demand fetch's data
+    if (b.kind == pb_pkg::LB_POINTER) begin
+      if (lane != pb_pkg::LANE_PREFETCH || b.last !== 1'b1 || b.beat !== 1'b0) begin
+        pb_tb_log::error($sformatf("%s: early pointer off the prefetch lane or not one beat", where));
+      end
+      early_pointer(b, where);
+      return;
+    end
+
     // Responses
     if (b.kind == pb_pkg::LB_LOG_ACK) r = log_writes.size() > 0 ? log_writes[0] : null;
     else r = refm.req_find(core, lane, int'(b.id));
@@ -482,6 +492,29 @@ class pb_tb_core;
       r.rsp_grant = b.grant;
     end
     complete(r, b.kind);
+  endfunction
+
+  // Exactly one of the early beat and the fetch data carries a demand fetch's pointer
+  local function void early_pointer(pb_pkg::pb_lane_beat_t b, string where);
+    pb_tb_req r;
+    r = refm.req_find(core, pb_pkg::LANE_FETCH, int'(b.id));
+    if (r != null && (r.req.op != pb_pkg::RQ_FETCH || r.req.addr != b.addr || !r.accepted)) r = null;
+    if (r == null && last_fetch.exists(int'(b.id)) && last_fetch[int'(b.id)].req.addr == b.addr) r = last_fetch[int'(b.id)];
+    if (r == null) begin
+      pb_tb_log::error($sformatf("%s: early pointer id %0d line %h answers no fetch", where, b.id, b.addr));
+      return;
+    end
+    if (!r.req.demand) pb_tb_log::error($sformatf("%s: early pointer of a next-line fetch of line %h", where, b.addr));
+    if (r.early_seen) pb_tb_log::error($sformatf("%s: second early pointer of the fetch of line %h", where, b.addr));
+    if (!b.idx_ptr.valid || !refm.index_known(b.addr, b.idx_ptr)) begin
+      pb_tb_log::error($sformatf("%s: early pointer %h was never sent for line %h", where, b.idx_ptr, b.addr));
+    end
+    if (r.done_at >= 0 && r.rsp_idx.valid) begin
+      pb_tb_log::error($sformatf("%s: both the data and the early beat carried the pointer of line %h", where, b.addr));
+    end
+    r.early_seen = 1;
+    r.early_idx = b.idx_ptr;
+    r.early_at = pb_tb_log::cycle;
   endfunction
 
   local function bit kind_fits(pb_pkg::pb_req_op_e op, pb_pkg::pb_lane_kind_e kind);
@@ -526,6 +559,8 @@ class pb_tb_core;
           pb_tb_log::error($sformatf("%s: index pointer %h was never sent for line %h", who, r.rsp_idx, addr));
         end
         if (!r.req.demand && r.rsp_idx.valid) pb_tb_log::error($sformatf("%s: index pointer returned on a next-line fetch", who));
+        if (r.early_seen && r.rsp_idx.valid) pb_tb_log::error($sformatf("%s: both the data and the early beat carried the pointer", who));
+        last_fetch[int'(r.req.id)] = r;
         icache[addr] = 1;
         fetch_busy.delete(addr);
         id_used[0][int'(r.req.id)] = 0;

@@ -53,6 +53,7 @@ class pb_tb_tests;
       "tc_promoted_not_skipped_bank": promoted_not_skipped();
       "tc_index_svb_hit_bank": index_svb_hit();
       "tc_stream_start_order_bank": stream_start_order();
+      "tc_pointer_early_bank": pointer_early();
       "rt_bank_mixed_1", "rt_bank_mixed_2", "rt_bank_mixed_3": random_mixed(name);
       "rt_bank_errors": random_errors();
       default: pb_tb_log::error($sformatf("no test named %s", name));
@@ -435,7 +436,7 @@ class pb_tb_tests;
     env.cycles(30);
     r = env.cores[1].fetch(env.pool[2]);
     env.wait_done(r);
-    if (r.rsp_idx !== update.idx_ptr) pb_tb_log::error($sformatf("fetch after an index update returned pointer %h, expected %h", r.rsp_idx, update.idx_ptr));
+    if (r.pointer() !== update.idx_ptr) pb_tb_log::error($sformatf("fetch after an index update returned pointer %h, expected %h", r.pointer(), update.idx_ptr));
 
     // An update to an absent line is dropped, and the fill starts with no pointer
     update.addr = line(40, 900);
@@ -443,7 +444,7 @@ class pb_tb_tests;
     env.cycles(30);
     r = env.cores[1].fetch(update.addr);
     env.wait_done(r);
-    if (r.rsp_idx.valid) pb_tb_log::error($sformatf("fetch miss after an update to the absent line returned pointer %h", r.rsp_idx));
+    if (r.pointer().valid) pb_tb_log::error($sformatf("fetch miss after an update to the absent line returned pointer %h", r.pointer()));
   endtask
 
   // Evict a line through a way mask: the line sits in the only way a core may fill
@@ -1972,7 +1973,7 @@ class pb_tb_tests;
     prefetch_expect(2, addr, pb_pkg::LB_PREFETCH_SKIP, "prefetch after an SVB-hit update");
     r = env.cores[1].fetch(addr);
     env.wait_done(r);
-    if (r.rsp_idx !== update.idx_ptr) pb_tb_log::error($sformatf("fetch after the update returned pointer %h, expected %h", r.rsp_idx, update.idx_ptr));
+    if (r.pointer() !== update.idx_ptr) pb_tb_log::error($sformatf("fetch after the update returned pointer %h, expected %h", r.pointer(), update.idx_ptr));
 
     // An update without the hit bit leaves the bit alone
     update.core = 0;
@@ -2047,5 +2048,54 @@ class pb_tb_tests;
     fillers.delete();
     for (int i = 0; i < 4; i++) fillers.push_back(env.cores[0].prefetch(line(19, 110 + i), 1));
     wait_all(fillers);
+  endtask
+  // A demand fetch's pointer goes ahead on the prefetch lane when it has room
+  task pointer_early();
+    pb_pkg::pb_bank_req_t update;
+    pb_pkg::pb_line_addr_t addr;
+    pb_tb_req fillers[$];
+    pb_tb_req r;
+    setup();
+    addr = line(21, 120);
+    fetch_into(3, addr);
+    for (int i = 0; i < 4; i++) fetch_into(3, line(21, 121 + i));
+    update = '0;
+    update.op = pb_pkg::RQ_INDEX_UPDATE;
+    update.addr = addr;
+    update.idx_ptr.valid = 1;
+    update.idx_ptr.line = 13'h0456;
+    update.idx_ptr.slot = 4'd3;
+    env.index_queue.push_back(update);
+    env.cycles(30);
+
+    // Room on the prefetch lane
+    r = env.cores[0].fetch(addr);
+    env.wait_done(r);
+    env.cycles(10);
+    pb_tb_log::info($sformatf("early pointer %0d cycles after the fetch was accepted, data beat 0 after %0d",
+                              r.early_at - r.accepted_at, r.beat0_at - r.accepted_at));
+    if (!r.early_seen || r.early_idx !== update.idx_ptr || r.rsp_idx.valid) begin
+      pb_tb_log::error($sformatf("fetch with prefetch lane room: early %0d pointer %h, data pointer %h", r.early_seen, r.early_idx, r.rsp_idx));
+    end
+    if (r.early_seen && r.early_at > r.beat0_at) pb_tb_log::error("the early pointer came after the fetch data");
+
+    // No room: the data carries the pointer
+    env.cores[1].lane_stall_left[pb_pkg::LANE_PREFETCH] = 1000;
+    for (int i = 0; i < 4; i++) fillers.push_back(env.cores[1].prefetch(line(21, 121 + i)));
+    env.cycles(20);
+    r = env.cores[1].fetch(addr);
+    env.wait_done(r);
+    env.cores[1].lane_stall_left[pb_pkg::LANE_PREFETCH] = 0;
+    wait_all(fillers);
+    env.cycles(10);
+    if (r.early_seen || r.rsp_idx !== update.idx_ptr) begin
+      pb_tb_log::error($sformatf("fetch without prefetch lane room: early %0d, data pointer %h", r.early_seen, r.rsp_idx));
+    end
+
+    // A next-line fetch carries no pointer
+    r = env.cores[2].fetch(addr, 0);
+    env.wait_done(r);
+    env.cycles(10);
+    if (r.early_seen || r.rsp_idx.valid) pb_tb_log::error("a next-line fetch returned the pointer");
   endtask
 endclass

@@ -133,6 +133,16 @@ class pb_tb_req;
   // A notice-only transfer on the fetch channel, which has no answer
   bit notice_only = 0;
 
+  // Index pointer of a demand fetch sent ahead on the prefetch lane
+  bit early_seen = 0;
+  pb_pkg::pb_idx_ptr_t early_idx;
+  longint early_at = -1;
+
+  // The pointer a demand fetch returned, whichever beat carried it
+  function pb_pkg::pb_idx_ptr_t pointer();
+    return early_seen ? early_idx : rsp_idx;
+  endfunction
+
   // Log read: the values it may return, since a write of the line may overtake it
   pb_pkg::pb_line_t log_values[$];
 endclass

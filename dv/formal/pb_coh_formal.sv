@@ -79,6 +79,8 @@ module pb_coh_formal
   pb_bk_lane_push_t                  lane_push;
   logic                              snoop_push_valid;
   pb_bk_snoop_push_t                 snoop_push;
+  logic                              pointer_push_valid;
+  pb_bk_lane_push_t                  pointer_push;
   logic                              dcmd_valid;
   pb_bk_dcmd_t                       dcmd;
   logic                              walk_rsp_valid;
@@ -313,6 +315,8 @@ module pb_coh_formal
       .o_lane_push       (lane_push),
       .o_snoop_push_valid(snoop_push_valid),
       .o_snoop_push      (snoop_push),
+      .o_pointer_push_valid(pointer_push_valid),
+      .o_pointer_push    (pointer_push),
       .o_dcmd_valid      (dcmd_valid),
       .o_dcmd            (dcmd),
       .o_walk_rsp_valid  (walk_rsp_valid),

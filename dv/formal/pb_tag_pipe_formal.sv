@@ -45,6 +45,8 @@ module pb_tag_pipe_formal
   pb_bk_lane_push_t  lane_push;
   logic              snoop_push_valid;
   pb_bk_snoop_push_t snoop_push;
+  logic              pointer_push_valid;
+  pb_bk_lane_push_t  pointer_push;
   logic              dcmd_valid;
   pb_bk_dcmd_t       dcmd;
   pb_line_t          dcmd_line;
@@ -133,6 +135,8 @@ module pb_tag_pipe_formal
       .o_lane_push         (lane_push),
       .o_snoop_push_valid  (snoop_push_valid),
       .o_snoop_push        (snoop_push),
+      .o_pointer_push_valid(pointer_push_valid),
+      .o_pointer_push      (pointer_push),
       .i_lane_room         (i_lane_room),
       .o_dcmd_valid        (dcmd_valid),
       .o_dcmd              (dcmd),

@@ -81,6 +81,8 @@ module pb_bank
   pb_bk_lane_push_t lane_push;
   logic snoop_push_valid;
   pb_bk_snoop_push_t snoop_push;
+  logic pointer_push_valid;
+  pb_bk_lane_push_t pointer_push;
   logic beat_valid;
   pb_bk_beat_t beat;
 
@@ -241,6 +243,8 @@ module pb_bank
       .o_lane_push         (lane_push),
       .o_snoop_push_valid  (snoop_push_valid),
       .o_snoop_push        (snoop_push),
+      .o_pointer_push_valid(pointer_push_valid),
+      .o_pointer_push      (pointer_push),
       .i_lane_room         (issue_room),
       .o_dcmd_valid        (dcmd_valid),
       .o_dcmd              (dcmd),
@@ -357,6 +361,8 @@ module pb_bank
       .i_push            (lane_push),
       .i_snoop_push_valid(snoop_push_valid),
       .i_snoop_push      (snoop_push),
+      .i_pointer_valid   (pointer_push_valid),
+      .i_pointer         (pointer_push),
       .i_beat_valid      (beat_valid),
       .i_beat            (beat),
       .o_lane_valid      (o_lane_valid),

@@ -13,6 +13,8 @@ module pb_bank_lanes
     input  pb_bk_lane_push_t  i_push,
     input  logic              i_snoop_push_valid,
     input  pb_bk_snoop_push_t i_snoop_push,
+    input  logic              i_pointer_valid,
+    input  pb_bk_lane_push_t  i_pointer,
     input  logic              i_beat_valid,
     input  pb_bk_beat_t       i_beat,
     output logic              o_lane_valid      [NUM_CORES][NUM_LANES],
@@ -23,6 +25,7 @@ module pb_bank_lanes
   pb_lane_beat_t push_hdr;
   pb_lane_beat_t inv_i_hdr;
   pb_lane_beat_t snoop_d_hdr;
+  pb_lane_beat_t pointer_hdr;
 
   // Build the header of an answer
   always_comb begin
@@ -47,6 +50,17 @@ module pb_bank_lanes
     snoop_d_hdr.kind = (i_snoop_push.snoop_d_kind == SNP_SHARED) ? LB_SNOOP_SHARED : LB_SNOOP_INV_D;
   end
 
+  // Build the early pointer of a demand fetch, which takes the unreserved
+  // header write of the prefetch lane
+  always_comb begin
+    pointer_hdr = '0;
+    pointer_hdr.kind = LB_POINTER;
+    pointer_hdr.id = i_pointer.id;
+    pointer_hdr.addr = i_pointer.addr;
+    pointer_hdr.idx_ptr = i_pointer.idx_ptr;
+    pointer_hdr.last = 1'b1;
+  end
+
   for (genvar core = 0; core < NUM_CORES; core++) begin : g_core
     for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
       localparam pb_lane_e LANE = pb_lane_e'(lane);
@@ -68,9 +82,9 @@ module pb_bank_lanes
       end else if (LANE == LANE_DATA) begin : g_snoop_d
         assign snoop = i_snoop_push_valid && i_snoop_push.snoop_d[core];
         assign snoop_hdr = snoop_d_hdr;
-      end else begin : g_no_snoop
-        assign snoop = 1'b0;
-        assign snoop_hdr = '0;
+      end else begin : g_pointer
+        assign snoop = i_pointer_valid && (i_pointer.core == pb_core_t'(core));
+        assign snoop_hdr = pointer_hdr;
       end
 
       pb_bank_lane u_lane (
@@ -97,11 +111,22 @@ module pb_bank_lanes
     end
   end
 
+  // Fields of the early pointer that its header does not carry
+  logic unused_pointer;
+  assign unused_pointer = ^{i_pointer.lane, i_pointer.resv_beats, i_pointer.beats, i_pointer.data,
+                            i_pointer.kind, i_pointer.tracker, i_pointer.grant, i_pointer.log_bad};
+
 `ifndef SYNTHESIS
   // Skip the first cycle after a reset, whose past values are those of the reset
   logic check_en_r;
 
   always_ff @(posedge i_clk) check_en_r <= i_rst_n;
+
+  // The early pointer goes to the prefetch lane only
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+      i_pointer_valid |-> i_pointer.lane == LANE_PREFETCH && i_pointer.kind == LB_POINTER &&
+      i_pointer.idx_ptr.valid)
+  else $error("pb_bank_lanes: early pointer without a pointer or off the prefetch lane");
 
   // A push holds at most one line
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)

@@ -12,14 +12,14 @@ module pb_tag_decide
     input  pb_way_mask_t                   i_hit,
     input  logic                           i_victim_valid,
     input  pb_way_t                        i_victim_way,
-    input  logic              [RRIP_W-1:0] i_victim_rrip     [ NUM_WAYS],
+    input  logic              [RRIP_W-1:0] i_victim_rrip       [ NUM_WAYS],
     input  logic                           i_mask_empty,
     input  pb_way_mask_t                   i_log_mask,
     input  logic                           i_mem_fill_en,
     input  pb_bk_mshr_look_t               i_mshr,
     input  pb_bk_trk_look_t                i_trk,
     input  pb_bk_trk_info_t                i_info,
-    input  pb_lane_room_t                  i_lane_room       [NUM_CORES][NUM_LANES],
+    input  pb_lane_room_t                  i_lane_room         [NUM_CORES][NUM_LANES],
     input  logic                           i_wb_ok,
     input  logic                           i_snp_ok,
     output pb_tag_row_t                    o_row,
@@ -37,6 +37,8 @@ module pb_tag_decide
     output pb_bk_lane_push_t               o_lane_push,
     output logic                           o_snoop_push_valid,
     output pb_bk_snoop_push_t              o_snoop_push,
+    output logic                           o_pointer_push_valid,
+    output pb_bk_lane_push_t               o_pointer_push,
     output logic                           o_dcmd_valid,
     output pb_bk_dcmd_t                    o_dcmd,
     output logic                           o_walk_rsp_valid,
@@ -463,6 +465,23 @@ module pb_tag_decide
         o_lane_push.idx_ptr = done_ptr;
       end
     end
+
+    // Send the pointer of a demand fetch ahead on the prefetch lane when that
+    // lane has the room of an unreserved push, and take it off the data
+    o_pointer_push = '0;
+    o_pointer_push.core = i_op.core;
+    o_pointer_push.lane = LANE_PREFETCH;
+    o_pointer_push.beats = pb_beats_t'(1);
+    o_pointer_push.kind = LB_POINTER;
+    o_pointer_push.id = i_op.id;
+    o_pointer_push.addr = i_op.addr;
+    o_pointer_push.idx_ptr = entry.idx_ptr;
+    o_pointer_push_valid = answer && answer_kind == LB_FETCH_DATA && i_op.op == BOP_FETCH &&
+        i_op.demand && entry.idx_ptr.valid &&
+        int'(i_lane_room[i_op.core][LANE_PREFETCH]) >= SNOOP_ROOM_MIN;
+    if (o_pointer_push_valid) begin
+      o_lane_push.idx_ptr = '0;
+    end
     o_lane_push.log_bad = (i_op.op == BOP_LOG_READ) && !i_log_mask[i_op.way];
 
     // Write the updated entry of a hit
@@ -483,6 +502,7 @@ module pb_tag_decide
     // Undo everything of a retried op, which comes back later. Its row is
     // put back in T3, which keeps the retry off the row.
     if (retry) begin
+      o_pointer_push_valid = 1'b0;
       o_mshr_alloc_valid = 1'b0;
       o_mshr_merge_valid = 1'b0;
       o_wb_done_valid = 1'b0;
@@ -498,6 +518,7 @@ module pb_tag_decide
 
     // Leave nothing behind an idle cycle
     if (!i_valid) begin
+      o_pointer_push_valid = 1'b0;
       o_mshr_alloc_valid = 1'b0;
       o_mshr_merge_valid = 1'b0;
       o_wb_done_valid = 1'b0;

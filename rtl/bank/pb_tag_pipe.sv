@@ -33,6 +33,8 @@ module pb_tag_pipe
     output pb_bk_lane_push_t  o_lane_push,
     output logic              o_snoop_push_valid,
     output pb_bk_snoop_push_t o_snoop_push,
+    output logic              o_pointer_push_valid,
+    output pb_bk_lane_push_t  o_pointer_push,
     input  pb_lane_room_t     i_lane_room         [NUM_CORES][NUM_LANES],
     output logic              o_dcmd_valid,
     output pb_bk_dcmd_t       o_dcmd,
@@ -93,6 +95,8 @@ module pb_tag_pipe
   pb_bk_lane_push_t t3_lane_push_r;
   logic t3_snoop_push_valid_r;
   pb_bk_snoop_push_t t3_snoop_push_r;
+  logic t3_pointer_push_valid_r;
+  pb_bk_lane_push_t t3_pointer_push_r;
   logic t3_dcmd_valid_r;
   pb_bk_dcmd_t t3_dcmd_r;
   logic t3_walk_rsp_valid_r;
@@ -187,6 +191,8 @@ module pb_tag_pipe
   pb_bk_lane_push_t dec_lane_push;
   logic dec_snoop_push_valid;
   pb_bk_snoop_push_t dec_snoop_push;
+  logic dec_pointer_push_valid;
+  pb_bk_lane_push_t dec_pointer_push;
   logic dec_dcmd_valid;
   pb_bk_dcmd_t dec_dcmd;
   logic dec_walk_rsp_valid;
@@ -229,8 +235,8 @@ module pb_tag_pipe
   assign t2_next_set = redo ? t2_op_r.set : t1_op_r.set;
   assign touch_nxt = decide && !pb_bk_tagless(
       t2_op_r.op
-  ) && (dec_mshr_alloc_valid || dec_mshr_merge_valid || dec_wb_done_valid || dec_trk_alloc_valid
-        || (dec_fb_valid && !dec_fb.retry && (dec_fb.src.kind inside {SRC_MSHR, SRC_COH})));
+  ) && (dec_mshr_alloc_valid || dec_mshr_merge_valid || dec_wb_done_valid || dec_trk_alloc_valid ||
+        (dec_fb_valid && !dec_fb.retry && (dec_fb.src.kind inside {SRC_MSHR, SRC_COH})));
 
   // Stall the next cycle on its own tag error or interlock
   assign redo_nxt = !redo && t1_valid_r && !interlock && ((t1_single | t1_double) != '0);
@@ -442,43 +448,45 @@ module pb_tag_pipe
   pb_tag_decide #(
       .BANK_ID(BANK_ID)
   ) u_decide (
-      .i_valid           (decide),
-      .i_op              (t2_op_r),
-      .i_row             (t2_row_eff),
-      .i_hit             (t2_hit_r & ~t2_double_r),
-      .i_victim_valid    (t2_victim_valid_r),
-      .i_victim_way      (t2_victim_way_r),
-      .i_victim_rrip     (t2_victim_rrip_r),
-      .i_mask_empty      (t2_mask_empty_r),
-      .i_log_mask        (t2_log_mask_r),
-      .i_mem_fill_en     (t2_mem_fill_en_r),
-      .i_mshr            (mshr_look),
-      .i_trk             (trk_look),
-      .i_info            (i_trk_info),
-      .i_lane_room       (i_lane_room),
-      .i_wb_ok           (wb_ok),
-      .i_snp_ok          (snp_ok),
-      .o_row             (t2_row_new),
-      .o_fb_valid        (dec_fb_valid),
-      .o_fb              (dec_fb),
-      .o_mshr_alloc_valid(dec_mshr_alloc_valid),
-      .o_mshr_alloc      (dec_mshr_alloc),
-      .o_mshr_merge_valid(dec_mshr_merge_valid),
-      .o_mshr_merge      (dec_mshr_merge),
-      .o_wb_done_valid   (dec_wb_done_valid),
-      .o_wb_done         (dec_wb_done),
-      .o_trk_alloc_valid (dec_trk_alloc_valid),
-      .o_trk_alloc       (dec_trk_alloc),
-      .o_lane_push_valid (dec_lane_push_valid),
-      .o_lane_push       (dec_lane_push),
-      .o_snoop_push_valid(dec_snoop_push_valid),
-      .o_snoop_push      (dec_snoop_push),
-      .o_dcmd_valid      (dec_dcmd_valid),
-      .o_dcmd            (dec_dcmd),
-      .o_walk_rsp_valid  (dec_walk_rsp_valid),
-      .o_walk_rsp        (dec_walk_rsp),
-      .o_events          (dec_events),
-      .o_mask_error      (dec_mask_error)
+      .i_valid             (decide),
+      .i_op                (t2_op_r),
+      .i_row               (t2_row_eff),
+      .i_hit               (t2_hit_r & ~t2_double_r),
+      .i_victim_valid      (t2_victim_valid_r),
+      .i_victim_way        (t2_victim_way_r),
+      .i_victim_rrip       (t2_victim_rrip_r),
+      .i_mask_empty        (t2_mask_empty_r),
+      .i_log_mask          (t2_log_mask_r),
+      .i_mem_fill_en       (t2_mem_fill_en_r),
+      .i_mshr              (mshr_look),
+      .i_trk               (trk_look),
+      .i_info              (i_trk_info),
+      .i_lane_room         (i_lane_room),
+      .i_wb_ok             (wb_ok),
+      .i_snp_ok            (snp_ok),
+      .o_row               (t2_row_new),
+      .o_fb_valid          (dec_fb_valid),
+      .o_fb                (dec_fb),
+      .o_mshr_alloc_valid  (dec_mshr_alloc_valid),
+      .o_mshr_alloc        (dec_mshr_alloc),
+      .o_mshr_merge_valid  (dec_mshr_merge_valid),
+      .o_mshr_merge        (dec_mshr_merge),
+      .o_wb_done_valid     (dec_wb_done_valid),
+      .o_wb_done           (dec_wb_done),
+      .o_trk_alloc_valid   (dec_trk_alloc_valid),
+      .o_trk_alloc         (dec_trk_alloc),
+      .o_lane_push_valid   (dec_lane_push_valid),
+      .o_lane_push         (dec_lane_push),
+      .o_snoop_push_valid  (dec_snoop_push_valid),
+      .o_snoop_push        (dec_snoop_push),
+      .o_pointer_push_valid(dec_pointer_push_valid),
+      .o_pointer_push      (dec_pointer_push),
+      .o_dcmd_valid        (dec_dcmd_valid),
+      .o_dcmd              (dec_dcmd),
+      .o_walk_rsp_valid    (dec_walk_rsp_valid),
+      .o_walk_rsp          (dec_walk_rsp),
+      .o_events            (dec_events),
+      .o_mask_error        (dec_mask_error)
   );
 
   // Advance A1 and T1
@@ -562,6 +570,7 @@ module pb_tag_pipe
       t3_write_r <= 1'b0;
       t3_lane_push_valid_r <= 1'b0;
       t3_snoop_push_valid_r <= 1'b0;
+      t3_pointer_push_valid_r <= 1'b0;
       t3_dcmd_valid_r <= 1'b0;
       t3_walk_rsp_valid_r <= 1'b0;
       t3_fixed_r <= 1'b0;
@@ -582,6 +591,7 @@ module pb_tag_pipe
       t3_write_r <= decide && !pb_bk_tagless(t2_op_r.op);
       t3_lane_push_valid_r <= dec_lane_push_valid;
       t3_snoop_push_valid_r <= dec_snoop_push_valid;
+      t3_pointer_push_valid_r <= dec_pointer_push_valid;
       t3_dcmd_valid_r <= dec_dcmd_valid;
       t3_walk_rsp_valid_r <= dec_walk_rsp_valid;
       t3_fixed_r <= decide && t2_fixed_r;
@@ -597,6 +607,7 @@ module pb_tag_pipe
       t3_line_r <= t2_line_r;
       t3_lane_push_r <= dec_lane_push;
       t3_snoop_push_r <= dec_snoop_push;
+      t3_pointer_push_r <= dec_pointer_push;
       t3_dcmd_r <= dec_dcmd;
       t3_walk_rsp_r <= dec_walk_rsp;
       t3_fb_r <= dec_fb;
@@ -658,6 +669,8 @@ module pb_tag_pipe
   assign o_lane_push = t3_lane_push_r;
   assign o_snoop_push_valid = t3_snoop_push_valid_r;
   assign o_snoop_push = t3_snoop_push_r;
+  assign o_pointer_push_valid = t3_pointer_push_valid_r;
+  assign o_pointer_push = t3_pointer_push_r;
   assign o_dcmd_valid = t3_dcmd_valid_r;
   assign o_dcmd = t3_dcmd_r;
   assign o_dcmd_line = t3_line_r;

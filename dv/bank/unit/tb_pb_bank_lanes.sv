@@ -62,6 +62,8 @@ module tb_pb_bank_lanes;
       .i_push            (push),
       .i_snoop_push_valid(snoop_valid),
       .i_snoop_push      (snoop),
+      .i_pointer_valid   (1'b0),
+      .i_pointer         ('0),
       .i_beat_valid      (beat_valid),
       .i_beat            (beat),
       .o_lane_valid      (lane_valid),

@@ -42,6 +42,8 @@ module tb_pb_tag_pipe;
   pb_bk_lane_push_t lane_push;
   logic snoop_push_valid;
   pb_bk_snoop_push_t snoop_push;
+  logic pointer_push_valid;
+  pb_bk_lane_push_t pointer_push;
   pb_lane_room_t lane_room[NUM_CORES][NUM_LANES];
   logic dcmd_valid;
   pb_bk_dcmd_t dcmd;
@@ -91,6 +93,8 @@ module tb_pb_tag_pipe;
   pb_bk_wb_done_t got_wb_done;
   bit seen_push;
   pb_bk_lane_push_t got_push;
+  bit seen_pointer;
+  pb_bk_lane_push_t got_pointer;
   bit seen_snoop;
   pb_bk_snoop_push_t got_snoop;
   bit seen_dcmd;
@@ -134,6 +138,8 @@ module tb_pb_tag_pipe;
       .o_lane_push         (lane_push),
       .o_snoop_push_valid  (snoop_push_valid),
       .o_snoop_push        (snoop_push),
+      .o_pointer_push_valid(pointer_push_valid),
+      .o_pointer_push      (pointer_push),
       .i_lane_room         (lane_room),
       .o_dcmd_valid        (dcmd_valid),
       .o_dcmd              (dcmd),
@@ -180,7 +186,7 @@ module tb_pb_tag_pipe;
 
   always @(negedge clk) begin
     mshr_seen = mshr_table;
-    trk_seen = trk_table;
+    trk_seen  = trk_table;
   end
 
   // Answer the lookups from the tables
@@ -285,6 +291,10 @@ module tb_pb_tag_pipe;
         seen_snoop = 1'b1;
         got_snoop  = snoop_push;
       end
+      if (pointer_push_valid) begin
+        seen_pointer = 1'b1;
+        got_pointer  = pointer_push;
+      end
       if (dcmd_valid) begin
         seen_dcmd = 1'b1;
         got_dcmd  = dcmd;
@@ -309,6 +319,7 @@ module tb_pb_tag_pipe;
     seen_trk = 0;
     seen_wb_done = 0;
     seen_push = 0;
+    seen_pointer = 0;
     seen_snoop = 0;
     seen_dcmd = 0;
     seen_walk = 0;
@@ -534,7 +545,18 @@ module tb_pb_tag_pipe;
     run(op);
     expect_true(got_events.index_update && !seen_dcmd, "index update");
     run(make_op(BOP_FETCH, 2, line_a));
-    expect_true(seen_push && got_push.idx_ptr == pointer, "demand fetch must return the pointer");
+    expect_true(
+        seen_push && got_push.idx_ptr == '0 && seen_pointer && got_pointer.kind == LB_POINTER &&
+                got_pointer.lane == LANE_PREFETCH && got_pointer.core == pb_core_t'(2) &&
+                got_pointer.idx_ptr == pointer,
+        "demand fetch must return the pointer early on the prefetch lane");
+
+    // Without room on the prefetch lane the data carries the pointer
+    lane_room[2][LANE_PREFETCH] = pb_lane_room_t'(SNOOP_ROOM_MIN - 1);
+    run(make_op(BOP_FETCH, 2, line_a));
+    expect_true(seen_push && got_push.idx_ptr == pointer && !seen_pointer,
+                "demand fetch without prefetch lane room must return the pointer with the data");
+    lane_room[2][LANE_PREFETCH] = pb_lane_room_t'(LANE_DEPTH);
 
     // ReadShared with instruction copies gets a shared grant
     run(make_op(BOP_READ_SHARED, 3, line_a));
@@ -635,7 +657,7 @@ module tb_pb_tag_pipe;
         expect_true(stall_cycles == 1, $sformatf("same-set pair stalled %0d cycles", stall_cycles));
       end
       run(make_op(BOP_FETCH, 2, line_e));
-      expect_true(seen_push && got_push.idx_ptr == pointer, $sformatf(
+      expect_true(seen_pointer && got_pointer.idx_ptr == pointer, $sformatf(
                   "update %0d cycles behind a fetch was lost", gap));
       run(make_op(BOP_READ_UNIQUE, 3, line_e));
       expect_true(
