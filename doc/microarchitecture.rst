@@ -379,6 +379,17 @@ the row as it was, unless it carries ``demand`` (promoted), in which case it is
 served as before. The skip is decided ahead of the drop of a prefetch to a
 line with an L1-D owner.
 
+The decision of a demand fetch (``BOP_FETCH`` with ``demand`` set) that
+answers with data and finds a valid pointer also writes an ``LB_POINTER``
+beat (ID, line and pointer) into its core's prefetch lane, when that lane
+shows ``SNOOP_ROOM_MIN`` = 4 free entries at the decision, and the data beats
+then carry no valid pointer. The beat takes no reservation, like a snoop
+header, and is written in T3. With less room the data beats carry the pointer
+as before. A fetch completed by a coherence completion after a downgrade
+returns its pointer with the data. In ``tc_pointer_early_bank`` (``make test
+TESTS=tc_pointer_early_bank``) the pointer beat leaves the lane 7 cycles after
+the fetch entered its queue, one cycle ahead of beat 0 of the data.
+
 The victim of a miss is chosen in T1 on the raw row. When T1 finds a tag
 error, the pipeline stalls for one cycle, in which T2 compares the tag and
 chooses the victim again on the corrected row, with uncorrectable ways taken as
@@ -917,6 +928,10 @@ chosen.
      - Invalid
      - Dropped
    * - Pending
+     - Skip arrives (``LB_PREFETCH_SKIP``)
+     - Invalid
+     - Skipped
+   * - Pending
      - Fetch hits, promotion sent to the bank
      - Claimed
      -
@@ -929,7 +944,7 @@ chosen.
      - Invalid
      - Consumed
    * - Claimed
-     - Drop arrives, fetch sent to the bank as demand
+     - Drop or skip arrives, fetch sent to the bank as demand
      - Invalid
      - Dropped
    * - Claimed
@@ -937,7 +952,7 @@ chosen.
      - Killed
      - Invalidated
    * - Killed
-     - Data or drop arrives and is discarded
+     - Data, drop or skip arrives and is discarded
      - Invalid
      -
    * - Valid
@@ -949,8 +964,13 @@ chosen.
      - Invalid
      - Invalidated
 
-A streamed block therefore ends once, as consumed, discarded, invalidated
-or dropped. A prefetch that the bank drops never becomes a streamed block.
+A block therefore ends once, as consumed, discarded, invalidated, dropped or
+skipped. A skip of an entry that was claimed in the same cycle is a drop too,
+and a skip of a killed entry reports nothing, because the kill was its ending.
+A prefetch that the bank drops or skips never becomes a streamed block, and
+the SVB counts no event for a skip (the bank counts it). A fetch resent to the
+bank after a kill, a drop or a skip carries no victim, because the promotion
+of its claim named the victim already.
 
 Stream engine
 -------------
@@ -978,8 +998,8 @@ its count of blocks ahead and a ``STREAM_GEN_W``-bit generation number.
        toggling the expected lap
    * - Paused
      - The last issued entry had a clear hit bit. Returns to streaming when
-       that block is consumed. A skipped entry with a clear hit bit pauses
-       the stream too, until the core looks its line up
+       that block is consumed or the bank skips it. A skipped entry with a
+       clear hit bit pauses the stream too, until the core looks its line up
    * - Waiting
      - The FIFO is empty and the next log line has not arrived
    * - Ended
@@ -987,7 +1007,10 @@ its count of blocks ahead and a ``STREAM_GEN_W``-bit generation number.
        entries held have issued. Issues nothing until the stream is replaced
 
 When streaming is enabled for the core, a demand fetch that missed the SVB and
-returned a valid pointer replaces the least recently active stream. The new
+returned a valid pointer replaces a stream. A paused, ended or idle stream is
+replaced first, the least recently active of them, and a streaming one (check,
+streaming or waiting) only when none is quiet, again the least recently
+active. The new
 stream finds the share that holds the pointer's line, and ends at once if
 there is none or if the line is not yet readable. Shares must not overlap. If
 they do, the share of the lowest-numbered core is used. Each log line after the
@@ -1021,16 +1044,42 @@ the stream. Otherwise each ending lowers the count of blocks ahead by one, so
 the allowance cannot leak. A stream becomes most recently active when it is
 allocated and when one of its blocks is consumed.
 
-A paused stream resumes when its paused block is consumed. If that block ends
-in any other way, the stream stays paused until it is replaced. When no SVB
+A paused stream resumes when its paused block is consumed or skipped. If that
+block ends in any other way, the stream stays paused until it is replaced. A
+skip lowers the count of blocks ahead like every other ending, so a stream
+over lines that the L1-I holds keeps issuing. When no SVB
 entry is free, the stream waits with its request held. The four streams take
 turns for the SVB and for the low channel, round robin.
 
-A pointer replaces the least recently active stream in the cycle it arrives,
-and a block consumed in that cycle already counts. When two streams become
-active in one cycle, the lower-numbered one counts as older. The shares,
-windows and log capacity are sampled when the pointer arrives, and the first
-log read leaves about four cycles later. The next log line is read once four
+The pointer comes either as an ``LB_POINTER`` beat on the prefetch lane or
+with the fetch data, and the engine takes whichever carries a valid pointer.
+A pointer beat goes first. A fetch pointer of the same cycle waits one cycle
+in a hold register, and a second fetch pointer that finds the register taken
+replaces it, so one pointer is lost in that case. A pointer replaces its
+stream in the cycle it arrives, and a block consumed in that cycle already
+counts. When two streams become active in one cycle, the lower-numbered one
+counts as older. A stream whose share lookup is still running (the three
+cycles after its pointer) is never replaced, and a pointer that finds all four
+streams so is dropped. The shares, windows and log capacity are sampled when
+the pointer arrives.
+
+The first log read is loaded onto the low channel in the cycle of the pointer,
+ahead of every other request, when the channel has room and the stream number
+has no read in flight, so it leaves the engine one cycle after the pointer.
+Otherwise the stream asks for it at once and the read goes as soon as the
+channel and the stream number allow, without waiting for the share lookup. The
+lookup ends three cycles after the pointer. If it finds no share or an
+unreadable line, a read not yet sent is cancelled, and the line of one already
+sent is ignored when it returns. A first line that returns before the lookup
+ends is ignored and read again. The path from the log data to the first
+prefetch is unchanged: the check register, the issue and probe stage, the
+allocation stage and the prefetch queue, then the low channel register.
+
+The first log read of a new stream and its first prefetches carry
+``stream_start``. The first prefetches are the first four SVB allocations of
+entries from the stream's first log line. An entry of that line that is
+skipped or withdrawn before its allocation takes no mark, so a pointer near the
+end of its line marks fewer. The next log line is read once four
 or fewer entries remain, counting entries taken from the FIFO that have no SVB
 entry yet, and this holds while paused too. If that line is not readable, the
 stream reads no further line, issues the entries it still holds (skips and
@@ -1067,13 +1116,18 @@ A stream that ends is counted once by its cause.
      - No share holds the pointer's line, or the line the stream needs is not
        readable
 
+The low channel arbiter of the core port alternates between the log writer
+and the stream engine when both wait, except that an engine request with
+``stream_start`` goes first, unless the log writer's request has waited 64
+cycles.
+
 The SVB gives the stream engine three services. An allocation takes an entry
 for a prefetch (an invalid entry first, otherwise the least recently used valid
 one, whose block ends as discarded) and makes it pending with the line, stream
 and generation. A probe tells whether a line is held in any state but killed,
 so the engine skips the entry. The ending reports carry the stream,
 generation and entry of each block that ends, at most one of each kind per
-cycle.
+cycle, with the skip as the fifth kind (``END_SKIPPED``).
 
 Log writer
 ----------
@@ -1104,6 +1158,8 @@ previous lap.
 
 For each entry it packs, the writer sends an index update ``{line address,
 pointer}`` into its eight-entry queue, which drops new updates when full. The
+update's ``svb_hit`` is the hit bit of the retired entry, so the bank sets the
+core's L1-I bit of a line that the SVB served. The
 crossbar moves each update to the bank of the logged line, where the
 four-entry index queue drops it again when full. In the tag pipeline an update
 rewrites the pointer on a tag hit and is dropped on a miss.
