@@ -312,8 +312,8 @@ symmetry reduction over the cores and the data values. The sizes checked are
 two cores, one line, two MSHRs, one coherence tracker, one external-snoop
 tracker, one writeback buffer entry, lanes three deep in the message model
 and two deep in the pipeline model, a notice queue of one entry per core, and
-two data values. This is the smallest size at which a notice meets a fetch,
-a claim, an InvalidateI and an eviction of its line, as the covers show.
+two data values. At this size a notice already meets a fetch, a claim, an
+InvalidateI and an eviction of its line, as the covers show.
 
 .. list-table::
    :header-rows: 1
@@ -594,7 +594,7 @@ core port's unit bench.
   port handles the skip as a drop and retries the fetch as demand (run
   ``msg_promoted_skipped``, found only by the marker check). With that drop
   rule in place the case costs a second request and latency but nothing
-  else. The same run without the marker check passed with 701,475 states.
+  else. The same run without the marker check passed with 898,291 states.
   The test counts the demand retries of promoted prefetches, which must be
   zero.
 
@@ -781,8 +781,11 @@ The message model has these further limits:
   arrives ahead of the later fetch, so no order is lost.
 * The promotion is applied in the step that claims the entry, and the index
   update in the step that retires the line, or never. A late index update,
-  which can only set a stale bit, is not checked, and neither is a promotion
-  that arrives after its prefetch has been decided.
+  which can only set a stale bit, is not checked by ``run.sh``, and neither
+  is a promotion that arrives after its prefetch has been decided. A copy of
+  the notice scope that delivers the index update as a message of its own
+  passed once by hand with 3,681,987 states in 315 s, which is past the time
+  limit.
 * Stream accounting is not modelled: the allowance of blocks ahead, the one
   ending of each block (a skip of a killed entry ends it once, as the kill),
   pauses, the stream engine's own skip of recent fetch lines, and the
