@@ -7,7 +7,7 @@ module pb_l2_bank_monitor
 #(
     parameter int BANK = 0,
     parameter int QUEUES = 3 * NUM_CORES,
-    parameter int SOURCES = QUEUES + 5
+    parameter int SOURCES = ARB_SOURCES
 ) (
     input logic                           i_clk,
     input logic                           i_rst_n,
@@ -51,7 +51,8 @@ module pb_l2_bank_monitor
       return (op.op == BOP_PREFETCH) ? pb_top_bank_stats::LOAD_PREFETCH :
           pb_top_bank_stats::LOAD_LOG;
       SRC_INDEX: return pb_top_bank_stats::LOAD_INDEX;
-      default: return pb_top_bank_stats::LOAD_WALK;
+      SRC_WALK: return pb_top_bank_stats::LOAD_WALK;
+      default: return pb_top_bank_stats::LOAD_OTHER;
     endcase
   endfunction
 

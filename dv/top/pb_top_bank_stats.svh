@@ -12,6 +12,7 @@ class pb_top_bank_stats;
     LOAD_LOG,
     LOAD_INDEX,
     LOAD_WALK,
+    LOAD_OTHER,
     LOAD_KINDS
   } load_e;
 
@@ -105,7 +106,8 @@ class pb_top_bank_stats;
       LOAD_PREFETCH: return "prefetch";
       LOAD_LOG: return "log";
       LOAD_INDEX: return "index";
-      default: return "walk";
+      LOAD_WALK: return "walk";
+      default: return "notice";
     endcase
   endfunction
 
