@@ -107,11 +107,12 @@ Each figure is the best measured in the design as it stands.
 
    * - Issue
      - Reason
-   * - Coverage and discards on the RISC-V traces: the SVBs serve 73.7 % of
-       opportunity misses (target at least 80 %) with discards at 39.5 % of
-       fetch misses (target under 30 %) (``tc_stream_coverage_riscv``, seed 1,
-       second simulator, in the last ``.ci/run``; 73.7 % and 39.8 % in
-       Verilator on commit ``1c1a110``)
+   * - Coverage on the RISC-V traces: with the victim notices, the skip and
+       the new stream start order the SVBs serve 77.0 % of opportunity misses
+       (target at least 80 %) with discards at 26.3 % of fetch misses (target
+       under 30 %, now met) (``tc_stream_coverage_riscv``, seed 1, second
+       simulator). Before that change the figures were 73.7 % and 39.5 %
+       (39.8 % in Verilator on commit ``1c1a110``)
      - These traces recur far less than the workloads of "Temporal
        Instruction Fetch Streaming" (section 4.2). 54 to 63 % of their misses
        repeat an earlier stream, against 94 %, and the median repeating
@@ -121,17 +122,20 @@ Each figure is the best measured in the design as it stands.
        streams replaced while paused and 12 % to streams that ran past the
        end of their sequence. The pause on skipped lines with a clear hit bit
        (RV-6) cut discards from 46.2 % and cost about two points of coverage.
-       Replacing a paused or ended stream ahead of a streaming one and a new
-       stream's first log read ahead of older prefetch traffic were not built
+       Those figures predate the victim notices, which now make the L1-I
+       evictions visible to the banks, so a stream skips a line the L1-I
+       holds. The discard causes have not been measured again on the new
+       design in full
    * - Coverage on the call-graph traces meets its target by 2.2 to 2.9
        points: 82.2 % in the second simulator and 82.9 % in Verilator
        (``tc_stream_coverage_callgraph``)
      - The pause on skipped lines cost about 2.5 points of coverage while it
        cut discards to 27.4 % (26.8 % in Verilator)
-   * - Loaded latency: the 99th percentile of demand fetch hit latency is 20
-       cycles in the second simulator and 21 in Verilator, against at most
-       20 (``tc_loaded_latency``, seed 1), with data traffic through the whole
-       measured window
+   * - Loaded latency: the 99th percentile of demand fetch hit latency is 21
+       cycles in the second simulator with the victim notices and the skip
+       (20 before them, and 21 in Verilator), against at most 20
+       (``tc_loaded_latency``, seed 1), with data traffic through the whole
+       measured window. The 99.9th percentile is 30 cycles
      - The new arbitration (fetches ahead of young data requests, offers
        that answer no core below demand, two heads per fetch queue, the slot
        kept for a held fetch) took the figure from 26 to 20 in both
@@ -167,7 +171,14 @@ target. A test stays marked until it has passed in both simulators.
        ``tc_victim_notice_vs_fetch``, ``tc_notice_drop_full``,
        ``tc_stream_start_storm``
      - Written for the victim notices, the prefetch skip and the stream
-       start order, and not yet passed in both simulators
+       start order. They pass in the second simulator at seed 1 and have not
+       yet passed in Verilator
+   * - ``tc_stream_coverage_callgraph``
+     - With the victim notices and the skip, the bank arbiter's assertion
+       that an issued operation holds during a stall fails in bank 6 at
+       cycle 30,655 in the second simulator, seed 1. The figures of that run
+       meet their targets (85.9 % coverage, 16.0 % discards, 3.4 % log
+       traffic)
 
 Proofs
 ------
