@@ -122,10 +122,12 @@ Each figure is the best measured in the design as it stands.
        streams replaced while paused and 12 % to streams that ran past the
        end of their sequence. The pause on skipped lines with a clear hit bit
        (RV-6) cut discards from 46.2 % and cost about two points of coverage.
-       Those figures predate the victim notices, which now make the L1-I
-       evictions visible to the banks, so a stream skips a line the L1-I
-       holds. The discard causes have not been measured again on the new
-       design in full
+       Those shares predate the victim notices, which make the L1-I
+       evictions visible to the banks, so a prefetch of a line the L1-I holds
+       is skipped. On the new design 12 % of the discards are lines the core
+       already held when the block arrived, 64 % belong to streams replaced
+       while paused and 20 % to streams that ran past the end of their
+       sequence
    * - Coverage on the call-graph traces meets its target by 2.2 to 2.9
        points: 82.2 % in the second simulator and 82.9 % in Verilator
        (``tc_stream_coverage_callgraph``)
