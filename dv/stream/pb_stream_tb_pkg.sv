@@ -15,6 +15,8 @@ package pb_stream_tb_pkg;
   localparam int POINTER_SLACK = 16;
   // Cycles after a stream pauses, resumes or ends in which the engine may still see it as before
   localparam int QUIET_SLACK = 6;
+  // Cycles from a pointer to the end of its share lookup
+  localparam int SETUP_CYCLES = 3;
   localparam int LOOKUP_MISS = 0;
   localparam int LOOKUP_HIT = 1;
   localparam int LOOKUP_CLAIM = 2;
@@ -237,11 +239,13 @@ package pb_stream_tb_pkg;
     int entry;
     pb_line_addr_t addr;
     longint cycle;
+    bit start;
   } pb_expected_prefetch_t;
 
   typedef struct {
     pb_line_addr_t addr;
     bit hit;
+    bit first;
     longint push_cycle;
   } pb_fifo_entry_t;
 
@@ -290,6 +294,7 @@ package pb_stream_tb_pkg;
     longint quiet_change;
     bit uncertain;
     bit open_choice;
+    int start_marks;
 
     function new(int number);
       this.number = number;
@@ -310,6 +315,7 @@ package pb_stream_tb_pkg;
       quiet_change = -1000;
       uncertain = 0;
       open_choice = 0;
+      start_marks = 0;
     endfunction
 
     function string name();
@@ -345,13 +351,20 @@ package pb_stream_tb_pkg;
     pb_stream_occ previous[STREAMS];
     pb_stream_occ unbound[$];
     pb_stream_occ dead_unbound[$];
+    pb_stream_occ early_ended[$];
     pb_stream_occ all_occs[$];
     bit never_used[STREAMS];
     int gen_known[STREAMS];
     bit read_busy[STREAMS];
+    longint read_done[STREAMS];
     pb_stream_occ read_owner[STREAMS];
     pb_expected_prefetch_t expected_prefetches[$];
     bit low_held;
+    bit held_pointer;
+    pb_line_addr_t held_addr;
+    pb_idx_ptr_t held_ptr;
+    bit early_due;
+    int early_line;
     pb_bank_req_t low_last;
     longint low_valid_since;
     longint stream_en_low_since;
@@ -489,14 +502,18 @@ package pb_stream_tb_pkg;
         never_used[s] = 1;
         gen_known[s] = -1;
         read_busy[s] = 0;
+        read_done[s] = -10;
         read_owner[s] = null;
       end
       foreach (unbound[i]) leftover(unbound[i]);
       unbound.delete();
       dead_unbound.delete();
+      early_ended.delete();
       all_occs.delete();
       expected_prefetches.delete();
       low_held = 0;
+      held_pointer = 0;
+      early_due = 0;
       last_beat_cycle = -10;
       stream_en_low_since = -1000;
       stream_en_last = 1;
@@ -1315,9 +1332,29 @@ package pb_stream_tb_pkg;
       // Requests on the low channel
       check_low(c);
 
-      // New stream from a demand fetch's pointer
-      if (c.fetch_ptr_valid && c.fetch_ptr.valid && c.stream_en) begin
-        allocate_stream(c.fetch_ptr_addr, c.fetch_ptr);
+      // New stream from a pointer on the prefetch lane, then from one held a cycle, then from
+      // the fetch data's. A fetch pointer that meets another waits a cycle in the engine.
+      begin
+        bit lane_pointer;
+        bit data_pointer;
+        bit was_held;
+        lane_pointer = c.stream_en && c.pf_valid && c.pf_beat.kind == LB_POINTER &&
+            c.pf_beat.idx_ptr.valid;
+        data_pointer = c.stream_en && c.fetch_ptr_valid && c.fetch_ptr.valid;
+        was_held = held_pointer && c.stream_en;
+        if (lane_pointer) begin
+          start_from_pointer(c, c.pf_beat.addr, c.pf_beat.idx_ptr);
+        end else if (was_held) begin
+          start_from_pointer(c, held_addr, held_ptr);
+          held_pointer = 0;
+        end
+        if (data_pointer && (lane_pointer || was_held)) begin
+          held_pointer = 1;
+          held_addr = c.fetch_ptr_addr;
+          held_ptr = c.fetch_ptr;
+        end else if (data_pointer) begin
+          start_from_pointer(c, c.fetch_ptr_addr, c.fetch_ptr);
+        end
       end
       if (c.alloc_valid && !c.stream_en &&
           pb_stream_report::cycle - stream_en_low_since > ENABLE_SLACK) begin
@@ -1333,19 +1370,35 @@ package pb_stream_tb_pkg;
       end
     endfunction
 
-    // A stream is quiet while it is paused or has ended
+    // A stream is not replaced in the three cycles of its share lookup
+    function bit stream_fresh(pb_stream_occ occ);
+      longint age;
+      if (occ == null) return 0;
+      age = pb_stream_report::cycle - occ.alloc_cycle;
+      return age >= 1 && age <= SETUP_CYCLES;
+    endfunction
+
+    // A stream is quiet while it is paused on a block or has ended
     function bit quiet_now(pb_stream_occ occ);
       if (occ.phase == OCC_ENDED) return 1;
-      return occ.phase == OCC_RUN && (occ.paused || skip_paused(occ));
+      return occ.phase == OCC_RUN && occ.paused;
     endfunction
 
     // The engine may hold the next entry with a clear hit bit in its issue stages, paused on it,
-    // before the model sees the allocation
+    // before the model sees the allocation. With an entry waiting in the allocation stage, the
+    // probe behind it may skip a later entry and pause on it.
     function bit may_pause_unseen(pb_stream_occ occ);
+      bit staged;
       if (occ.phase != OCC_RUN || occ.paused) return 0;
+      staged = 0;
       foreach (occ.fifo[i]) begin
-        if (!occ.fifo[i].hit) return 1;
-        if (!skippable(occ.fifo[i].addr, occ.fifo[i].push_cycle)) return 0;
+        bit skip;
+        skip = skippable(occ.fifo[i].addr, occ.fifo[i].push_cycle);
+        if (!occ.fifo[i].hit && (!staged || skip)) return 1;
+        if (!skip) begin
+          if (staged) return 0;
+          staged = 1;
+        end
       end
       return 0;
     endfunction
@@ -1369,8 +1422,9 @@ package pb_stream_tb_pkg;
     function int quiet_status(pb_stream_occ occ);
       if (occ.uncertain || pb_stream_report::cycle - occ.quiet_change <= QUIET_SLACK) return 1;
       if (occ.quiet_last) return 2;
-      // A stream that found its next line unreadable may have ended already
-      if (occ.phase == OCC_RUN && (occ.draining || occ.range_possible)) return 1;
+      // A stream that found its next line unreadable may have ended already, and one that may
+      // have skipped a line with a clear hit bit may wait on it
+      if (occ.phase == OCC_RUN && (occ.draining || occ.range_possible || skip_paused(occ))) return 1;
       return may_pause_unseen(occ) ? 1 : 0;
     endfunction
 
@@ -1384,24 +1438,33 @@ package pb_stream_tb_pkg;
       int oldest_all;
       int status[STREAMS];
       longint active[STREAMS];
+      bit settled[STREAMS];
       for (int s = 0; s < STREAMS; s++) begin
         status[s] = (holder[s] == null) ? 2 : quiet_status(holder[s]);
         active[s] = (holder[s] == null) ? -1 : holder[s].last_active;
+        settled[s] = !stream_fresh(holder[s]);
       end
       oldest_sure = -1;
       oldest_all = -1;
       for (int s = 0; s < STREAMS; s++) begin
+        if (!settled[s]) continue;
         if (oldest_all < 0 || active[s] < active[oldest_all]) oldest_all = s;
         if (status[s] == 2 && (oldest_sure < 0 || active[s] < active[oldest_sure])) oldest_sure = s;
       end
       if (oldest_sure >= 0) begin
         found.push_back(oldest_sure);
         for (int s = 0; s < STREAMS; s++) begin
-          if (status[s] == 1 && active[s] < active[oldest_sure]) found.push_back(s);
+          // Streams of one cycle order by number, the lower one older
+          if (settled[s] && status[s] == 1 && (active[s] < active[oldest_sure] ||
+              (active[s] == active[oldest_sure] && s < oldest_sure))) begin
+            found.push_back(s);
+          end
         end
-      end else begin
+      end else if (oldest_all >= 0) begin
         found.push_back(oldest_all);
-        for (int s = 0; s < STREAMS; s++) if (status[s] == 1 && s != oldest_all) found.push_back(s);
+        for (int s = 0; s < STREAMS; s++) begin
+          if (settled[s] && status[s] == 1 && s != oldest_all) found.push_back(s);
+        end
       end
       foreach (found[i]) begin
         bit known;
@@ -1443,6 +1506,16 @@ package pb_stream_tb_pkg;
       streams.delete();
       no_holder = 0;
       for (int s = 0; s < STREAMS; s++) holder[s] = occ_by_stream[s];
+      if (pb_stream_report::trace) begin
+        for (int s = 0; s < STREAMS; s++) begin
+          if (holder[s] != null) begin
+            pb_stream_report::note($sformatf("model: %s status %0d active %0d phase %s head%s",
+                                             holder[s].name(), quiet_status(holder[s]),
+                                             holder[s].last_active, holder[s].phase.name(),
+                                             fifo_text(holder[s])));
+          end
+        end
+      end
       place_unbound(0, holder, streams, objects, no_holder);
       victim = null;
       if (objects.size() == 1 && !no_holder) victim = objects[0];
@@ -1466,9 +1539,27 @@ package pb_stream_tb_pkg;
       return owner < 0 || !log.readable(owner, int'(pointer.line) - int'(log.shares[owner].base));
     endfunction
 
+    // A new stream's first log read goes out in the cycle of its pointer when the channel has room
+    // and the stream it replaces has no read in flight
+    function void start_from_pointer(pb_stream_cycle_t c, pb_line_addr_t addr, pb_idx_ptr_t pointer);
+      pb_stream_occ occ;
+      bit busy;
+      occ = allocate_stream(addr, pointer);
+      if (occ == null) return;
+      // The engine frees a stream number the cycle after the line's last beat
+      busy = 0;
+      foreach (occ.candidates[i]) begin
+        if (read_busy[occ.candidates[i]] || pb_stream_report::cycle - read_done[occ.candidates[i]] <= 1) begin
+          busy = 1;
+        end
+      end
+      early_due = !busy && (!c.low_valid || c.low_ready);
+      early_line = int'(pointer.line);
+    endfunction
+
     // Least recently active quiet stream, else least recently active stream, or the streams it
     // could be
-    function void allocate_stream(pb_line_addr_t miss_addr, pb_idx_ptr_t pointer);
+    function pb_stream_occ allocate_stream(pb_line_addr_t miss_addr, pb_idx_ptr_t pointer);
       pb_stream_occ occ;
       pb_stream_occ victim;
       int victim_streams[$];
@@ -1495,7 +1586,7 @@ package pb_stream_tb_pkg;
         replace_candidates(victim_streams, victim);
         if (victim_streams.size() == 0) begin
           pb_stream_report::error("model: no stream to replace");
-          return;
+          return null;
         end
         // The first log read names the stream, and binding it retires the occupant it replaced
         if (victim == null) begin
@@ -1550,13 +1641,15 @@ package pb_stream_tb_pkg;
         end else begin
           bind_stream(occ, occ.candidates[0]);
         end
-        return;
+        early_ended.push_back(occ);
+        return occ;
       end
       occ.read_needed = 1;
       occ.read_line = line;
       occ.read_offset = occ.offset;
       if (occ.candidates.size() == 1) bind_stream(occ, occ.candidates[0]);
       else unbound.push_back(occ);
+      return occ;
     endfunction
 
     function string candidates_text(pb_stream_occ occ);
@@ -1611,6 +1704,16 @@ package pb_stream_tb_pkg;
     // Low channel: log reads and prefetches
     function void check_low(pb_stream_cycle_t c);
       pb_prefetch_id_t id;
+
+      // The first read of a stream whose pointer found the channel free follows at once
+      if (early_due) begin
+        early_due = 0;
+        if (!(c.low_valid && c.low_req.op == RQ_LOG_READ && c.low_req.stream_start &&
+              int'(c.low_req.log_line) == early_line)) begin
+          pb_stream_report::error($sformatf(
+              "first log read of line %0d not sent in the cycle of its pointer", early_line));
+        end
+      end
       if (low_held && (!c.low_valid || c.low_req != low_last)) begin
         pb_stream_report::error("low channel request changed or dropped before i_low_ready");
       end
@@ -1648,6 +1751,39 @@ package pb_stream_tb_pkg;
       if (id.entry != '0) begin
         pb_stream_report::error($sformatf("log read of line %0d with entry %0d in its id",
                                           req.log_line, id.entry));
+      end
+
+      // A stream that its share lookup ends may still have sent its first read with its pointer
+      foreach (early_ended[i]) begin
+        if (req.stream_start && int'(req.log_line) == early_ended[i].first_line &&
+            low_valid_since > early_ended[i].alloc_cycle &&
+            low_valid_since <= early_ended[i].alloc_cycle + SETUP_CYCLES &&
+            (early_ended[i].stream == s || (early_ended[i].stream < 0 && (s inside {early_ended[i].candidates})))) begin
+          occ = early_ended[i];
+          early_ended.delete(i);
+          if (occ.stream < 0) begin
+            foreach (unbound[j]) begin
+              if (unbound[j] == occ) begin
+                unbound.delete(j);
+                break;
+              end
+            end
+            bind_stream(occ, s);
+          end
+          if (occ.gen >= 0 && occ.gen != int'(id.gen)) begin
+            pb_stream_report::error($sformatf("first log read of line %0d: gen %0d, %s expected",
+                                              req.log_line, id.gen, occ.name()));
+          end
+          // A read held on the channel may come after the stream's next replacement
+          occ.gen = int'(id.gen);
+          if (occ_by_stream[s] == occ) gen_known[s] = occ.gen;
+          read_owner[s] = occ;
+          n_start_read++;
+          return;
+        end
+      end
+      while (early_ended.size() > 0 && pb_stream_report::cycle - early_ended[0].alloc_cycle > POINTER_SLACK * 4) begin
+        void'(early_ended.pop_front());
       end
 
       // Bind a new stream at its first read
@@ -1747,6 +1883,12 @@ package pb_stream_tb_pkg;
         pb_stream_report::error($sformatf("%s: log read of line %0d, expected line %0d", occ.name(),
                                           req.log_line, occ.read_line));
       end
+      // The first log read of a new stream carries the start mark, and no later one does
+      if (req.stream_start != (occ.phase == OCC_CHECK)) begin
+        pb_stream_report::error($sformatf("%s: log read of line %0d with stream_start %0b", occ.name(),
+                                          req.log_line, req.stream_start));
+      end
+      if (req.stream_start) n_start_read++;
       occ.read_needed = 0;
       occ.read_outstanding = 1;
       read_owner[s] = occ;
@@ -1838,6 +1980,16 @@ package pb_stream_tb_pkg;
                                           req.addr, id.entry));
         return;
       end
+      if (req.stream_start != expected_prefetches[found].start) begin
+        pb_stream_report::error($sformatf(
+            "prefetch of %h entry %0d: stream_start %0b, expected %0b", req.addr, id.entry,
+            req.stream_start, expected_prefetches[found].start));
+      end
+      if (req.stream_start) n_start_prefetch++;
+      if (req.svb_hit || req.victim_valid) begin
+        pb_stream_report::error($sformatf("prefetch of %h with svb_hit %0b victim_valid %0b", req.addr,
+                                          req.svb_hit, req.victim_valid));
+      end
       if (expected_prefetches[found].addr != req.addr ||
           expected_prefetches[found].stream != int'(id.stream) ||
           expected_prefetches[found].gen != int'(id.gen)) begin
@@ -1860,6 +2012,7 @@ package pb_stream_tb_pkg;
       expected.entry = c.alloc_entry;
       expected.addr = c.alloc_addr;
       expected.cycle = pb_stream_report::cycle;
+      expected.start = 0;
       expected_prefetches.push_back(expected);
 
       occ = occ_by_stream[c.alloc_stream];
@@ -1919,6 +2072,12 @@ package pb_stream_tb_pkg;
         occ.paused = 1;
         occ.paused_entry = c.alloc_entry;
       end
+
+      // The first four prefetches of the entries of the first log line carry the start mark
+      if (occ.fifo[0].first && occ.start_marks < pb_stream_pkg::START_PREFETCHES) begin
+        occ.start_marks++;
+        expected_prefetches[$].start = 1;
+      end
       void'(occ.fifo.pop_front());
       occ.ahead++;
       occ.issued++;
@@ -1969,6 +2128,7 @@ package pb_stream_tb_pkg;
                                           id.stream));
       end
       read_busy[id.stream] = 0;
+      read_done[id.stream] = pb_stream_report::cycle;
       read_owner[id.stream] = null;
       occ = occ_by_stream[id.stream];
       if (occ == null || occ != owner || occ.gen != int'(id.gen) || !occ.read_outstanding ||
@@ -1976,6 +2136,12 @@ package pb_stream_tb_pkg;
         return;
       end
       occ.read_outstanding = 0;
+
+      // A first line back before the share lookup ends is read again
+      if (occ.phase == OCC_CHECK && pb_stream_report::cycle - occ.alloc_cycle < SETUP_CYCLES) begin
+        occ.read_needed = 1;
+        return;
+      end
 
       // A stream that a new one may have replaced may have dropped its line, so a verdict that
       // ends it is left open, and the stream is no longer held to going on
@@ -2003,7 +2169,7 @@ package pb_stream_tb_pkg;
         end else begin
           occ.phase = OCC_RUN;
           occ.expected_lap = pb_log_model::line_lap(line);
-          for (int k = occ.slot + 1; k < LOG_ENTRIES_PER_LINE; k++) push_entry(occ, line, k);
+          for (int k = occ.slot + 1; k < LOG_ENTRIES_PER_LINE; k++) push_entry(occ, line, k, 1);
         end
         return;
       end
@@ -2024,11 +2190,12 @@ package pb_stream_tb_pkg;
 
     // Older entries that may have been skipped are left out of the bound, because the model
     // learns of a skip only at the stream's next issue while the engine drops the entry at once
-    function void push_entry(pb_stream_occ occ, pb_log_data_t line, int k);
+    function void push_entry(pb_stream_occ occ, pb_log_data_t line, int k, bit first = 0);
       pb_fifo_entry_t entry;
       int held;
       entry.addr = pb_log_model::entry_addr(line, k);
       entry.hit = pb_log_model::entry_hit(line, k);
+      entry.first = first;
       entry.push_cycle = pb_stream_report::cycle;
       occ.fifo.push_back(entry);
       held = 0;

@@ -10,6 +10,7 @@ module tb_pb_low_arb;
   localparam int CYCLES = 20000;
   localparam int MIN_CONTESTS = 500;
   localparam int MAX_REPORTS = 20;
+  localparam int WRITER_AGE_LIMIT = 64;
 
   // Requesters, the channel, and who was served last
   localparam int NOBODY = 0;
@@ -41,6 +42,10 @@ module tb_pb_low_arb;
   int           writer_percent;
   int           engine_percent;
   int           ready_percent;
+  int           start_percent;
+  int           writer_age;
+  int           start_wins;
+  int           aged_wins;
 
   pb_low_arb #(
       .CORE_ID(CORE_ID)
@@ -75,6 +80,7 @@ module tb_pb_low_arb;
       req.op = RQ_LOG_WRITE;
     end else begin
       req.op = ($urandom_range(1) == 1) ? RQ_LOG_READ : RQ_PREFETCH;
+      req.stream_start = ($urandom_range(99) < start_percent);
     end
     return req;
   endfunction
@@ -123,12 +129,16 @@ module tb_pb_low_arb;
         end
       end
 
-      // An offer stays until taken, else a contest goes to the one not served last
+      // An offer stays until taken. A contest goes to a new stream's first request unless the
+      // log write has waited 64 cycles, else to the one not served last.
       if (offered_waiting && low_req != offered_req) begin
         fail("the channel changed its request before it was taken");
       end else if (!offered_waiting && writer_valid && engine_valid) begin
         contests++;
-        if (last_served != NOBODY && served == last_served) begin
+        if (engine_req.stream_start && writer_age < WRITER_AGE_LIMIT) begin
+          if (served != ENGINE) fail("a stream start request waited behind a log write");
+          if (low_ready) start_wins++;
+        end else if (last_served != NOBODY && served == last_served) begin
           fail($sformatf(
                "both waited and %s was served twice in a row",
                (served == WRITER) ? "the log writer" : "the stream engine"
@@ -137,10 +147,18 @@ module tb_pb_low_arb;
       end
     end
 
-    // Note the transfer at this edge
+    // Note the transfer at this edge, and how long the log write has waited
     @(posedge clk);
     writer_taken = writer_valid && writer_ready;
     engine_taken = engine_valid && engine_ready;
+    if (writer_taken && writer_age >= WRITER_AGE_LIMIT && engine_valid && engine_req.stream_start) begin
+      aged_wins++;
+    end
+    if (!rst_n || !writer_valid || writer_taken) begin
+      writer_age = 0;
+    end else if (writer_age < WRITER_AGE_LIMIT) begin
+      writer_age++;
+    end
     if (!rst_n) begin
       offered_waiting = 1'b0;
       last_served = NOBODY;
@@ -180,9 +198,10 @@ module tb_pb_low_arb;
   end
 
   task automatic run_phase(string name, int cycles, int writer_chance, int engine_chance,
-                           int ready_chance);
-    $display("tb_pb_low_arb: %s, %0d cycles, writer %0d%%, engine %0d%%, ready %0d%%", name,
-             cycles, writer_chance, engine_chance, ready_chance);
+                           int ready_chance, int start_chance = 0);
+    $display("tb_pb_low_arb: %s, %0d cycles, writer %0d%%, engine %0d%%, ready %0d%%, starts %0d%%",
+             name, cycles, writer_chance, engine_chance, ready_chance, start_chance);
+    start_percent  = start_chance;
     writer_percent = writer_chance;
     engine_percent = engine_chance;
     ready_percent  = ready_chance;
@@ -195,6 +214,10 @@ module tb_pb_low_arb;
     writer_taken = 1'b0;
     engine_taken = 1'b0;
     transfers = '{0, 0, 0};
+    start_percent = 0;
+    writer_age = 0;
+    start_wins = 0;
+    aged_wins = 0;
     writer_percent = 0;
     engine_percent = 0;
     ready_percent = 0;
@@ -215,7 +238,11 @@ module tb_pb_low_arb;
     rst_n = 1'b0;
     repeat (2) @(negedge clk);
     rst_n = 1'b1;
-    run_phase("mixed after reset", CYCLES / 4, 50, 50, 50);
+    run_phase("mixed after reset", CYCLES / 4, 50, 50, 50, 20);
+
+    // New streams' first requests go ahead of log writes until a write has waited 64 cycles
+    run_phase("stream starts beside log writes", CYCLES / 8, 60, 80, 70, 40);
+    run_phase("stream starts back to back", CYCLES / 8, 100, 100, 80, 100);
 
     writer_percent = 0;
     engine_percent = 0;
@@ -223,6 +250,12 @@ module tb_pb_low_arb;
     repeat (10) @(posedge clk);
     $display("tb_pb_low_arb: %0d log writes, %0d stream requests, %0d contests", transfers[WRITER],
              transfers[ENGINE], contests);
+    $display("tb_pb_low_arb: %0d contests won by a stream start, %0d by an aged log write",
+             start_wins, aged_wins);
+    if (start_wins == 0 || aged_wins == 0) begin
+      fail($sformatf("%0d stream start wins and %0d aged write wins, expected some of each",
+                     start_wins, aged_wins));
+    end
     if (contests < MIN_CONTESTS) begin
       fail($sformatf("only %0d contests, expected at least %0d", contests, MIN_CONTESTS));
     end

@@ -155,6 +155,32 @@ module tb_pb_stream #(
   longint hit_cycles[$];
   int bad_latency;
   int held_pointers;
+  int lane_pointer_percent;
+  bit use_lane;
+  bit pointer_room;
+  bit have_pointer;
+  bit pointer_cycles[$];
+  pb_pointer_t pair_pointers[$];
+
+  // Pointers sent in the last three cycles
+  function automatic int recent_pointers();
+    int count;
+    count = 0;
+    foreach (pointer_cycles[i]) count += pointer_cycles[i];
+    return count;
+  endfunction
+
+  // A pointer beat on the prefetch lane, from the bank's tag stage
+  function automatic void lane_pointer(ref pb_stream_cycle_t c, input pb_pointer_t pointer);
+    c.pf_valid = 1'b1;
+    c.pf_beat = '0;
+    c.pf_beat.kind = LB_POINTER;
+    c.pf_beat.addr = pointer.addr;
+    c.pf_beat.idx_ptr = pointer.pointer;
+    c.pf_beat.last = 1'b1;
+    pf_valid = 1'b1;
+    pf_beat = c.pf_beat;
+  endfunction
 
   // Random pointer into the logs, mostly to a readable entry
   function automatic void random_pointer(output pb_pointer_t pointer);
@@ -244,29 +270,45 @@ module tb_pb_stream #(
     deliver_ready = c.deliver_ready;
     retry_ready = c.retry_ready;
 
-    // Index pointers of demand fetches
+    // Index pointers of demand fetches, on the prefetch lane or with the fetch data. A data
+    // pointer comes with beat 0 of a line, so never in two consecutive cycles, and the bench sends
+    // at most three pointers in four cycles, so that one stream is always out of its lookup.
     fetch_ptr_valid = 1'b0;
     fetch_ptr_addr = '0;
     fetch_ptr = '0;
-    // A pointer comes with beat 0 of a line, so never in two consecutive cycles
-    if (!rst_n || last.fetch_ptr_valid) begin
+    use_lane = rst_n && !c.pf_valid && lane_pointer_percent > 0 &&
+        $urandom_range(99) < lane_pointer_percent;
+    pointer_room = rst_n && recent_pointers() < 3 && (use_lane || !last.fetch_ptr_valid);
+    have_pointer = 0;
+    if (!pointer_room) begin
+    end else if (pair_pointers.size() >= 2 && !c.pf_valid && !last.fetch_ptr_valid &&
+                 recent_pointers() < 2) begin
+      // Two pointers of one cycle, one from each source
+      pointer = pair_pointers.pop_front();
+      lane_pointer(c, pointer);
+      pointer = pair_pointers.pop_front();
+      fetch_ptr_valid = 1'b1;
+      fetch_ptr_addr = pointer.addr;
+      fetch_ptr = pointer.pointer;
     end else if (pointers.size() > 0) begin
       if (!ref_model.pointer_unsettled(pointers[0].pointer)) begin
         pointer = pointers.pop_front();
-        fetch_ptr_valid = 1'b1;
-        fetch_ptr_addr = pointer.addr;
-        fetch_ptr = pointer.pointer;
+        have_pointer = 1;
       end
     end else if (pointer_percent > 0 && $urandom_range(999) < pointer_percent) begin
       random_pointer(pointer);
-      if (!ref_model.pointer_unsettled(pointer.pointer)) begin
-        fetch_ptr_valid = 1'b1;
-        fetch_ptr_addr = pointer.addr;
-        fetch_ptr = pointer.pointer;
-      end else begin
-        held_pointers++;
-      end
+      if (!ref_model.pointer_unsettled(pointer.pointer)) have_pointer = 1;
+      else held_pointers++;
     end
+    if (have_pointer && use_lane) begin
+      lane_pointer(c, pointer);
+    end else if (have_pointer) begin
+      fetch_ptr_valid = 1'b1;
+      fetch_ptr_addr = pointer.addr;
+      fetch_ptr = pointer.pointer;
+    end
+    pointer_cycles.push_back(fetch_ptr_valid || (c.pf_valid && c.pf_beat.kind == LB_POINTER));
+    if (pointer_cycles.size() > 3) void'(pointer_cycles.pop_front());
 
     // Let the combinational answers settle, and keep a random kill off the line being allocated
     #1;
@@ -1488,6 +1530,328 @@ module tb_pb_stream #(
   endtask
 
   // Random logs: recurring runs of one code_lines's lines, some damaged
+  // Skips
+
+  task automatic tc_stream_skip_allowance();
+    pb_line_addr_t paused_line;
+    int skipped_before;
+    int s;
+    $display("[%0d] a skipped block returns its allowance and ends the pause on it", cycle);
+    standard_logs();
+    paused_line = log_addr(1, 2, 2);
+    set_entry(64 + 2, 2, paused_line, 0);
+    bank.skip_line[paused_line] = 1;
+    skipped_before = ref_model.seen_end_kind[END_SKIPPED];
+    start_stream(64 + 2, 0);
+    step(300);
+
+    // Slot 1 is valid, slot 2 was skipped, and slots 3 to 5 fill the allowance again
+    s = stream_of_line(66);
+    if (ref_model.seen_end_kind[END_SKIPPED] != skipped_before + 1) begin
+      pb_stream_report::error($sformatf("%0d skipped endings, expected 1",
+                                        ref_model.seen_end_kind[END_SKIPPED] - skipped_before));
+    end
+    if (entry_of(paused_line) >= 0) pb_stream_report::error("skipped line still held in the SVB");
+    if (issued_of(66) != BLOCKS_AHEAD + 1) begin
+      pb_stream_report::error($sformatf("%0d blocks issued, expected %0d with the skipped one",
+                                        issued_of(66), BLOCKS_AHEAD + 1));
+    end
+    if (s < 0 || count_ahead(s) != BLOCKS_AHEAD) begin
+      pb_stream_report::error($sformatf("%0d blocks ahead after the skip, expected %0d",
+                                        s < 0 ? -1 : count_ahead(s), BLOCKS_AHEAD));
+    end
+    if (s >= 0 && ref_model.occ_by_stream[s].paused) begin
+      pb_stream_report::error("stream still paused on the skipped block");
+    end
+    consume(40);
+    step(600);
+    finish();
+  endtask
+
+  task automatic tc_svb_skip_killed();
+    pb_line_addr_t line;
+    int invalidated_before;
+    int skipped_before;
+    $display("[%0d] a skip of a killed entry frees it without a second ending", cycle);
+    standard_logs();
+    line = log_addr(0, 4, 3);
+    bank.hold_line[line] = 1;
+    bank.skip_line[line] = 1;
+    start_stream(4, 1);
+    wait_state(line, ENTRY_PENDING);
+    invalidated_before = ref_model.seen_end_kind[END_INVALIDATED];
+    skipped_before = ref_model.seen_end_kind[END_SKIPPED];
+    kill(line);
+    wait_state(line, ENTRY_KILLED);
+    bank.hold_line.delete();
+    step(60);
+    if (entry_of(line) >= 0) pb_stream_report::error("killed entry still held after its skip");
+    if (ref_model.seen_end_kind[END_INVALIDATED] != invalidated_before + 1 ||
+        ref_model.seen_end_kind[END_SKIPPED] != skipped_before) begin
+      pb_stream_report::error($sformatf(
+          "killed and skipped block ended %0d times invalidated and %0d times skipped, expected 1 and 0",
+          ref_model.seen_end_kind[END_INVALIDATED] - invalidated_before,
+          ref_model.seen_end_kind[END_SKIPPED] - skipped_before));
+    end
+    finish();
+  endtask
+
+  task automatic tc_svb_skip_claimed();
+    pb_line_addr_t line;
+    int dropped_before;
+    int skipped_before;
+    int resends_before;
+    $display("[%0d] a skip of a claimed entry resends its fetch as demand", cycle);
+    standard_logs();
+    port.retry_percent = 30;
+    for (int i = 5; i <= 7; i++) begin
+      line = log_addr(0, 12, i);
+      bank.hold_line[line] = 1;
+      bank.skip_line[line] = 1;
+    end
+    start_stream(12, 4);
+    wait_state(log_addr(0, 12, 7), ENTRY_PENDING);
+    dropped_before = ref_model.seen_end_kind[END_DROPPED];
+    skipped_before = ref_model.seen_end_kind[END_SKIPPED];
+    resends_before = ref_model.n_retries;
+    lookup(log_addr(0, 12, 5));
+    lookup(log_addr(0, 12, 6), 1);
+    wait_state(log_addr(0, 12, 6), ENTRY_CLAIMED);
+    bank.hold_line.delete();
+    step(100);
+
+    // Two claimed entries end dropped with a resend, the unclaimed one ends skipped
+    if (ref_model.seen_end_kind[END_DROPPED] != dropped_before + 2 ||
+        ref_model.seen_end_kind[END_SKIPPED] != skipped_before + 1 ||
+        ref_model.n_retries != resends_before + 2) begin
+      pb_stream_report::error($sformatf(
+          "endings dropped %0d skipped %0d and %0d resends, expected 2, 1 and 2",
+          ref_model.seen_end_kind[END_DROPPED] - dropped_before,
+          ref_model.seen_end_kind[END_SKIPPED] - skipped_before,
+          ref_model.n_retries - resends_before));
+    end
+    finish();
+  endtask
+
+  task automatic tc_stream_all_skipped();
+    int s;
+    int expected;
+    $display("[%0d] a stream over lines all in the L1-I skips every block and keeps issuing", cycle);
+    standard_logs();
+    for (int offset = 2; offset < 20; offset++) begin
+      for (int k = 0; k < LOG_ENTRIES_PER_LINE; k++) bank.skip_line[log_addr(1, offset, k)] = 1;
+    end
+    for (int offset = 3; offset < 20; offset += 4) set_entry(64 + offset, 7, log_addr(1, offset, 7), 0);
+    start_stream(64 + 2, 0);
+    step(3000);
+
+    // Every entry after the pointer up to the unreadable line 20 is issued and skipped
+    expected = (LOG_ENTRIES_PER_LINE - 1) + 17 * LOG_ENTRIES_PER_LINE;
+    s = -1;
+    foreach (ref_model.all_occs[i]) if (ref_model.all_occs[i].first_line == 66) s = i;
+    if (s < 0) begin
+      pb_stream_report::error("no stream from log line 66");
+    end else begin
+      if (ref_model.all_occs[s].issued != expected) begin
+        pb_stream_report::error($sformatf("%0d blocks issued over skipped lines, expected %0d",
+                                          ref_model.all_occs[s].issued, expected));
+      end
+      if (ref_model.all_occs[s].ahead != 0) begin
+        pb_stream_report::error($sformatf("%0d blocks ahead once every block was skipped",
+                                          ref_model.all_occs[s].ahead));
+      end
+    end
+    if (ref_model.seen_end_kind[END_SKIPPED] != expected) begin
+      pb_stream_report::error($sformatf("%0d skipped endings, expected %0d",
+                                        ref_model.seen_end_kind[END_SKIPPED], expected));
+    end
+    finish();
+  endtask
+
+  // Replacement order
+
+  task automatic tc_stream_replace_paused();
+    int paused;
+    int fresh;
+    $display("[%0d] a paused stream is replaced before streaming ones, and its blocks end apart",
+             cycle);
+    standard_logs();
+    start_stream(2, 0);
+    start_stream(64 + 2, 0);
+    start_stream(128 + 2, 0);
+    wait_issued(2, BLOCKS_AHEAD);
+    wait_issued(66, BLOCKS_AHEAD);
+    wait_issued(130, BLOCKS_AHEAD);
+
+    // The last stream started pauses on its third block, so it is the most recently active
+    set_entry(192 + 2, 3, log_addr(3, 2, 3), 0);
+    start_stream(192 + 2, 0);
+    wait_issued(194, 3);
+    wait_state(log_addr(3, 2, 3), ENTRY_VALID);
+    step(50);
+    paused = stream_of_line(194);
+    if (paused < 0 || !ref_model.occ_by_stream[paused].paused) begin
+      pb_stream_report::error("stream from log line 194 did not pause");
+    end
+    start_stream(10, 0);
+    step(100);
+    fresh = stream_of_line(10);
+    if (stream_of_line(194) >= 0) pb_stream_report::error("paused stream was not replaced");
+    if (stream_of_line(2) < 0 || stream_of_line(66) < 0 || stream_of_line(130) < 0) begin
+      pb_stream_report::error("a streaming stream was replaced ahead of the paused one");
+    end
+    if (fresh != paused) pb_stream_report::error("new stream did not take the paused stream's place");
+    wait_issued(10, BLOCKS_AHEAD);
+
+    // The replaced stream's blocks end with its old generation
+    for (int k = 1; k <= 3; k++) lookup(log_addr(3, 2, k));
+    step(100);
+    if (fresh >= 0 && count_ahead(fresh) != BLOCKS_AHEAD) begin
+      pb_stream_report::error($sformatf("new stream has %0d blocks ahead after the old blocks ended",
+                                        count_ahead(fresh)));
+    end
+    if (issued_of(10) != BLOCKS_AHEAD) begin
+      pb_stream_report::error($sformatf("new stream issued %0d blocks, expected %0d", issued_of(10),
+                                        BLOCKS_AHEAD));
+    end
+    consume(40);
+    step(600);
+    finish();
+  endtask
+
+  // Stream start marks
+
+  task automatic tc_stream_start_mark();
+    int reads_before;
+    int prefetches_before;
+    $display("[%0d] a new stream marks its first log read and first four prefetches", cycle);
+    standard_logs();
+    start_stream(2, 5);
+    wait_issued(2, BLOCKS_AHEAD);
+    step(50);
+    if (ref_model.n_start_read != 1 || ref_model.n_start_prefetch != BLOCKS_AHEAD) begin
+      pb_stream_report::error($sformatf("%0d log reads and %0d prefetches marked, expected 1 and 4",
+                                        ref_model.n_start_read, ref_model.n_start_prefetch));
+    end
+
+    // The first line holds one entry after the pointer, so one prefetch is marked
+    $display("[%0d] pointer to the last entry but one of its line", cycle);
+    start_stream(64 + 2, 10);
+    wait_issued(66, BLOCKS_AHEAD);
+    step(50);
+    if (ref_model.n_start_read != 2 || ref_model.n_start_prefetch != BLOCKS_AHEAD + 1) begin
+      pb_stream_report::error($sformatf("%0d log reads and %0d prefetches marked, expected 2 and 5",
+                                        ref_model.n_start_read, ref_model.n_start_prefetch));
+    end
+
+    // An entry of the first line that the core has just fetched is not issued and takes no mark
+    $display("[%0d] first-line entry skipped as recently fetched", cycle);
+    lookup(log_addr(2, 2, 1));
+    start_stream(128 + 2, 0);
+    wait_issued(130, BLOCKS_AHEAD);
+    step(50);
+    if (ref_model.n_start_read != 3 || ref_model.n_start_prefetch != 2 * BLOCKS_AHEAD + 1) begin
+      pb_stream_report::error($sformatf("%0d log reads and %0d prefetches marked, expected 3 and 9",
+                                        ref_model.n_start_read, ref_model.n_start_prefetch));
+    end
+    consume(40);
+    step(800);
+    finish();
+  endtask
+
+  // Random traffic with a fifth of the prefetches skipped
+  task automatic rt_stream_skip();
+    random_logs(0, 0);
+    port.lookup_percent = 60;
+    port.kill_percent = 4;
+    port.deliver_percent = 80;
+    port.retry_percent = 70;
+    bank.ready_percent = 60;
+    bank.drop_percent = 8;
+    bank.skip_percent = 20;
+    bank.poison_percent = 5;
+    bank.gap_percent = 10;
+    bank.latency_min = 1;
+    bank.latency_max = 30;
+    bank.ack_percent = 5;
+    pointer_percent = 15;
+    pointer_good_percent = 90;
+    pointer_match_percent = 90;
+    run_random(30000, 1);
+    finish();
+  endtask
+
+  // Early pointers
+
+  task automatic tc_stream_lane_pointer();
+    pb_pointer_t pointer;
+    int reads_before;
+    $display("[%0d] streams started from pointer beats on the prefetch lane", cycle);
+    standard_logs();
+    lane_pointer_percent = 100;
+    start_stream(2, 3);
+    start_stream(64 + 2, 0);
+    wait_issued(2, BLOCKS_AHEAD);
+    wait_issued(66, BLOCKS_AHEAD);
+
+    // Three pointers in three cycles
+    $display("[%0d] pointer beats in consecutive cycles", cycle);
+    for (int i = 0; i < 3; i++) begin
+      pointer.pointer.valid = 1'b1;
+      pointer.pointer.line = pb_log_line_t'(128 + 4 + i);
+      pointer.pointer.slot = pb_log_slot_t'(i);
+      pointer.addr = pb_log_model::entry_addr(log.read_line(128 + 4 + i), i);
+      pointers.push_back(pointer);
+    end
+    step(10);
+    for (int i = 0; i < 3; i++) wait_issued(128 + 4 + i, BLOCKS_AHEAD);
+
+    // A pointer beat and a fetch pointer in one cycle both start streams
+    $display("[%0d] pointer beat and fetch pointer in one cycle", cycle);
+    lane_pointer_percent = 0;
+    step(20);
+    reads_before = ref_model.n_start_read;
+    for (int i = 0; i < 2; i++) begin
+      pointer.pointer.valid = 1'b1;
+      pointer.pointer.line = pb_log_line_t'(192 + 6 + i);
+      pointer.pointer.slot = pb_log_slot_t'(1);
+      pointer.addr = pb_log_model::entry_addr(log.read_line(192 + 6 + i), 1);
+      pair_pointers.push_back(pointer);
+    end
+    step(10);
+    wait_issued(198, BLOCKS_AHEAD);
+    wait_issued(199, BLOCKS_AHEAD);
+    if (ref_model.n_start_read != reads_before + 2) begin
+      pb_stream_report::error($sformatf("%0d first log reads for the pair of pointers, expected 2",
+                                        ref_model.n_start_read - reads_before));
+    end
+    consume(40);
+    step(800);
+    finish();
+  endtask
+
+  // Random traffic with pointers on the prefetch lane, some in consecutive cycles
+  task automatic rt_stream_lane();
+    random_logs(0, 0);
+    port.lookup_percent = 50;
+    port.kill_percent = 3;
+    port.deliver_percent = 90;
+    port.retry_percent = 80;
+    bank.ready_percent = 70;
+    bank.drop_percent = 8;
+    bank.skip_percent = 10;
+    bank.poison_percent = 5;
+    bank.latency_min = 2;
+    bank.latency_max = 25;
+    bank.ack_percent = 5;
+    pointer_percent = 60;
+    lane_pointer_percent = 60;
+    pointer_good_percent = 90;
+    pointer_match_percent = 95;
+    run_random(30000, 1);
+    finish();
+  endtask
+
   function automatic void random_logs(bit damage, bit small_shares);
     pb_line_addr_t code_lines[$];
     pb_line_addr_t addrs[LOG_ENTRIES_PER_LINE];
@@ -1690,6 +2054,15 @@ module tb_pb_stream #(
       "rt_stream_3": rt_stream_3();
       "rt_stream_4": rt_stream_4();
       "rt_stream_5": rt_stream_2();
+      "tc_stream_skip_allowance": tc_stream_skip_allowance();
+      "tc_svb_skip_killed": tc_svb_skip_killed();
+      "tc_svb_skip_claimed": tc_svb_skip_claimed();
+      "tc_stream_all_skipped": tc_stream_all_skipped();
+      "tc_stream_replace_paused": tc_stream_replace_paused();
+      "tc_stream_start_mark": tc_stream_start_mark();
+      "rt_stream_skip": rt_stream_skip();
+      "tc_stream_lane_pointer": tc_stream_lane_pointer();
+      "rt_stream_lane": rt_stream_lane();
       default: begin
         $display("FAIL %s: no such test", test_name);
         $fatal(1, "unknown test");

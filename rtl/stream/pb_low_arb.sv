@@ -26,19 +26,32 @@ module pb_low_arb
     input  logic         i_low_ready
 );
 
-  // Arbitration state
-  logic hold_r;
-  logic hold_writer_r;
-  logic prefer_writer_r;
-  logic pick_writer;
-  logic taken;
+  localparam int WRITER_AGE_LIMIT = 64;
+  localparam int WRITER_AGE_W = $clog2(WRITER_AGE_LIMIT + 1);
 
-  // Keep a request that was offered and not taken, else alternate when both wait
+  typedef logic [WRITER_AGE_W-1:0] writer_age_t;
+
+  // Arbitration state
+  logic        hold_r;
+  logic        hold_writer_r;
+  logic        prefer_writer_r;
+  logic        pick_writer;
+  logic        taken;
+  writer_age_t writer_age_r;
+  logic        writer_aged;
+  logic        engine_start;
+
+  // Keep a request that was offered and not taken, else alternate when both
+  // wait. A new stream's first request goes ahead of a log write, unless that
+  // write has waited 64 cycles.
+  assign writer_aged  = (writer_age_r == writer_age_t'(WRITER_AGE_LIMIT));
+  assign engine_start = i_engine_req.stream_start && !writer_aged;
+
   always_comb begin
     if (hold_r) begin
       pick_writer = hold_writer_r;
     end else if (i_writer_valid && i_engine_valid) begin
-      pick_writer = prefer_writer_r;
+      pick_writer = prefer_writer_r && !engine_start;
     end else begin
       pick_writer = i_writer_valid;
     end
@@ -61,6 +74,17 @@ module pb_low_arb
       hold_r <= o_low_valid && !i_low_ready;
       hold_writer_r <= pick_writer;
       if (taken) prefer_writer_r <= !pick_writer;
+    end
+  end
+
+  // Count the cycles the log writer's request has waited, up to the limit
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      writer_age_r <= '0;
+    end else if (!i_writer_valid || o_writer_ready) begin
+      writer_age_r <= '0;
+    end else if (!writer_aged) begin
+      writer_age_r <= writer_age_r + 1'b1;
     end
   end
 
@@ -111,11 +135,22 @@ module pb_low_arb
       int'(i_engine_req.core) == CORE_ID)
   else $error("pb_low_arb %0d: stream engine sent op %0d", CORE_ID, i_engine_req.op);
 
-  // When both wait, neither is passed over twice in a row
+  // When both wait, neither is passed over twice in a row, except by a new
+  // stream's first request
   a_alternate :
-  assert property (taken && i_writer_valid && i_engine_valid && !hold_r |->
+  assert property (taken && i_writer_valid && i_engine_valid && !hold_r && !engine_start |->
       pick_writer == prefer_writer_r)
   else $error("pb_low_arb %0d: preference ignored", CORE_ID);
+
+  a_start_first :
+  assert property (i_writer_valid && i_engine_valid && !hold_r && engine_start |-> !pick_writer)
+  else $error("pb_low_arb %0d: stream start request waited behind a log write", CORE_ID);
+
+  // A log write waits at most 64 cycles plus the channel's stalls behind new streams
+  a_writer_age :
+  assert property (i_writer_valid && writer_aged && !hold_r && i_engine_valid |-> pick_writer ==
+      prefer_writer_r)
+  else $error("pb_low_arb %0d: aged log write passed over by a stream start", CORE_ID);
 `endif
 
 endmodule

@@ -58,6 +58,16 @@ module pb_stream_engine
 
   localparam int PREFETCH_W = $bits(pb_stream_prefetch_t);
 
+  // Pointers from the fetch data and from the prefetch lane
+  logic                                                     data_ptr_valid;
+  logic                                                     lane_ptr_valid;
+  logic                                                     hold_ptr_valid_r;
+  pb_line_addr_t                                            hold_ptr_addr_r;
+  pb_idx_ptr_t                                              hold_ptr_r;
+  logic                                                     hold_ptr_load;
+  pb_line_addr_t                                            fetch_ptr_addr;
+  pb_idx_ptr_t                                              fetch_ptr;
+
   // Capacity and stream setup
   pb_share_end_t                                            capacity;
   logic                                                     fetch_ptr_valid;
@@ -72,7 +82,9 @@ module pb_stream_engine
   logic                [                       STREAMS-1:0] older_touched      [          STREAMS];
   logic                [                       STREAMS-1:0] victim;
   logic                [                       STREAMS-1:0] quiet;
+  logic                [                       STREAMS-1:0] settled;
   logic                [                       STREAMS-1:0] pool;
+  logic                                                     ptr_take;
   pb_stream_t                                               victim_idx;
   logic                [                       STREAMS-1:0] stream_touch;
 
@@ -155,6 +167,9 @@ module pb_stream_engine
   logic                                                     low_any;
   logic                                                     low_prefetch;
   logic                                                     low_load;
+  logic                                                     arb_load;
+  logic                                                     early_read;
+  pb_prefetch_id_t                                          early_id;
   logic                                                     low_valid_r;
   pb_bank_req_t                                             low_req_r;
   pb_bank_req_t                                             low_req_nxt;
@@ -171,15 +186,52 @@ module pb_stream_engine
   pb_core_events_t                                          events_r;
 
   assign capacity = pb_log_capacity(i_log_ways);
-  assign fetch_ptr_valid = i_fetch_ptr_valid && i_fetch_ptr.valid && i_stream_en;
+
+  // Take a pointer from the prefetch lane first. A fetch pointer of the same
+  // cycle waits a cycle in the hold register, and one that finds the register
+  // taken replaces it, so at most one pointer a cycle is dropped.
+  assign lane_ptr_valid = i_stream_en && i_pf_valid && (i_pf_beat.kind == LB_POINTER) &&
+      i_pf_beat.idx_ptr.valid;
+  assign data_ptr_valid = i_stream_en && i_fetch_ptr_valid && i_fetch_ptr.valid;
+  assign hold_ptr_load = data_ptr_valid && (lane_ptr_valid || hold_ptr_valid_r);
+
+  always_comb begin
+    if (lane_ptr_valid) begin
+      fetch_ptr_addr = i_pf_beat.addr;
+      fetch_ptr      = i_pf_beat.idx_ptr;
+    end else if (hold_ptr_valid_r) begin
+      fetch_ptr_addr = hold_ptr_addr_r;
+      fetch_ptr      = hold_ptr_r;
+    end else begin
+      fetch_ptr_addr = i_fetch_ptr_addr;
+      fetch_ptr      = i_fetch_ptr;
+    end
+  end
+
+  assign fetch_ptr_valid = lane_ptr_valid || (hold_ptr_valid_r && i_stream_en) || data_ptr_valid;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hold_ptr_valid_r <= 1'b0;
+    end else begin
+      hold_ptr_valid_r <= hold_ptr_load || (hold_ptr_valid_r && lane_ptr_valid);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (hold_ptr_load) begin
+      hold_ptr_addr_r <= i_fetch_ptr_addr;
+      hold_ptr_r      <= i_fetch_ptr;
+    end
+  end
 
   // Look up the share of a new stream
   pb_stream_lookup u_lookup (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
-      .i_fetch_ptr_valid(fetch_ptr_valid),
-      .i_fetch_ptr_addr (i_fetch_ptr_addr),
-      .i_fetch_ptr      (i_fetch_ptr),
+      .i_fetch_ptr_valid(ptr_take),
+      .i_fetch_ptr_addr (fetch_ptr_addr),
+      .i_fetch_ptr      (fetch_ptr),
       .i_fetch_stream   (victim_idx),
       .i_shares         (i_shares),
       .i_windows        (i_windows),
@@ -211,14 +263,17 @@ module pb_stream_engine
   end
 
   // Replace the least recently active paused or ended stream, else the least
-  // recently active one of all
+  // recently active one of all. A stream whose share lookup is still running
+  // is not replaced, and a pointer that finds every stream so is dropped.
   always_comb begin
     for (int stream = 0; stream < STREAMS; stream++) begin
-      quiet[stream] = views[stream].quiet;
+      quiet[stream]   = views[stream].quiet;
+      settled[stream] = !views[stream].setup_wait;
     end
   end
 
-  assign pool = (quiet != '0) ? quiet : '1;
+  assign pool = ((quiet & settled) != '0) ? (quiet & settled) : settled;
+  assign ptr_take = fetch_ptr_valid && (settled != '0);
 
   always_comb begin
     victim_idx = '0;
@@ -233,7 +288,7 @@ module pb_stream_engine
     end
   end
 
-  assign replace = fetch_ptr_valid ? victim : '0;
+  assign replace = ptr_take ? victim : '0;
 
   // Order a consumed block's stream and a replaced stream of one cycle by
   // number, the lower one older
@@ -276,6 +331,8 @@ module pb_stream_engine
         .i_rst_n            (i_rst_n),
         .i_stream_en        (i_stream_en),
         .i_replace          (replace[stream]),
+        .i_replace_line     (fetch_ptr.line),
+        .i_early_read       (early_read && replace[stream]),
         .i_setup_valid      (setup_here[stream]),
         .i_setup            (setup),
         .i_windows          (i_windows),
@@ -472,7 +529,7 @@ module pb_stream_engine
   // Share the low channel between log reads and prefetches, taking turns. No
   // read starts in a cycle that replaces a stream, because it could be the
   // replaced stream's.
-  assign low_request   = {!prefetch_empty, read_req & ~{STREAMS{fetch_ptr_valid}}};
+  assign low_request   = {!prefetch_empty, read_req & ~{STREAMS{ptr_take}}};
 
   pb_rr_arb #(
       .N(LOW_SOURCES)
@@ -480,16 +537,21 @@ module pb_stream_engine
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_req      (low_request),
-      .i_advance  (low_load),
+      .i_advance  (arb_load),
       .o_grant    (low_grant),
       .o_grant_idx(low_idx),
       .o_any      (low_any)
   );
 
-  assign low_load = low_any && (!low_valid_r || i_low_ready);
-  assign read_grant = low_load ? low_grant[STREAMS-1:0] : '0;
+  // Send a new stream's first log read in the cycle of its pointer, ahead of
+  // the other requests, when the channel has room and the stream number has no
+  // read in flight. Otherwise the stream asks for it as for any read.
+  assign early_read = ptr_take && !views[victim_idx].read_out && (!low_valid_r || i_low_ready);
+  assign arb_load = low_any && (!low_valid_r || i_low_ready) && !early_read;
+  assign low_load = arb_load || early_read;
+  assign read_grant = arb_load ? low_grant[STREAMS-1:0] : '0;
   assign low_prefetch = low_grant[PREFETCH_SOURCE];
-  assign prefetch_pop = low_load && low_prefetch;
+  assign prefetch_pop = arb_load && low_prefetch;
 
   // Build the request of the winner
   always_comb begin
@@ -497,9 +559,18 @@ module pb_stream_engine
     read_id.stream = pb_stream_t'(low_idx);
     read_id.gen = views[pb_stream_t'(low_idx)].gen;
 
+    early_id = '0;
+    early_id.stream = victim_idx;
+    early_id.gen = views[victim_idx].gen + 1'b1;
+
     low_req_nxt = '0;
     low_req_nxt.core = pb_core_t'(CORE_ID);
-    if (low_prefetch) begin
+    if (early_read) begin
+      low_req_nxt.op = RQ_LOG_READ;
+      low_req_nxt.id = REQ_ID_W'(early_id);
+      low_req_nxt.log_line = fetch_ptr.line;
+      low_req_nxt.stream_start = 1'b1;
+    end else if (low_prefetch) begin
       low_req_nxt.op = RQ_PREFETCH;
       low_req_nxt.id = REQ_ID_W'(prefetch_head.id);
       low_req_nxt.addr = prefetch_head.addr;
@@ -545,7 +616,7 @@ module pb_stream_engine
   // Register the events
   always_comb begin
     events_nxt                  = '0;
-    events_nxt.stream_alloc     = fetch_ptr_valid;
+    events_nxt.stream_alloc     = ptr_take;
     events_nxt.stream_end_check = check_end_check;
     events_nxt.stream_end_bad   = check_end_bad;
     events_nxt.stream_end_order = check_end_order;
@@ -580,7 +651,7 @@ module pb_stream_engine
   always_ff @(posedge i_clk) check_en_r <= i_rst_n;
 
   a_one_stream_per_replace :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) fetch_ptr_valid ? $onehot(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) ptr_take ? $onehot(
       replace
   ) : (replace == '0))
   else $error("pb_stream_engine %0d: replacement of streams %b", CORE_ID, replace);
@@ -588,7 +659,7 @@ module pb_stream_engine
   // A paused or ended stream is replaced before a streaming one
   a_replace_quiet_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
-    fetch_ptr_valid && (quiet != '0) |-> (replace & ~quiet) == '0)
+    ptr_take && ((quiet & settled) != '0) |-> (replace & ~quiet) == '0)
   else
     $error("pb_stream_engine %0d: streaming stream replaced with quiet streams %b", CORE_ID, quiet);
 
@@ -596,13 +667,36 @@ module pb_stream_engine
   // its first line's entries, is marked as a stream start
   a_start_read_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
-    low_load && !low_prefetch |-> low_req_nxt.stream_start == views[pb_stream_t'(low_idx)].first)
+    arb_load && !low_prefetch |-> low_req_nxt.stream_start == views[pb_stream_t'(low_idx)].first)
   else $error("pb_stream_engine %0d: log read start mark %0b", CORE_ID, low_req_nxt.stream_start);
 
   a_start_prefetch_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
     alloc_fire && alloc_start |-> alloc_first_r)
   else $error("pb_stream_engine %0d: prefetch marked outside the first log line", CORE_ID);
+
+  // A pointer whose stream number is free and whose channel has room reads
+  // its line in its own cycle
+  a_early_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+    ptr_take && !views[victim_idx].read_out && (!low_valid_r || i_low_ready) |=>
+      o_low_valid && o_low_req.op == RQ_LOG_READ && o_low_req.stream_start && o_low_req.log_line ==
+      $past(
+      fetch_ptr.line
+  ))
+  else $error("pb_stream_engine %0d: first log read not sent in its pointer's cycle", CORE_ID);
+
+  // The two pointer sources never name one fetch, and the hold register keeps one
+  a_pointer_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+    hold_ptr_valid_r && i_stream_en |-> fetch_ptr_valid)
+  else $error("pb_stream_engine %0d: held pointer lost", CORE_ID);
+
+  // A stream still in its share lookup is never replaced
+  a_replace_settled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+    (replace & ~settled) == '0)
+  else $error("pb_stream_engine %0d: stream replaced during its share lookup", CORE_ID);
 
   a_low_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)

@@ -53,6 +53,8 @@ package pb_stream_pkg;
     logic live;
     logic ended;
     logic reading;
+    logic read_out;
+    logic setup_wait;
     logic first;
     logic quiet;
     logic start_open;

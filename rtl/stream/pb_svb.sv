@@ -728,10 +728,17 @@ module pb_svb
 
   a_skip_ending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
-    pf_skip |-> (end_nxt[END_SKIPPED].valid == ((pf_entry_vec & pending_r & ~claim_vec &
-      ~kill_match) != '0)) && (((pf_entry_vec & killed_r) != '0) -> !end_nxt[END_SKIPPED].valid &&
-      !end_nxt[END_DROPPED].valid && !end_nxt[END_INVALIDATED].valid))
+    pf_skip |-> end_nxt[END_SKIPPED].valid == ((pf_entry_vec & pending_r & ~claim_vec & ~kill_match
+      ) != '0))
   else $error("pb_svb %0d: skip of entry %0d reported with the wrong ending", CORE_ID, pf_id.entry);
+
+  // A killed entry ended with its kill, so its skip reports nothing
+  a_skip_killed_silent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+    pf_skip && ((pf_entry_vec & killed_r) != '0) |-> !end_nxt[END_SKIPPED].valid &&
+      !end_nxt[END_DROPPED].valid &&
+      !(end_nxt[END_INVALIDATED].valid && end_nxt[END_INVALIDATED].entry == pf_id.entry))
+  else $error("pb_svb %0d: skip of killed entry %0d reported an ending", CORE_ID, pf_id.entry);
 
   a_skip_claimed_resend :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
