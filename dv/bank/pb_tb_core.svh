@@ -328,7 +328,9 @@ class pb_tb_core;
     // Prefetch into the SVB
     if ($urandom_range(99) < knobs.prefetch_rate && low_count < knobs.low_outstanding) begin
       addr = pool[$urandom_range(pool.size() - 1)];
-      if (!prefetch_killed.exists(addr) && !svb.exists(addr)) void'(prefetch(addr));
+      if (!prefetch_killed.exists(addr) && !svb.exists(addr)) begin
+        void'(prefetch(addr, knobs.victim_rate > 0 && $urandom_range(3) == 0));
+      end
     end
 
     // Log write to a line of this core's share, or read of a line already written
@@ -339,7 +341,9 @@ class pb_tb_core;
       log_line = log_pool[index];
       if (!log_busy.exists(log_line) && !refm.log_writing.exists(log_line)) begin
         if ($urandom_range(1) != 0 && index % pb_pkg::NUM_CORES == core) void'(log_write(log_line, pb_tb_line::random_value()));
-        else if (refm.log_mem.exists(log_line) || !refm.log_way_enabled(log_line)) void'(log_read(log_line));
+        else if (refm.log_mem.exists(log_line) || !refm.log_way_enabled(log_line)) begin
+          void'(log_read(log_line, knobs.victim_rate > 0 && $urandom_range(3) == 0));
+        end
       end
     end
 

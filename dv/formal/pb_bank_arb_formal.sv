@@ -504,6 +504,9 @@ module pb_bank_arb_formal
   always_comb begin
     if (i_rst_n && started_r) begin
       a_notice_empty : assert (u_arb.u_sources.u_notice_queue.valid_r == '0);
+      a_notice_none_new :
+      assert (u_arb.u_sources.u_notice_queue.new_fetch_r == '0 &&
+          u_arb.u_sources.u_notice_queue.new_promote_r == '0);
     end
   end
 

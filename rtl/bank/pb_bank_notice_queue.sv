@@ -23,7 +23,7 @@ module pb_bank_notice_queue
   typedef logic [NOTICE_DEPTH-1:0] core_vec_t;
 
   logic          [     NOTICE_SLOTS-1:0] valid_r;
-  pb_line_addr_t                         addr_r            [NOTICE_SLOTS];
+  pb_line_addr_t                         addr_r              [NOTICE_SLOTS];
   logic          [     NOTICE_SLOTS-1:0] head_onehot;
   logic          [     NOTICE_SLOTS-1:0] taken;
   logic          [     NOTICE_SLOTS-1:0] cancel;
@@ -39,11 +39,23 @@ module pb_bank_notice_queue
   logic          [$clog2(NUM_CORES)-1:0] core_idx;
 
   // New notices and cancelling lines of each core
-  logic                                  new_fetch         [   NUM_CORES];
-  pb_line_addr_t                         new_fetch_addr    [   NUM_CORES];
-  logic                                  new_promote       [   NUM_CORES];
-  logic                                  line_fetch        [   NUM_CORES];
-  logic                                  line_promote      [   NUM_CORES];
+  logic                                  new_fetch           [   NUM_CORES];
+  pb_line_addr_t                         new_fetch_addr      [   NUM_CORES];
+  logic                                  new_promote         [   NUM_CORES];
+  logic                                  line_fetch          [   NUM_CORES];
+  logic                                  line_promote        [   NUM_CORES];
+  logic          [        NUM_CORES-1:0] new_fetch_r;
+  pb_line_addr_t                         new_fetch_addr_r    [   NUM_CORES];
+  logic          [        NUM_CORES-1:0] line_fetch_r;
+  pb_line_addr_t                         fetch_addr_r        [   NUM_CORES];
+  logic          [        NUM_CORES-1:0] line_promote_r;
+  logic          [        NUM_CORES-1:0] new_promote_r;
+  pb_line_addr_t                         promote_addr_r;
+  pb_line_addr_t                         promote_victim_r;
+  logic          [     NOTICE_SLOTS-1:0] cancel_r;
+  logic          [        NUM_CORES-1:0] full_drop_fetch_r;
+  logic          [        NUM_CORES-1:0] full_drop_promote_r;
+  logic          [        NUM_CORES-1:0] twin_drop_r;
 
   // Keep the lowest set bit of a core's slots
   function automatic core_vec_t lowest_bit(core_vec_t value);
@@ -55,7 +67,9 @@ module pb_bank_notice_queue
     return value & ~below;
   endfunction
 
-  // Sort the transfers of each core
+  // Sort the transfers of each core and register them. The register keeps the
+  // channel inputs off the slot compares, and it delays a fetch's cancel as
+  // much as the fetch itself, so a fetch still meets its line's waiting notice.
   always_comb begin
     for (int core = 0; core < NUM_CORES; core++) begin
       logic promote_here;
@@ -68,8 +82,34 @@ module pb_bank_notice_queue
       line_fetch[core] = i_fetch_push[core] && (i_fetch_req[core].op == RQ_FETCH);
       line_promote[core] = promote_here;
       new_promote[core] = promote_here && i_promote.victim_valid;
-      twin_drop[core] = new_fetch[core] && new_promote[core] &&
-          (new_fetch_addr[core] == i_promote.victim);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int core = 0; core < NUM_CORES; core++) begin
+      if (!i_rst_n) begin
+        new_fetch_r[core]    <= 1'b0;
+        line_fetch_r[core]   <= 1'b0;
+        line_promote_r[core] <= 1'b0;
+        new_promote_r[core]  <= 1'b0;
+      end else begin
+        new_fetch_r[core] <= new_fetch[core];
+        line_fetch_r[core] <= line_fetch[core];
+        line_promote_r[core] <= line_promote[core];
+        new_promote_r[core] <= new_promote[core];
+      end
+      new_fetch_addr_r[core] <= new_fetch_addr[core];
+      fetch_addr_r[core] <= i_fetch_req[core].addr;
+    end
+    promote_addr_r   <= i_promote.addr;
+    promote_victim_r <= i_promote.victim;
+  end
+
+  // Take one of two notices of one line from one cycle
+  always_comb begin
+    for (int core = 0; core < NUM_CORES; core++) begin
+      twin_drop[core] = new_fetch_r[core] && new_promote_r[core] &&
+          (new_fetch_addr_r[core] == promote_victim_r);
     end
   end
 
@@ -80,10 +120,10 @@ module pb_bank_notice_queue
       int   core;
       logic match;
       core = slot / NOTICE_DEPTH;
-      match = (line_fetch[core] && addr_r[slot] == i_fetch_req[core].addr) ||
-          (new_fetch[core] && addr_r[slot] == new_fetch_addr[core]) ||
-          (line_promote[core] && addr_r[slot] == i_promote.addr) ||
-          (new_promote[core] && addr_r[slot] == i_promote.victim);
+      match = (line_fetch_r[core] && addr_r[slot] == fetch_addr_r[core]) ||
+          (new_fetch_r[core] && addr_r[slot] == new_fetch_addr_r[core]) ||
+          (line_promote_r[core] && addr_r[slot] == promote_addr_r) ||
+          (new_promote_r[core] && addr_r[slot] == promote_victim_r);
       cancel[slot] = valid_r[slot] && !taken[slot] && match;
     end
   end
@@ -100,15 +140,15 @@ module pb_bank_notice_queue
           cancel[core*NOTICE_DEPTH+:NOTICE_DEPTH];
       first = lowest_bit(free);
       second = lowest_bit(free & ~first);
-      if (new_fetch[core]) begin
+      if (new_fetch_r[core]) begin
         fill_fetch[core*NOTICE_DEPTH+:NOTICE_DEPTH] = first;
       end
-      if (new_promote[core] && !twin_drop[core]) begin
-        fill_promote[core*NOTICE_DEPTH+:NOTICE_DEPTH] = new_fetch[core] ? second : first;
+      if (new_promote_r[core] && !twin_drop[core]) begin
+        fill_promote[core*NOTICE_DEPTH+:NOTICE_DEPTH] = new_fetch_r[core] ? second : first;
       end
-      full_drop_fetch[core] = new_fetch[core] && (first == '0);
-      full_drop_promote[core] = new_promote[core] && !twin_drop[core] &&
-          ((new_fetch[core] ? second : first) == '0);
+      full_drop_fetch[core] = new_fetch_r[core] && (first == '0);
+      full_drop_promote[core] = new_promote_r[core] && !twin_drop[core] &&
+          ((new_fetch_r[core] ? second : first) == '0);
     end
   end
 
@@ -165,9 +205,9 @@ module pb_bank_notice_queue
   always_ff @(posedge i_clk) begin
     for (int slot = 0; slot < NOTICE_SLOTS; slot++) begin
       if (fill_fetch[slot]) begin
-        addr_r[slot] <= new_fetch_addr[slot/NOTICE_DEPTH];
+        addr_r[slot] <= new_fetch_addr_r[slot/NOTICE_DEPTH];
       end else if (fill_promote[slot]) begin
-        addr_r[slot] <= i_promote.victim;
+        addr_r[slot] <= promote_victim_r;
       end
     end
   end
@@ -175,14 +215,28 @@ module pb_bank_notice_queue
   // Count the drops of a cycle and report them one a cycle, because several
   // notices can drop together and the event carries one. The backlog saturates
   // far above the drop rate that the fetch channels can sustain.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cancel_r <= '0;
+      full_drop_fetch_r <= '0;
+      full_drop_promote_r <= '0;
+      twin_drop_r <= '0;
+    end else begin
+      cancel_r <= cancel;
+      full_drop_fetch_r <= full_drop_fetch;
+      full_drop_promote_r <= full_drop_promote;
+      twin_drop_r <= twin_drop;
+    end
+  end
+
   always_comb begin
     drops_now = '0;
     for (int slot = 0; slot < NOTICE_SLOTS; slot++) begin
-      drops_now = drops_now + COUNT_W'(cancel[slot]);
+      drops_now = drops_now + COUNT_W'(cancel_r[slot]);
     end
     for (int core = 0; core < NUM_CORES; core++) begin
-      drops_now = drops_now + COUNT_W'(full_drop_fetch[core]) + COUNT_W'(full_drop_promote[core]) +
-          COUNT_W'(twin_drop[core]);
+      drops_now = drops_now + COUNT_W'(full_drop_fetch_r[core]) +
+          COUNT_W'(full_drop_promote_r[core]) + COUNT_W'(twin_drop_r[core]);
     end
   end
 
@@ -242,8 +296,8 @@ module pb_bank_notice_queue
 
   always_ff @(posedge i_clk) begin
     for (int slot = 0; slot < NOTICE_SLOTS; slot++) begin
-      fetched_r[slot] <= valid_r[slot] && !taken[slot] && line_fetch[slot/NOTICE_DEPTH] &&
-          addr_r[slot] == i_fetch_req[slot/NOTICE_DEPTH].addr;
+      fetched_r[slot] <= valid_r[slot] && !taken[slot] && line_fetch_r[slot/NOTICE_DEPTH] &&
+          addr_r[slot] == fetch_addr_r[slot/NOTICE_DEPTH];
       refilled_r[slot] <= fill_fetch[slot] || fill_promote[slot];
     end
   end

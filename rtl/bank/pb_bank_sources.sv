@@ -784,6 +784,28 @@ module pb_bank_sources
         pick_onehot[core] |-> !data_line_queued[core])
     else $error("pb_bank_sources: fetch of core %0d passed a data request of its line", core);
   end
+
+  // A core's low and start queues have one op in flight between them, and
+  // the start head never passes an entry that has waited its bound
+  for (genvar core = 0; core < NUM_CORES; core++) begin : g_start_check
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+        !(own_in_flight[2*NUM_CORES+core] && start_in_flight[core]))
+    else $error("pb_bank_sources: both low queues of core %0d have an op in flight", core);
+
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+        sel_start[core] |-> !own_oldest_aged[2*NUM_CORES+core] && !own_in_flight[2*NUM_CORES+core])
+    else $error("pb_bank_sources: start head of core %0d offered past an aged entry", core);
+
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+        i_low_valid[core] && o_low_ready[core] |-> !start_full[core] &&
+        !queue_full[2*NUM_CORES+core])
+    else $error("pb_bank_sources: low channel of core %0d taken with a full queue", core);
+  end
+
+  // A notice is picked only while one waits
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+      pick_onehot[SRC_NOTICE_Q] |-> notice_valid)
+  else $error("pb_bank_sources: notice picked with none waiting");
 `endif
 
 endmodule

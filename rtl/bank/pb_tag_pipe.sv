@@ -742,6 +742,12 @@ module pb_tag_pipe
   else $error("pb_tag_pipe: registered stall differs from the stall of the ops in T1 to T3");
 
   // A tag error in T2 always holds the pipeline
+  // Exactly one of the early beat and the fetch data carries a pointer
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+      dec_pointer_push_valid |-> dec_lane_push_valid && !dec_lane_push.idx_ptr.valid &&
+      dec_pointer_push.idx_ptr.valid && dec_pointer_push.lane == LANE_PREFETCH)
+  else $error("pb_tag_pipe: early pointer beside a data pointer or without a fetch answer");
+
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) redo |-> o_stall)
   else $error("pb_tag_pipe: correction cycle without a stall");
 
