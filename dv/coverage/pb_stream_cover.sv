@@ -17,7 +17,11 @@ module pb_stream_cover
     input logic             o_end_range,
     input logic             lap_r,
     input logic             lap_nxt,
-    input pb_svb_end_t      i_end        [SVB_END_KINDS]
+    input pb_svb_end_t      i_end        [SVB_END_KINDS],
+    input logic             i_replace,
+    input logic             i_early_read,
+    input logic             resume,
+    input logic             skipped
 );
 
   logic old_ending;
@@ -67,6 +71,12 @@ module pb_stream_cover
   c_ended_to_check :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r == STREAM_ENDED && state_nxt == STREAM_CHECK);
+  c_paused_replaced :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) state_r == STREAM_PAUSED && i_replace);
+  c_skip_resumes :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) resume && skipped);
+  c_early_first_read :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_early_read);
   c_live_replaced :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r inside {STREAM_STREAMING, STREAM_PAUSED, STREAM_WAITING} && state_nxt == STREAM_CHECK);

@@ -18,7 +18,10 @@ module pb_svb_cover
     input logic        [SVB_BLOCKS-1:0] fill_vec,
     input logic        [SVB_BLOCKS-1:0] drop_vec,
     input logic        [SVB_BLOCKS-1:0] deliver_vec,
-    input pb_svb_end_t                  end_r      [SVB_END_KINDS]
+    input logic        [SVB_BLOCKS-1:0] pf_entry_vec,
+    input logic        [SVB_BLOCKS-1:0] skip_claimed,
+    input logic                         pf_skip,
+    input pb_svb_end_t                  end_r       [SVB_END_KINDS]
 );
 
   typedef logic [SVB_BLOCKS-1:0] entry_mask_t;
@@ -89,6 +92,15 @@ module pb_svb_cover
   cover property (@(posedge i_clk) disable iff (!i_rst_n) end_r[END_INVALIDATED].valid);
   c_end_dropped :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) end_r[END_DROPPED].valid);
+  c_end_skipped :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) end_r[END_SKIPPED].valid);
+
+  // Skips of a claimed entry and of a killed one
+  c_skip_claimed :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) pf_skip && skip_claimed != '0);
+  c_skip_killed :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      pf_skip && (pf_entry_vec & killed_r) != '0);
 
 endmodule
 
