@@ -114,7 +114,9 @@ module pb_bank_notice_queue
   end
 
   // Cancel waiting notices of a line that the same core names again. A slot
-  // taken by the pick in this cycle has left and is not cancelled.
+  // taken by the pick in this cycle has gone into the pipeline, so it is not
+  // counted as a drop. The pick stays out of the slot reuse below, because it
+  // comes late in the cycle, and a picked slot is free a cycle later.
   always_comb begin
     for (int slot = 0; slot < NOTICE_SLOTS; slot++) begin
       int   core;
@@ -124,7 +126,7 @@ module pb_bank_notice_queue
           (new_fetch_r[core] && addr_r[slot] == new_fetch_addr_r[core]) ||
           (line_promote_r[core] && addr_r[slot] == promote_addr_r) ||
           (new_promote_r[core] && addr_r[slot] == promote_victim_r);
-      cancel[slot] = valid_r[slot] && !taken[slot] && match;
+      cancel[slot] = valid_r[slot] && match;
     end
   end
 
@@ -136,9 +138,8 @@ module pb_bank_notice_queue
       core_vec_t free;
       core_vec_t first;
       core_vec_t second;
-      free = ~valid_r[core*NOTICE_DEPTH+:NOTICE_DEPTH] | taken[core*NOTICE_DEPTH+:NOTICE_DEPTH] |
-          cancel[core*NOTICE_DEPTH+:NOTICE_DEPTH];
-      first = lowest_bit(free);
+      free   = ~valid_r[core*NOTICE_DEPTH+:NOTICE_DEPTH] | cancel[core*NOTICE_DEPTH+:NOTICE_DEPTH];
+      first  = lowest_bit(free);
       second = lowest_bit(free & ~first);
       if (new_fetch_r[core]) begin
         fill_fetch[core*NOTICE_DEPTH+:NOTICE_DEPTH] = first;
@@ -222,7 +223,7 @@ module pb_bank_notice_queue
       full_drop_promote_r <= '0;
       twin_drop_r <= '0;
     end else begin
-      cancel_r <= cancel;
+      cancel_r <= cancel & ~taken;
       full_drop_fetch_r <= full_drop_fetch;
       full_drop_promote_r <= full_drop_promote;
       twin_drop_r <= twin_drop;

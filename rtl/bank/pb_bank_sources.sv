@@ -113,7 +113,6 @@ module pb_bank_sources
   pb_bank_req_t                          start_head         [        NUM_CORES];
   pb_bank_req_t                          start_entries      [        NUM_CORES] [  LOW_QUEUE_DEPTH];
   logic          [  LOW_QUEUE_DEPTH-1:0] start_offer        [        NUM_CORES];
-  logic          [  LOW_QUEUE_DEPTH-1:0] start_room_ok      [        NUM_CORES];
   logic          [  LOW_QUEUE_DEPTH-1:0] start_slot         [        NUM_CORES];
   logic                                  start_aged         [        NUM_CORES];
   logic                                  start_promoted     [        NUM_CORES];
@@ -565,16 +564,36 @@ module pb_bank_sources
       head_room_ok[queue] = |(queue_offer[queue] & entry_room_ok[queue]);
       head_slot[queue] = |(queue_offer[queue] & entry_slot[queue]);
     end
+
+    // Find a low head's beats from the entries and the offers, which are
+    // registers, so that the room takes two fixed compares and no select. Every
+    // low op answers on the prefetch lane.
     for (int core = 0; core < NUM_CORES; core++) begin
+      logic [LOW_QUEUE_DEPTH-1:0] own_one;
+      logic [LOW_QUEUE_DEPTH-1:0] own_two;
+      logic [LOW_QUEUE_DEPTH-1:0] start_one;
+      logic [LOW_QUEUE_DEPTH-1:0] start_two;
+      logic                       need_one;
+      logic                       need_two;
       for (int entry = 0; entry < LOW_QUEUE_DEPTH; entry++) begin
-        pb_bk_op_e op;
-        op = pb_bk_op_e'({1'b0, start_entries[core][entry].op});
-        start_room_ok[core][entry] =
-            has_room(pb_core_t'(core), pb_bk_resp_lane(op), int'(pb_bk_resp_beats(op)));
-        start_slot[core][entry] = pb_bk_needs_slot(op);
+        pb_bk_op_e own_op;
+        pb_bk_op_e start_op;
+        own_op = pb_bk_op_e'({1'b0, queue_entries[2*NUM_CORES+core][entry].op});
+        start_op = pb_bk_op_e'({1'b0, start_entries[core][entry].op});
+        own_one[entry] = int'(pb_bk_resp_beats(own_op)) >= 1;
+        own_two[entry] = int'(pb_bk_resp_beats(own_op)) >= 2;
+        start_one[entry] = int'(pb_bk_resp_beats(start_op)) >= 1;
+        start_two[entry] = int'(pb_bk_resp_beats(start_op)) >= 2;
+        start_slot[core][entry] = pb_bk_needs_slot(start_op);
       end
+      need_one = sel_start[core] ? |(start_offer[core] & start_one) :
+          |(queue_offer[2*NUM_CORES+core] & own_one);
+      need_two = sel_start[core] ? |(start_offer[core] & start_two) :
+          |(queue_offer[2*NUM_CORES+core] & own_two);
+      head_room_ok[2*NUM_CORES+core] =
+          (!need_one || int'(i_lane_room[core][LANE_PREFETCH]) >= 1) &&
+          (!need_two || int'(i_lane_room[core][LANE_PREFETCH]) >= 2);
       if (sel_start[core]) begin
-        head_room_ok[2*NUM_CORES+core] = |(start_offer[core] & start_room_ok[core]);
         head_slot[2*NUM_CORES+core] = |(start_offer[core] & start_slot[core]);
       end
     end
