@@ -564,11 +564,15 @@ Each core has four notice slots, and one core can add two notices in a cycle
 (its fetch channel and a promotion). A fetch or promotion of line X, or a new
 notice of X, from core c cancels a waiting notice of X from c. A notice that
 finds no free slot of its core is dropped. The idle class offers the lowest
-waiting slot of the cores in round robin, and the slot is freed at the pick,
-because a notice never waits for a line or retries. A notice picked in the
-cycle that a fetch of its line arrives goes into the pipeline first, so the
-fetch sets the bit after the clear. The drops of one cycle can exceed one,
-so they are added to a backlog that reports one ``notice_drop`` per cycle.
+waiting slot of the cores in round robin, and the slot leaves at the pick,
+because a notice never waits for a line or retries. A picked slot takes a new
+notice from the next cycle on, which keeps the pick off the slot writes. The
+queue registers the transfers of the fetch channels and the promotions before
+it compares them with its slots. A fetch can be picked no earlier than the
+cycle after it arrives, which is the cycle its cancel acts, so a notice of its
+line is either cancelled or picked ahead of it, and the fetch then sets the
+bit after the clear. The drops of one cycle can exceed one, so they are added
+to a backlog that reports one ``notice_drop`` per cycle.
 
 A low or walker operation that needs the data slot is not picked while a fetch
 queue offers a head that is held back only by its lane room or by a data
