@@ -461,6 +461,16 @@ module pb_bank_arb
     o_events.prefetch_aged = prefetch_aged;
   end
 
+  // The queue heads reach the aging checker only
+  logic unused_heads;
+
+  always_comb begin
+    unused_heads = 1'b0;
+    for (int queue = 0; queue < CORE_QUEUES; queue++) begin
+      unused_heads = unused_heads ^ head_valid[queue];
+    end
+  end
+
   // Unused indices of the round-robin cells and fields of the outcome
   logic unused_inputs;
   assign unused_inputs = ^{idle_idx, urgent_idx, demand_idx, data_idx, silent_idx, low_idx, i_fb.op,

@@ -119,9 +119,9 @@ module pb_bank_notice_queue
   // comes late in the cycle, and a picked slot is free a cycle later.
   always_comb begin
     for (int slot = 0; slot < NOTICE_SLOTS; slot++) begin
-      int   core;
-      logic match;
-      core = slot / NOTICE_DEPTH;
+      pb_core_t core;
+      logic     match;
+      core = pb_core_t'(slot / NOTICE_DEPTH);
       match = (line_fetch_r[core] && addr_r[slot] == fetch_addr_r[core]) ||
           (new_fetch_r[core] && addr_r[slot] == new_fetch_addr_r[core]) ||
           (line_promote_r[core] && addr_r[slot] == promote_addr_r) ||

@@ -73,100 +73,103 @@ module pb_bank_sources
   typedef logic [SOURCES-1:0] src_vec_t;
 
   // Core queue heads
-  logic                                  queue_push         [      CORE_QUEUES];
-  pb_bank_req_t                          queue_req          [      CORE_QUEUES];
-  pb_line_t                              queue_line         [      CORE_QUEUES];
-  logic                                  queue_full         [      CORE_QUEUES];
-  logic                                  head_valid         [      CORE_QUEUES];
-  logic                                  head_second        [      CORE_QUEUES];
-  pb_bank_req_t                          queue_entries      [      CORE_QUEUES] [FETCH_QUEUE_DEPTH];
-  logic          [FETCH_QUEUE_DEPTH-1:0] queue_live         [      CORE_QUEUES];
-  logic          [FETCH_QUEUE_DEPTH-1:0] queue_write        [      CORE_QUEUES];
-  logic          [FETCH_QUEUE_DEPTH-1:0] queue_offer        [      CORE_QUEUES];
-  logic          [FETCH_QUEUE_DEPTH-1:0] same_line_r        [        NUM_CORES];
-  pb_bank_req_t                          head_req           [      CORE_QUEUES];
-  pb_line_t                              head_line          [      CORE_QUEUES];
-  logic                                  head_aged          [      CORE_QUEUES];
-  logic                                  head_promoted      [      CORE_QUEUES];
-  logic                                  low_hurry          [        NUM_CORES];
-  logic          [        NUM_CORES-1:0] low_slot_wait;
-  logic          [        NUM_CORES-1:0] fetch_blocked;
-  logic                                  fetch_held;
-  logic                                  fetch_held_r;
+  logic queue_push[CORE_QUEUES];
+  pb_bank_req_t queue_req[CORE_QUEUES];
+  pb_line_t queue_line[CORE_QUEUES];
+  logic queue_full[CORE_QUEUES];
+  logic head_valid[CORE_QUEUES];
+  logic head_second[CORE_QUEUES];
+  pb_bank_req_t queue_entries[CORE_QUEUES][FETCH_QUEUE_DEPTH];
+  logic [FETCH_QUEUE_DEPTH-1:0] queue_live[CORE_QUEUES];
+  logic [FETCH_QUEUE_DEPTH-1:0] queue_write[CORE_QUEUES];
+  logic [FETCH_QUEUE_DEPTH-1:0] queue_offer[CORE_QUEUES];
+  logic [FETCH_QUEUE_DEPTH-1:0] same_line_r[NUM_CORES];
+  pb_bank_req_t head_req[CORE_QUEUES];
+  pb_line_t head_line[CORE_QUEUES];
+  logic head_aged[CORE_QUEUES];
+  logic head_promoted[CORE_QUEUES];
+  logic low_hurry[NUM_CORES];
+  logic [NUM_CORES-1:0] low_slot_wait;
+  logic [NUM_CORES-1:0] fetch_blocked;
+  logic fetch_held;
+  logic fetch_held_r;
 
   // Own outputs of each queue, which the low queues share with their start queues
-  logic                                  own_valid          [      CORE_QUEUES];
-  pb_bank_req_t                          own_head           [      CORE_QUEUES];
-  logic                                  own_aged           [      CORE_QUEUES];
-  logic                                  own_promoted       [      CORE_QUEUES];
-  logic                                  own_head_promoted  [      CORE_QUEUES];
-  logic                                  own_in_flight      [      CORE_QUEUES];
-  logic                                  own_oldest_aged    [      CORE_QUEUES];
-  logic                                  own_issue          [      CORE_QUEUES];
-  logic                                  own_done           [      CORE_QUEUES];
-  logic                                  own_retry          [      CORE_QUEUES];
-  logic                                  head_self_promoted [      CORE_QUEUES];
+  logic own_valid[CORE_QUEUES];
+  pb_bank_req_t own_head[CORE_QUEUES];
+  logic own_aged[CORE_QUEUES];
+  logic own_promoted[CORE_QUEUES];
+  logic own_head_promoted[CORE_QUEUES];
+  logic own_in_flight[CORE_QUEUES];
+  logic own_oldest_aged[CORE_QUEUES];
+  logic own_issue[CORE_QUEUES];
+  logic own_done[CORE_QUEUES];
+  logic own_retry[CORE_QUEUES];
+  logic head_self_promoted[CORE_QUEUES];
 
   // Start queues of the low class, one per core
-  logic                                  start_full         [        NUM_CORES];
-  logic                                  start_valid        [        NUM_CORES];
-  pb_bank_req_t                          start_head         [        NUM_CORES];
-  pb_bank_req_t                          start_entries      [        NUM_CORES] [  LOW_QUEUE_DEPTH];
-  logic          [  LOW_QUEUE_DEPTH-1:0] start_offer        [        NUM_CORES];
-  logic          [  LOW_QUEUE_DEPTH-1:0] start_slot         [        NUM_CORES];
-  logic                                  start_aged         [        NUM_CORES];
-  logic                                  start_promoted     [        NUM_CORES];
-  logic                                  start_head_promoted[        NUM_CORES];
-  logic                                  start_in_flight    [        NUM_CORES];
-  logic                                  sel_start          [        NUM_CORES];
+  logic start_full[NUM_CORES];
+  logic start_valid[NUM_CORES];
+  pb_bank_req_t start_head[NUM_CORES];
+  pb_bank_req_t start_entries[NUM_CORES][LOW_QUEUE_DEPTH];
+  logic [LOW_QUEUE_DEPTH-1:0] start_offer[NUM_CORES];
+  logic [LOW_QUEUE_DEPTH-1:0] start_slot[NUM_CORES];
+  logic start_aged[NUM_CORES];
+  logic start_promoted[NUM_CORES];
+  logic start_head_promoted[NUM_CORES];
+  logic start_in_flight[NUM_CORES];
+  logic sel_start[NUM_CORES];
 
   // Bank queue heads
-  logic                                  index_full;
-  logic                                  index_valid;
-  pb_bank_req_t                          index_head;
-  logic                                  index_aged;
-  logic                                  index_promoted;
-  logic                                  index_second;
-  pb_bank_req_t                          index_entries      [INDEX_QUEUE_DEPTH];
-  logic          [INDEX_QUEUE_DEPTH-1:0] index_live_mask;
-  logic          [INDEX_QUEUE_DEPTH-1:0] index_write;
-  logic          [INDEX_QUEUE_DEPTH-1:0] index_offer;
-  pb_line_t                              index_line;
-  logic                                  walk_full;
-  logic                                  walk_valid;
-  logic          [       WALK_AGE_W-1:0] walk_age_r;
-  logic                                  walk_aged;
-  pb_walk_req_t                          walk_head;
-  logic                                  snoop_full;
-  logic                                  snoop_valid;
-  pb_fab_snoop_t                         snoop_head;
+  logic index_full;
+  logic index_valid;
+  pb_bank_req_t index_head;
+  logic index_aged;
+  logic index_promoted;
+  logic index_second;
+  pb_bank_req_t index_entries[INDEX_QUEUE_DEPTH];
+  logic [INDEX_QUEUE_DEPTH-1:0] index_live_mask;
+  logic [INDEX_QUEUE_DEPTH-1:0] index_write;
+  logic [INDEX_QUEUE_DEPTH-1:0] index_offer;
+  pb_line_t index_line;
+  logic walk_full;
+  logic walk_valid;
+  logic [WALK_AGE_W-1:0] walk_age_r;
+  logic walk_aged;
+  pb_walk_req_t walk_head;
+  logic snoop_full;
+  logic snoop_valid;
+  pb_fab_snoop_t snoop_head;
 
-  logic                                  index_drop;
-  logic                                  notice_valid;
-  pb_core_t                              notice_core;
-  pb_line_addr_t                         notice_addr;
-  logic                                  notice_drop;
-  logic                                  fetch_push         [        NUM_CORES];
+  logic index_drop;
+  logic notice_valid;
+  pb_core_t notice_core;
+  pb_line_addr_t notice_addr;
+  logic notice_drop;
+  logic index_head_promoted;
+  logic index_in_flight;
+  logic index_oldest_aged;
+  logic fetch_push[NUM_CORES];
 
   // Candidates
-  pb_bk_op_t                             cand_op            [          SOURCES];
-  src_vec_t                              cand_ready;
-  logic          [FETCH_QUEUE_DEPTH-1:0] entry_room_ok      [      CORE_QUEUES];
-  logic          [FETCH_QUEUE_DEPTH-1:0] entry_slot         [      CORE_QUEUES];
-  logic          [INDEX_QUEUE_DEPTH-1:0] index_room_ok;
-  logic          [INDEX_QUEUE_DEPTH-1:0] index_slot;
-  logic                                  head_room_ok       [      CORE_QUEUES];
-  logic                                  head_slot          [      CORE_QUEUES];
-  src_vec_t                              pick_onehot;
-  src_vec_t                              done_vec;
-  src_vec_t                              retry_vec;
-  logic                                  slot_busy;
-  logic                                  mshr_silent;
-  logic                                  coh_silent;
-  logic          [     SILENT_AGE_W-1:0] mshr_wait_r;
-  logic          [     SILENT_AGE_W-1:0] coh_wait_r;
-  logic                                  mshr_aged;
-  logic                                  coh_aged;
+  pb_bk_op_t cand_op[SOURCES];
+  src_vec_t cand_ready;
+  logic [FETCH_QUEUE_DEPTH-1:0] entry_room_ok[CORE_QUEUES];
+  logic [FETCH_QUEUE_DEPTH-1:0] entry_slot[CORE_QUEUES];
+  logic [INDEX_QUEUE_DEPTH-1:0] index_room_ok;
+  logic [INDEX_QUEUE_DEPTH-1:0] index_slot;
+  logic head_room_ok[CORE_QUEUES];
+  logic head_slot[CORE_QUEUES];
+  src_vec_t pick_onehot;
+  src_vec_t done_vec;
+  src_vec_t retry_vec;
+  logic slot_busy;
+  logic mshr_silent;
+  logic coh_silent;
+  logic [SILENT_AGE_W-1:0] mshr_wait_r;
+  logic [SILENT_AGE_W-1:0] coh_wait_r;
+  logic mshr_aged;
+  logic coh_aged;
 
   // Take the pick and outcomes of the class pick
   assign pick_onehot = i_pick;
@@ -282,7 +285,14 @@ module pb_bank_sources
     );
 
     if (KIND == 2) begin : g_start
-      logic unused_start;
+      logic                           unused_start;
+      logic                           start_second;
+      logic     [LOW_QUEUE_DEPTH-1:0] start_live;
+      logic     [LOW_QUEUE_DEPTH-1:0] start_write;
+      pb_line_t                       start_line;
+      logic                           unused_start_outputs;
+
+      assign unused_start_outputs = ^{start_second, start_live, start_write, start_line};
 
       // Queue a new stream's first entries apart from the older ones
       pb_bank_req_queue #(
@@ -299,12 +309,12 @@ module pb_bank_sources
           .o_full         (start_full[CORE]),
           .o_head_valid   (start_valid[CORE]),
           .o_head         (start_head[CORE]),
-          .o_head_second  (),
+          .o_head_second  (start_second),
           .o_entries      (start_entries[CORE]),
-          .o_live_mask    (),
-          .o_write_onehot (),
+          .o_live_mask    (start_live),
+          .o_write_onehot (start_write),
           .o_head_onehot  (start_offer[CORE]),
-          .o_head_line    (),
+          .o_head_line    (start_line),
           .o_head_aged    (start_aged[CORE]),
           .o_promoted     (start_promoted[CORE]),
           .o_head_promoted(start_head_promoted[CORE]),
@@ -375,9 +385,9 @@ module pb_bank_sources
       .o_head_line    (index_line),
       .o_head_aged    (index_aged),
       .o_promoted     (index_promoted),
-      .o_head_promoted(),
-      .o_in_flight    (),
-      .o_oldest_aged  (),
+      .o_head_promoted(index_head_promoted),
+      .o_in_flight    (index_in_flight),
+      .o_oldest_aged  (index_oldest_aged),
       .i_issue        (pick_onehot[SRC_INDEX_Q]),
       .i_done         (done_vec[SRC_INDEX_Q]),
       .i_retry        (retry_vec[SRC_INDEX_Q]),
@@ -748,7 +758,8 @@ module pb_bank_sources
 
   logic unused_inputs;
   assign unused_inputs = ^{index_line, index_aged, index_promoted, index_second,
-                           index_live_mask, index_write};
+                           index_live_mask, index_write, index_head_promoted, index_in_flight,
+                           index_oldest_aged, done_vec[SRC_NOTICE_Q], retry_vec[SRC_NOTICE_Q]};
 
 `ifndef SYNTHESIS
   // Skip the first cycle after a reset, whose past values are those of the reset

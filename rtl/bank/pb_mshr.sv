@@ -607,6 +607,7 @@ module pb_mshr
 
   // Drop the fields that serve other units
   assign unused_fields = ^{i_cfg, i_look.skip_tracker_valid, i_look.skip_tracker, i_promote.core,
+                           i_promote.victim_valid, i_promote.victim,
                            i_fb.tracker, i_fb.op};
 
   // Wake waiting requests when a line, a way or an entry is given up
@@ -639,8 +640,9 @@ module pb_mshr
 
   // No free entry is missed except one freed in the cycle before
   a_free_found :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
-      !o_look.free |-> &($past(taken) | alloc_sel))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) !o_look.free |-> &($past(
+      taken
+  ) | alloc_sel))
   else $error("pb_mshr: no free entry offered while one was free");
 
   a_prefetch_limit :
