@@ -86,6 +86,7 @@ module pb_bank_sources
   logic [FETCH_QUEUE_DEPTH-1:0] same_line_r[NUM_CORES];
   pb_bank_req_t head_req[CORE_QUEUES];
   pb_line_t head_line[CORE_QUEUES];
+  pb_line_t own_line[CORE_QUEUES];
   logic head_aged[CORE_QUEUES];
   logic head_promoted[CORE_QUEUES];
   logic low_hurry[NUM_CORES];
@@ -270,7 +271,7 @@ module pb_bank_sources
         .o_live_mask    (queue_live[queue]),
         .o_write_onehot (queue_write[queue]),
         .o_head_onehot  (queue_offer[queue]),
-        .o_head_line    (head_line[queue]),
+        .o_head_line    (own_line[queue]),
         .o_head_aged    (own_aged[queue]),
         .o_promoted     (own_promoted[queue]),
         .o_head_promoted(own_head_promoted[queue]),
@@ -336,6 +337,11 @@ module pb_bank_sources
       assign head_valid[queue] = sel_start[CORE] || (own_valid[queue] && !start_in_flight[CORE]);
       assign head_req[queue] = sel_start[CORE] ? start_head[CORE] : own_head[queue];
       assign head_aged[queue] = sel_start[CORE] ? start_aged[CORE] : own_aged[queue];
+
+      // Show no line while a start entry is in flight. The low queue may be
+      // empty then, and a log write pushed into it would change the line of
+      // the issued op during a stall.
+      assign head_line[queue] = start_in_flight[CORE] ? '0 : own_line[queue];
       assign head_promoted[queue] = own_promoted[queue] || start_promoted[CORE];
       assign head_self_promoted[queue] = sel_start[CORE] ? start_head_promoted[CORE] :
           own_head_promoted[queue];
@@ -348,6 +354,7 @@ module pb_bank_sources
       assign head_valid[queue] = own_valid[queue];
       assign head_req[queue] = own_head[queue];
       assign head_aged[queue] = own_aged[queue];
+      assign head_line[queue] = own_line[queue];
       assign head_promoted[queue] = own_promoted[queue];
       assign head_self_promoted[queue] = 1'b0;
       assign own_issue[queue] = pick_onehot[queue];
