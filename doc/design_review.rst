@@ -518,7 +518,8 @@ Requests that meet.
        and drops a waiting notice of its line.
      - ``tc_skip_claimed_entry`` and ``tc_skip_claimed_entry_dropped`` (top),
        the sequence with the notice waiting and with it dropped
-     - Not yet run
+     - Pass. With the notice dropped, the skip meets the claimed entry in most
+       rounds and the fetch is read from the L2
    * - TR-2
      - At 0.25 fetch-channel transfers per bank per cycle with 80 % SVB
        service, fetches, notices for both the served line and the victim of
@@ -534,7 +535,10 @@ Requests that meet.
      - ``tc_loaded_latency``, ``tc_stream_coverage_callgraph`` and
        ``tc_stream_coverage_riscv`` (top), which print the notices and index
        updates dropped
-     - Not yet run
+     - Known issue. The counts are printed (14 notices and 2 index updates
+       dropped in ``tc_loaded_latency``, none in the workload tests, second
+       simulator). The three tests are known issues, and *Known issues* gives
+       the reasons
    * - TR-3
      - With the data slots full of demand, a core's prefetch and log queue in
        a bank is served only by aging. A core that starts a stream every 16
@@ -546,7 +550,8 @@ Requests that meet.
        cycles since it arrived.
      - ``tc_stream_start_storm`` (top), a stream start storm beside an old
        prefetch and a log write in one bank, with the aging bound checked
-     - Not yet run
+     - Pass. The longest wait of a low queue entry is 130 cycles in the
+       second simulator and 150 in Verilator, against a bound of 384
    * - TR-4
      - A stream replays a segment whose next four lines are all in the L1-I,
        issues four prefetches and has all four skipped. Its count stays at
@@ -557,7 +562,7 @@ Requests that meet.
        entry already killed, whose kill is its only ending.
      - ``tc_skip_allowance`` (top), a stream over lines held in the L1-I,
        with the count assertion
-     - Not yet run
+     - Pass
    * - TR-5
      - A paused stream owns the block it paused on, and under the new
        replacement order it is the stream replaced, so the new stream's
@@ -567,7 +572,7 @@ Requests that meet.
        an ending counts only for a block the stream itself issued (SR-4).
      - ``tc_stream_replacement_generation`` (top), with paused streams
        replaced
-     - Not yet run
+     - Pass
 
 Rules that complete the review
 ------------------------------

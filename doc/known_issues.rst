@@ -168,19 +168,21 @@ target. A test stays marked until it has passed in both simulators.
        shared pointers rather than one of the recurring-stream traces of the
        target. The newest index pointer often points at the end of another
        core's log that is not yet written
-   * - ``tc_skip_claimed_entry``, ``tc_skip_claimed_entry_dropped``,
-       ``tc_skip_allowance``, ``tc_prefetch_skip``,
-       ``tc_victim_notice_vs_fetch``, ``tc_notice_drop_full``,
-       ``tc_stream_start_storm``
-     - Written for the victim notices, the prefetch skip and the stream
-       start order. They pass in the second simulator at seed 1 and have not
-       yet passed in Verilator
    * - ``tc_stream_coverage_callgraph``
      - With the victim notices and the skip, the bank arbiter's assertion
-       that an issued operation holds during a stall fails in bank 6 at
-       cycle 30,655 in the second simulator, seed 1. The figures of that run
-       meet their targets (85.9 % coverage, 16.0 % discards, 3.4 % log
-       traffic)
+       that an issued operation holds during a stall failed in bank 6 at
+       cycle 30,655 in the second simulator, seed 1, on commit ``9b32ad6``.
+       The figures of that run meet their targets (85.9 % coverage, 16.0 %
+       discards, 3.4 % log traffic). Commit ``bf4a2c1`` changes the low
+       queue for this case, and the test has not been run since
+   * - The tests of the victim notices, the skip and the stream start order
+       ran only on the tests the change touches
+     - On commit ``79a3aa8`` the seven new top-level tests and
+       ``tc_stream_replacement_generation`` pass in both simulators, and
+       ``tc_unloaded_latency_svb`` in the second simulator.
+       ``rt_top_streaming_1``, ``tc_log_traffic``, ``tc_loaded_latency`` and
+       the two coverage tests ran in the second simulator on ``9b32ad6``
+       only, and the other top-level tests have not run on the change
 
 Proofs
 ------

@@ -81,11 +81,10 @@ list passed at its listed seed in both simulators.
      - Passes
    * - ``dv/top/tests.txt``
      - Tests of the top-level testbench, listed below
-     - Passes on the design before the victim notices, except the 4 tests
-       marked ``known-issue``, which *Known issues* lists with their reasons.
-       The 7 tests added for the victim notices, the skip and the stream
-       start order are marked ``known-issue`` until they pass in both
-       simulators
+     - The tests run on the design with the victim notices, the skip and the
+       stream start order pass, except the 4 tests marked ``known-issue``,
+       which *Known issues* lists with their reasons. Only the tests that the
+       change touches were run on it, as *Known issues* lists
 
 Tests named in this plan but in no list are planned and not written yet.
 
@@ -507,8 +506,7 @@ under measured targets, and DR-14 by that test and ``tc_index_drop``.
        must replace the paused one. Its block is consumed with no prefetch
        issued for it, and each of the four streaming streams and the new one
        go on past the blocks they held
-     - Passes on the design before the victim notices. The paused phase has
-       not yet run
+     - Passes
    * - ``tc_one_core``
      - top
      - One core, fetch and data traffic end to end
@@ -744,7 +742,7 @@ under measured targets, and DR-14 by that test and ``tc_index_drop``.
        claim an SVB entry. The second test gives X up without naming it, as
        if its notice were dropped, so the prefetch of X finds the bit set
        whenever it is not promoted
-     - Written, not yet run
+     - Passes
    * - ``tc_skip_allowance``
      - top
      - TR-4. One pass logs 24 lines three apart with clear hit bits and
@@ -754,20 +752,20 @@ under measured targets, and DR-14 by that test and ``tc_index_drop``.
        lines held must be skipped exactly once at the prefetch lane and the
        four lines given up must be prefetched and streamed, which needs the
        allowance of every skip back. At least four blocks are consumed
-     - Written, not yet run
+     - Passes
    * - ``tc_prefetch_skip``
      - top
      - The skip rule on the same set-up with every other line held: each
        held line is skipped once, without a pause, and each line given up is
        prefetched, paused on (its hit bit is clear) and streamed
-     - Written, not yet run
+     - Passes
    * - ``tc_victim_notice_vs_fetch``
      - top
      - A victim notice meets a fetch of its line. In 24 rounds core 0's fetch
        of Y gives up X and a fetch of X follows 0 to 23 cycles later, with
        the bank busy in every other round. Core 1 then writes X, and core 0,
        whose L1-I holds X, must receive an InvalidateI for it
-     - Written, not yet run
+     - Passes
    * - ``tc_notice_drop_full``
      - top
      - Four cores each train four loops in bank 0, leave 16 blocks valid in
@@ -776,7 +774,7 @@ under measured targets, and DR-14 by that test and ``tc_index_drop``.
        operation a cycle, so ``NOTICE_DROP`` must move. Every line a core gave
        up is then written by another core, and the InvalidateI snoops for
        lines no longer held are answered without data and printed
-     - Written, not yet run
+     - Passes
    * - ``tc_stream_start_storm``
      - top
      - TR-3. Cores 1 and 2 fill the data slots of one bank with loads while
@@ -786,7 +784,7 @@ under measured targets, and DR-14 by that test and ``tc_index_drop``.
        low queue to its answer on the prefetch lane. No entry may wait more
        than 64 + ``LOW_QUEUE_DEPTH`` x (64 + 16) = 384 cycles, some entries
        must be marked as a new stream's, and every entry must be answered
-     - Written, not yet run
+     - Passes
    * - ``tc_filter_invalidated_line``
      - top
      - RV-7. Core 0 fetches a line, core 1 writes it and writes it back, and
