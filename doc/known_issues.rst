@@ -133,11 +133,13 @@ Each figure is the best measured in the design as it stands.
        (``tc_stream_coverage_callgraph``)
      - The pause on skipped lines cost about 2.5 points of coverage while it
        cut discards to 27.4 % (26.8 % in Verilator)
-   * - Loaded latency: the 99th percentile of demand fetch hit latency is 21
-       cycles in the second simulator with the victim notices and the skip
-       (20 before them, and 21 in Verilator), against at most 20
+   * - Loaded latency: the 99th percentile of demand fetch hit latency is 22
+       cycles in the second simulator on commit ``79a3aa8``, with the victim
+       notices, the skip and the early pointer (21 on ``9b32ad6``, 20 before
+       the change, and 21 in Verilator before it), against at most 20
        (``tc_loaded_latency``, seed 1), with data traffic through the whole
-       measured window. The 99.9th percentile is 30 cycles
+       measured window. The 99.9th percentile is 27 cycles. It has not run in
+       Verilator on the change
      - The new arbitration (fetches ahead of young data requests, offers
        that answer no core below demand, two heads per fetch queue, the slot
        kept for a held fetch) took the figure from 26 to 20 in both
@@ -173,16 +175,19 @@ target. A test stays marked until it has passed in both simulators.
        that an issued operation holds during a stall failed in bank 6 at
        cycle 30,655 in the second simulator, seed 1, on commit ``9b32ad6``.
        The figures of that run meet their targets (85.9 % coverage, 16.0 %
-       discards, 3.4 % log traffic). Commit ``bf4a2c1`` changes the low
-       queue for this case, and the test has not been run since
+       discards, 3.4 % log traffic). On commit ``79a3aa8``, after ``bf4a2c1``
+       changed the low queue for this case, it passes in the second simulator
+       (86.2 %, 16.0 %, 3.5 %) and has not yet run in Verilator
    * - The tests of the victim notices, the skip and the stream start order
        ran only on the tests the change touches
      - On commit ``79a3aa8`` the seven new top-level tests and
        ``tc_stream_replacement_generation`` pass in both simulators, and
        ``tc_unloaded_latency_svb`` in the second simulator.
-       ``rt_top_streaming_1``, ``tc_log_traffic``, ``tc_loaded_latency`` and
-       the two coverage tests ran in the second simulator on ``9b32ad6``
-       only, and the other top-level tests have not run on the change
+       ``tc_stream_coverage_callgraph`` and ``tc_loaded_latency`` ran in the
+       second simulator on ``79a3aa8``, and ``rt_top_streaming_1``,
+       ``tc_log_traffic`` and ``tc_stream_coverage_riscv`` there on
+       ``9b32ad6`` only. The other top-level tests have not run on the change,
+       and no target test has run in Verilator on it
 
 Proofs
 ------
