@@ -100,11 +100,12 @@ Each figure is the best measured in the design as it stands.
 
    * - Issue
      - Reason
-   * - Coverage and discards on the RISC-V traces: the SVBs serve 73.7 % of
-       opportunity misses (target at least 80 %) with discards at 39.5 % of
-       fetch misses (target under 30 %) (``tc_stream_coverage_riscv``, seed 1,
-       second simulator, in the last ``.ci/run``; 73.7 % and 39.8 % in
-       Verilator on commit ``1c1a110``)
+   * - Coverage on the RISC-V traces: with the victim notices, the skip and
+       the new stream start order the SVBs serve 77.0 % of opportunity misses
+       (target at least 80 %) with discards at 26.3 % of fetch misses (target
+       under 30 %, now met) (``tc_stream_coverage_riscv``, seed 1, second
+       simulator). Before that change the figures were 73.7 % and 39.5 %
+       (39.8 % in Verilator on commit ``1c1a110``)
      - These traces recur far less than the workloads of "Temporal
        Instruction Fetch Streaming" (section 4.2). 54 to 63 % of their misses
        repeat an earlier stream, against 94 %, and the median repeating
@@ -114,17 +115,24 @@ Each figure is the best measured in the design as it stands.
        streams replaced while paused and 12 % to streams that ran past the
        end of their sequence. The pause on skipped lines with a clear hit bit
        (RV-6) cut discards from 46.2 % and cost about two points of coverage.
-       Replacing a paused or ended stream ahead of a streaming one and a new
-       stream's first log read ahead of older prefetch traffic were not built
+       Those shares predate the victim notices, which make the L1-I
+       evictions visible to the banks, so a prefetch of a line the L1-I holds
+       is skipped. On the new design 12 % of the discards are lines the core
+       already held when the block arrived, 64 % belong to streams replaced
+       while paused and 20 % to streams that ran past the end of their
+       sequence
    * - Coverage on the call-graph traces meets its target by 2.2 to 2.9
        points: 82.2 % in the second simulator and 82.9 % in Verilator
        (``tc_stream_coverage_callgraph``)
      - The pause on skipped lines cost about 2.5 points of coverage while it
        cut discards to 27.4 % (26.8 % in Verilator)
-   * - Loaded latency: the 99th percentile of demand fetch hit latency is 20
-       cycles in the second simulator and 21 in Verilator, against at most
-       20 (``tc_loaded_latency``, seed 1), with data traffic through the whole
-       measured window
+   * - Loaded latency: the 99th percentile of demand fetch hit latency is 22
+       cycles in the second simulator on commit ``79a3aa8``, with the victim
+       notices, the skip and the early pointer (21 on ``9b32ad6``, 20 before
+       the change, and 21 in Verilator before it), against at most 20
+       (``tc_loaded_latency``, seed 1), with data traffic through the whole
+       measured window. The 99.9th percentile is 27 cycles. It has not run in
+       Verilator on the change
      - The new arbitration (fetches ahead of young data requests, offers
        that answer no core below demand, two heads per fetch queue, the slot
        kept for a held fetch) took the figure from 26 to 20 in both
@@ -155,6 +163,24 @@ target. A test stays marked until it has passed in both simulators.
        shared pointers rather than one of the recurring-stream traces of the
        target. The newest index pointer often points at the end of another
        core's log that is not yet written
+   * - ``tc_stream_coverage_callgraph``
+     - With the victim notices and the skip, the bank arbiter's assertion
+       that an issued operation holds during a stall failed in bank 6 at
+       cycle 30,655 in the second simulator, seed 1, on commit ``9b32ad6``.
+       The figures of that run meet their targets (85.9 % coverage, 16.0 %
+       discards, 3.4 % log traffic). On commit ``79a3aa8``, after ``bf4a2c1``
+       changed the low queue for this case, it passes in the second simulator
+       (86.2 %, 16.0 %, 3.5 %) and has not yet run in Verilator
+   * - The tests of the victim notices, the skip and the stream start order
+       ran only on the tests the change touches
+     - On commit ``79a3aa8`` the seven new top-level tests and
+       ``tc_stream_replacement_generation`` pass in both simulators, and
+       ``tc_unloaded_latency_svb`` in the second simulator.
+       ``tc_stream_coverage_callgraph`` and ``tc_loaded_latency`` ran in the
+       second simulator on ``79a3aa8``, and ``rt_top_streaming_1``,
+       ``tc_log_traffic`` and ``tc_stream_coverage_riscv`` there on
+       ``9b32ad6`` only. The other top-level tests have not run on the change,
+       and no target test has run in Verilator on it
 
 Proofs
 ------

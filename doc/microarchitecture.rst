@@ -244,7 +244,7 @@ because the macros have no write mask. Each entry carries a SECDED code.
    * - L1-I presence
      - 4
      - 4
-     - One bit per core, conservative
+     - One bit per core, exact except after a dropped victim notice
    * - SVB presence
      - 4
      - 4
@@ -365,8 +365,31 @@ the data array issues only when its T3 falls on a slot start, which A ensures
 by never placing two data operations next to each other in I and A1. A data
 operation is not picked while I holds one, nor while I is empty and a stall
 holds one in A1. Tag-only
-operations (index updates, coherence completions without data, snoops that
-move no data, directory updates, walker steps) use the other cycles.
+operations (index updates, L1-I victim notices, coherence completions without
+data, snoops that move no data, directory updates, walker steps) use the other
+cycles.
+
+A fetch sets its core's L1-I bit, and an index update with ``svb_hit`` set
+sets the bit of its core on a tag hit as it rewrites the pointer. A victim
+notice (``BOP_NOTICE``) clears the bit of its core on a tag hit and does
+nothing on a miss. Neither waits behind a tracker, and a notice is ordered
+against later operations on its set by the row forwarding of the pipeline. A
+prefetch that hits a line with its core's L1-I bit set is answered with one
+``LB_PREFETCH_SKIP`` beat carrying its ID and line, reads no data and leaves
+the row as it was, unless it carries ``demand`` (promoted), in which case it is
+served as before. The skip is decided ahead of the drop of a prefetch to a
+line with an L1-D owner.
+
+The decision of a demand fetch (``BOP_FETCH`` with ``demand`` set) that
+answers with data and finds a valid pointer also writes an ``LB_POINTER``
+beat (ID, line and pointer) into its core's prefetch lane, when that lane
+shows ``SNOOP_ROOM_MIN`` = 4 free entries at the decision, and the data beats
+then carry no valid pointer. The beat takes no reservation, like a snoop
+header, and is written in T3. With less room the data beats carry the pointer
+as before. A fetch completed by a coherence completion after a downgrade
+returns its pointer with the data. In ``tc_pointer_early_bank`` (``make test
+TESTS=tc_pointer_early_bank``) the pointer beat leaves the lane 7 cycles after
+the fetch entered its queue, one cycle ahead of beat 0 of the data.
 
 The victim of a miss is chosen in T1 on the raw row. When T1 finds a tag
 error, the pipeline stalls for one cycle, in which T2 compares the tag and
@@ -452,9 +475,15 @@ Bank queues and arbitration
    * - Low, per core (``LOW_QUEUE_DEPTH``)
      - 4
      - Prefetches, log reads and log writes in arrival order
+   * - Stream start, per core (``LOW_QUEUE_DEPTH``)
+     - 4
+     - Prefetches and log reads marked ``stream_start``
    * - Index update (``INDEX_QUEUE_DEPTH``)
      - 4
      - Drops new updates when full
+   * - L1-I victim notices, per core (``NOTICE_DEPTH``)
+     - 4
+     - Drops new notices when full, cancelled by the core naming the line again
    * - Walker (``WALK_QUEUE_DEPTH``)
      - 2
      - Maintenance engine operations
@@ -474,7 +503,7 @@ marks its request in flight in the next cycle.
 Priority
 ~~~~~~~~
 
-A picks one operation per cycle from five classes, highest first. Each class
+A picks one operation per cycle from six classes, highest first. Each class
 is a round robin, and the demand class has two tiers with a pointer each.
 
 .. list-table::
@@ -499,8 +528,8 @@ is a round robin, and the demand class has two tiers with a pointer each.
        lane room), before they age
    * - Low
      - Low queues and the walker queue
-   * - Index
-     - Index updates
+   * - Idle
+     - Index updates and L1-I victim notices, round robin between the two
 
 A demand fetch therefore goes ahead of a demand data request, and a data head
 that has waited 32 cycles competes with the fetches as an equal, so data is
@@ -513,7 +542,38 @@ starves, and the MSHR offer behind it is delayed by at most that bound.
 
 A promotion (``pb_promote_t``) for a prefetch still in a low queue marks it,
 and the queue joins the first tier until that prefetch issues. For a prefetch
-already in an MSHR, the MSHR is promoted instead.
+already in an MSHR, the MSHR is promoted instead. A prefetch pushed with
+``demand`` set, or marked by a promotion, issues with ``demand`` set, and the
+tag decision never answers it with a skip.
+
+Each core's low class has two queues. Entries marked ``stream_start`` (a new
+stream's first log read and first prefetches) go to the start queue and the
+rest to the low queue, and the core's low channel is ready only while both
+have room. The start queue's head is offered in place of the low queue's head
+unless the low queue's oldest entry has waited ``STREAM_PASS_LIMIT`` = 64
+cycles since it arrived (each entry has a saturating arrival counter), so a
+new stream's traffic passes younger entries but never one that has waited the
+bound. The two queues of a core have at most one operation in the pipeline
+between them, and the decision returns to the one in flight. Each queue keeps
+its own head age, and the offered head's age decides whether the core's low
+source joins the first demand tier, so the aging rule is unchanged.
+
+L1-I victim notices come from three places: the victim of a fetch
+(``victim_valid`` of an ``RQ_FETCH``), an ``RQ_NOTICE`` transfer on the fetch
+channel, which never enters the fetch queue, and the victim of a promotion.
+Each core has four notice slots, and one core can add two notices in a cycle
+(its fetch channel and a promotion). A fetch or promotion of line X, or a new
+notice of X, from core c cancels a waiting notice of X from c. A notice that
+finds no free slot of its core is dropped. The idle class offers the lowest
+waiting slot of the cores in round robin, and the slot leaves at the pick,
+because a notice never waits for a line or retries. A picked slot takes a new
+notice from the next cycle on, which keeps the pick off the slot writes. The
+queue registers the transfers of the fetch channels and the promotions before
+it compares them with its slots. A fetch can be picked no earlier than the
+cycle after it arrives, which is the cycle its cancel acts, so a notice of its
+line is either cancelled or picked ahead of it, and the fetch then sets the
+bit after the clear. The drops of one cycle can exceed one, so they are added
+to a backlog that reports one ``notice_drop`` per cycle.
 
 A low or walker operation that needs the data slot is not picked while a fetch
 queue offers a head that is held back only by its lane room or by a data
@@ -768,14 +828,52 @@ leaves. Fetches are looked up in the SVB in the cycle after they arrive. The
 crossbar routes core requests by ``pb_addr_bank``, log operations by
 ``pb_log_bank`` and index updates by the bank of the logged line.
 
+A fetch names its L1-I victim, and the port asserts that the victim is in the
+bank of the fetched line. The SVB verdict decides what the fetch sends toward
+its bank:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Verdict
+     - Transfer
+   * - Miss
+     - ``RQ_FETCH`` on the fetch channel, with ``victim_valid`` and ``victim``
+   * - Hit
+     - ``RQ_NOTICE`` on the fetch channel when the fetch has a victim, with
+       ``addr`` set to the victim line, otherwise nothing
+   * - Claim
+     - A promotion (``pb_promote_t``) with the victim. A later retry of the
+       fetch goes out as ``RQ_FETCH`` with the victim fields the SVB gives it.
+
+A lookup starts only when the fetch channel's output register is free or
+being emptied, and a claim also needs room in the two-entry promotion buffer,
+so the verdict never finds its transfer without a place. Each fetch makes at
+most one fetch-channel transfer, and the bank fetch queue's ready holds the
+output register, so nothing is dropped in the port and the fetch credits bound
+what waits. The crossbar steers the fetch channel without a queue of its own,
+routing ``RQ_NOTICE`` by its ``addr`` like a fetch. Promotions pass through
+its registered per-bank pick, which the banks take without backpressure.
+
+The promotion channel has no order against the fetch channel, and the bank
+sees a promotion a cycle after the crossbar takes it. A lookup or an SVB retry
+of a line that a promotion still in the port's buffer names as its victim
+therefore waits until that promotion has left. Otherwise the fetch of the line
+could reach the bank first, miss the notice it must cancel, and leave the
+notice to clear the L1-I bit of a line that the core holds again.
+``tc_port_promote_order`` checks this order with the promotions held back.
+
 The three lanes of each bank toward a core are drained by the port as follows:
 
 * Fetch lane (``LB_FETCH_DATA``, ``LB_INVALIDATE_I``): into the ordered output
   queue, together with SVB-hit data. An InvalidateI kills any matching SVB
   entry as it enters the queue and leaves on the snoop pins in queue order.
   The queue holds four entries.
-* Prefetch lane (``LB_PREFETCH_DATA``, ``LB_PREFETCH_DROP``, ``LB_LOG_DATA``,
-  ``LB_LOG_ACK``): into the SVB, the stream engine and the log writer. It
+* Prefetch lane (``LB_PREFETCH_DATA``, ``LB_PREFETCH_DROP``,
+  ``LB_PREFETCH_SKIP``, ``LB_LOG_DATA``, ``LB_LOG_ACK``, ``LB_POINTER``):
+  into the SVB, the stream engine and the log writer. A skip and a pointer
+  are single beats. It
   needs no order against invalidations, because an invalidation that reaches
   a pending entry first leaves it killed and its late data is dropped.
 * Data lane (``LB_DATA``, ``LB_ACK``, ``LB_SNOOP_SHARED``,
@@ -835,6 +933,10 @@ chosen.
      - Invalid
      - Dropped
    * - Pending
+     - Skip arrives (``LB_PREFETCH_SKIP``)
+     - Invalid
+     - Skipped
+   * - Pending
      - Fetch hits, promotion sent to the bank
      - Claimed
      -
@@ -847,7 +949,7 @@ chosen.
      - Invalid
      - Consumed
    * - Claimed
-     - Drop arrives, fetch sent to the bank as demand
+     - Drop or skip arrives, fetch sent to the bank as demand
      - Invalid
      - Dropped
    * - Claimed
@@ -855,7 +957,7 @@ chosen.
      - Killed
      - Invalidated
    * - Killed
-     - Data or drop arrives and is discarded
+     - Data, drop or skip arrives and is discarded
      - Invalid
      -
    * - Valid
@@ -867,8 +969,13 @@ chosen.
      - Invalid
      - Invalidated
 
-A streamed block therefore ends once, as consumed, discarded, invalidated
-or dropped. A prefetch that the bank drops never becomes a streamed block.
+A block therefore ends once, as consumed, discarded, invalidated, dropped or
+skipped. A skip of an entry that was claimed in the same cycle is a drop too,
+and a skip of a killed entry reports nothing, because the kill was its ending.
+A prefetch that the bank drops or skips never becomes a streamed block, and
+the SVB counts no event for a skip (the bank counts it). A fetch resent to the
+bank after a kill, a drop or a skip carries no victim, because the promotion
+of its claim named the victim already.
 
 Stream engine
 -------------
@@ -896,8 +1003,8 @@ its count of blocks ahead and a ``STREAM_GEN_W``-bit generation number.
        toggling the expected lap
    * - Paused
      - The last issued entry had a clear hit bit. Returns to streaming when
-       that block is consumed. A skipped entry with a clear hit bit pauses
-       the stream too, until the core looks its line up
+       that block is consumed or the bank skips it. A skipped entry with a
+       clear hit bit pauses the stream too, until the core looks its line up
    * - Waiting
      - The FIFO is empty and the next log line has not arrived
    * - Ended
@@ -905,7 +1012,10 @@ its count of blocks ahead and a ``STREAM_GEN_W``-bit generation number.
        entries held have issued. Issues nothing until the stream is replaced
 
 When streaming is enabled for the core, a demand fetch that missed the SVB and
-returned a valid pointer replaces the least recently active stream. The new
+returned a valid pointer replaces a stream. A paused, ended or idle stream is
+replaced first, the least recently active of them, and a streaming one (check,
+streaming or waiting) only when none is quiet, again the least recently
+active. The new
 stream finds the share that holds the pointer's line, and ends at once if
 there is none or if the line is not yet readable. Shares must not overlap. If
 they do, the share of the lowest-numbered core is used. Each log line after the
@@ -939,16 +1049,42 @@ the stream. Otherwise each ending lowers the count of blocks ahead by one, so
 the allowance cannot leak. A stream becomes most recently active when it is
 allocated and when one of its blocks is consumed.
 
-A paused stream resumes when its paused block is consumed. If that block ends
-in any other way, the stream stays paused until it is replaced. When no SVB
+A paused stream resumes when its paused block is consumed or skipped. If that
+block ends in any other way, the stream stays paused until it is replaced. A
+skip lowers the count of blocks ahead like every other ending, so a stream
+over lines that the L1-I holds keeps issuing. When no SVB
 entry is free, the stream waits with its request held. The four streams take
 turns for the SVB and for the low channel, round robin.
 
-A pointer replaces the least recently active stream in the cycle it arrives,
-and a block consumed in that cycle already counts. When two streams become
-active in one cycle, the lower-numbered one counts as older. The shares,
-windows and log capacity are sampled when the pointer arrives, and the first
-log read leaves about four cycles later. The next log line is read once four
+The pointer comes either as an ``LB_POINTER`` beat on the prefetch lane or
+with the fetch data, and the engine takes whichever carries a valid pointer.
+A pointer beat goes first. A fetch pointer of the same cycle waits one cycle
+in a hold register, and a second fetch pointer that finds the register taken
+replaces it, so one pointer is lost in that case. A pointer replaces its
+stream in the cycle it arrives, and a block consumed in that cycle already
+counts. When two streams become active in one cycle, the lower-numbered one
+counts as older. A stream whose share lookup is still running (the three
+cycles after its pointer) is never replaced, and a pointer that finds all four
+streams so is dropped. The shares, windows and log capacity are sampled when
+the pointer arrives.
+
+The first log read is loaded onto the low channel in the cycle of the pointer,
+ahead of every other request, when the channel has room and the stream number
+has no read in flight, so it leaves the engine one cycle after the pointer.
+Otherwise the stream asks for it at once and the read goes as soon as the
+channel and the stream number allow, without waiting for the share lookup. The
+lookup ends three cycles after the pointer. If it finds no share or an
+unreadable line, a read not yet sent is cancelled, and the line of one already
+sent is ignored when it returns. A first line that returns before the lookup
+ends is ignored and read again. The path from the log data to the first
+prefetch is unchanged: the check register, the issue and probe stage, the
+allocation stage and the prefetch queue, then the low channel register.
+
+The first log read of a new stream and its first prefetches carry
+``stream_start``. The first prefetches are the first four SVB allocations of
+entries from the stream's first log line. An entry of that line that is
+skipped or withdrawn before its allocation takes no mark, so a pointer near the
+end of its line marks fewer. The next log line is read once four
 or fewer entries remain, counting entries taken from the FIFO that have no SVB
 entry yet, and this holds while paused too. If that line is not readable, the
 stream reads no further line, issues the entries it still holds (skips and
@@ -985,13 +1121,18 @@ A stream that ends is counted once by its cause.
      - No share holds the pointer's line, or the line the stream needs is not
        readable
 
+The low channel arbiter of the core port alternates between the log writer
+and the stream engine when both wait, except that an engine request with
+``stream_start`` goes first, unless the log writer's request has waited 64
+cycles.
+
 The SVB gives the stream engine three services. An allocation takes an entry
 for a prefetch (an invalid entry first, otherwise the least recently used valid
 one, whose block ends as discarded) and makes it pending with the line, stream
 and generation. A probe tells whether a line is held in any state but killed,
 so the engine skips the entry. The ending reports carry the stream,
 generation and entry of each block that ends, at most one of each kind per
-cycle.
+cycle, with the skip as the fifth kind (``END_SKIPPED``).
 
 Log writer
 ----------
@@ -1022,6 +1163,8 @@ previous lap.
 
 For each entry it packs, the writer sends an index update ``{line address,
 pointer}`` into its eight-entry queue, which drops new updates when full. The
+update's ``svb_hit`` is the hit bit of the retired entry, so the bank sets the
+core's L1-I bit of a line that the SVB served. The
 crossbar moves each update to the bank of the logged line, where the
 four-entry index queue drops it again when full. In the tag pipeline an update
 rewrites the pointer on a tag hit and is dropped on a miss.
@@ -1242,7 +1385,7 @@ ports. Arrays are indexed by core ``c`` and lane ``l`` (``pb_lane_e``).
 Bank messages
 ~~~~~~~~~~~~~
 
-.. list-table:: ``pb_bank_req_t`` (87 bits)
+.. list-table:: ``pb_bank_req_t`` (130 bits)
    :header-rows: 1
    :widths: 16 10 74
 
@@ -1266,6 +1409,18 @@ Bank messages
      - 1
      - Fetch: a demand miss, so the index pointer is returned. Prefetch:
        claimed before it was sent
+   * - ``stream_start``
+     - 1
+     - Prefetch or log read: one of a new stream's first entries
+   * - ``svb_hit``
+     - 1
+     - Index update: the logged fetch was served from the SVB
+   * - ``victim_valid``
+     - 1
+     - Fetch: the fetch names an L1-I victim
+   * - ``victim``
+     - 40
+     - Fetch: line address of the L1-I victim
    * - ``log_line``
      - 13
      - Log line of a log read or write
@@ -1276,8 +1431,9 @@ Bank messages
 ``pb_req_op_e`` values are ``RQ_FETCH`` (0), ``RQ_READ_SHARED`` (1),
 ``RQ_READ_UNIQUE`` (2), ``RQ_UPGRADE`` (3), ``RQ_WRITEBACK`` (4),
 ``RQ_CBO_CLEAN`` (5), ``RQ_CBO_FLUSH`` (6), ``RQ_CBO_INVAL`` (7),
-``RQ_PREFETCH`` (8), ``RQ_LOG_READ`` (9), ``RQ_LOG_WRITE`` (10) and
-``RQ_INDEX_UPDATE`` (11). ``pb_prefetch_id_t`` holds ``stream`` (2), ``gen``
+``RQ_PREFETCH`` (8), ``RQ_LOG_READ`` (9), ``RQ_LOG_WRITE`` (10),
+``RQ_INDEX_UPDATE`` (11) and ``RQ_NOTICE`` (12), whose ``addr`` is the victim
+line. ``pb_prefetch_id_t`` holds ``stream`` (2), ``gen``
 (2) and ``entry`` (5).
 
 .. list-table:: ``pb_lane_beat_t`` (339 bits)
@@ -1323,8 +1479,8 @@ Bank messages
 
 ``pb_lane_kind_e`` values are ``LB_FETCH_DATA`` (0), ``LB_INVALIDATE_I``
 (1), ``LB_PREFETCH_DATA`` (2), ``LB_PREFETCH_DROP`` (3), ``LB_LOG_DATA`` (4),
-``LB_LOG_ACK`` (5), ``LB_DATA`` (6), ``LB_ACK`` (7), ``LB_SNOOP_SHARED`` (8)
-and ``LB_SNOOP_INV_D`` (9). The lanes are ``LANE_FETCH`` (0),
+``LB_LOG_ACK`` (5), ``LB_DATA`` (6), ``LB_ACK`` (7), ``LB_SNOOP_SHARED`` (8),
+``LB_SNOOP_INV_D`` (9), ``LB_PREFETCH_SKIP`` (10) and ``LB_POINTER`` (11). The lanes are ``LANE_FETCH`` (0),
 ``LANE_PREFETCH`` (1) and ``LANE_DATA`` (2).
 
 .. list-table:: Other bank messages
@@ -1334,7 +1490,7 @@ and ``LB_SNOOP_INV_D`` (9). The lanes are ``LANE_FETCH`` (0),
    * - Structure
      - Fields
    * - ``pb_promote_t``
-     - ``core`` (2), ``addr`` (40)
+     - ``core`` (2), ``addr`` (40), ``victim_valid`` (1), ``victim`` (40)
    * - ``pb_bank_snoop_rsp_t``
      - ``core`` (2), ``tracker`` (3), ``kind`` (2), ``has_data`` (1), ``line``
        (``pb_line_t``, 512 data and 8 poison bits)
@@ -1361,7 +1517,8 @@ and ``LB_SNOOP_INV_D`` (9). The lanes are ``LANE_FETCH`` (0),
      - One pulse each: ``access``, ``hit``, ``miss``, ``fill``,
        ``writeback``, ``ext_snoop``, ``back_invalidate``, ``index_update``,
        ``index_drop``, ``prefetch_drop``, ``prefetch_aged``,
-       ``tag_corrected``, ``data_corrected``, ``uncorrectable``
+       ``tag_corrected``, ``data_corrected``, ``uncorrectable``,
+       ``mshr_full``, ``victim_notice``, ``notice_drop``, ``prefetch_skip``
 
 The walker operation codes are ``WALK_INIT`` (0), ``WALK_FLUSH`` (1),
 ``WALK_FLUSH_WAY`` (2) and ``WALK_CLEAR_WAY`` (3). A ``log_ways`` value of 3

@@ -73,6 +73,7 @@ class pb_tb_core;
   int sent[string];
   int got[string];
   int writeback_snoops = 0;
+  pb_tb_req last_fetch[int];
   int second_snoops = 0;
   longint last_fetch_beat0 = -1;
 
@@ -151,18 +152,39 @@ class pb_tb_core;
     return r;
   endfunction
 
-  function pb_tb_req fetch(pb_pkg::pb_line_addr_t addr, bit demand = 1);
+  function pb_tb_req fetch(pb_pkg::pb_line_addr_t addr, bit demand = 1, bit victim_valid = 0,
+                           pb_pkg::pb_line_addr_t victim = '0);
     pb_tb_req r;
     int id;
     id = take_id(0, 32);
     if (id < 0) return null;
     r = make(pb_pkg::LANE_FETCH, pb_pkg::RQ_FETCH, addr, id);
     r.req.demand = demand;
+    r.req.victim_valid = victim_valid;
+    r.req.victim = victim;
+    if (victim_valid) give_up(victim);
+    refm.fetch_sent(core, addr);
     fetch_busy[addr] = 1;
     fetch_count++;
     refm.req_queued(r);
     fetch_queue.push_back(r);
     return r;
+  endfunction
+
+  // Notice-only transfer of an L1-I victim, sent when a fetch hits the SVB
+  function pb_tb_req notice(pb_pkg::pb_line_addr_t victim);
+    pb_tb_req r;
+    r = make(pb_pkg::LANE_FETCH, pb_pkg::RQ_NOTICE, victim, 0);
+    r.notice_only = 1;
+    give_up(victim);
+    fetch_queue.push_back(r);
+    return r;
+  endfunction
+
+  // The L1-I gives a line up, so it holds no copy from now on
+  function void give_up(pb_pkg::pb_line_addr_t victim);
+    if (icache.exists(victim)) icache.delete(victim);
+    refm.notices_sent++;
   endfunction
 
   function pb_tb_req data_op(pb_pkg::pb_req_op_e op, pb_pkg::pb_line_addr_t addr);
@@ -190,7 +212,7 @@ class pb_tb_core;
   endfunction
 
   function pb_tb_req low_op(pb_pkg::pb_req_op_e op, pb_pkg::pb_line_addr_t addr, pb_pkg::pb_log_line_t log_line = '0,
-                            pb_pkg::pb_line_t line = '0);
+                            pb_pkg::pb_line_t line = '0, bit stream_start = 0, bit demand = 0);
     pb_tb_req r;
     int id;
     if (op == pb_pkg::RQ_LOG_WRITE) begin
@@ -206,7 +228,8 @@ class pb_tb_core;
       r = make(pb_pkg::LANE_PREFETCH, op, addr, id);
       if (op == pb_pkg::RQ_LOG_READ && refm.log_mem.exists(log_line)) r.log_values.push_back(refm.log_mem[log_line]);
     end
-    r.req.demand = 0;
+    r.req.demand = demand;
+    r.req.stream_start = stream_start;
     r.req.log_line = log_line;
     r.line = line;
     low_count++;
@@ -217,16 +240,16 @@ class pb_tb_core;
     return r;
   endfunction
 
-  function pb_tb_req prefetch(pb_pkg::pb_line_addr_t addr);
-    return low_op(pb_pkg::RQ_PREFETCH, addr);
+  function pb_tb_req prefetch(pb_pkg::pb_line_addr_t addr, bit stream_start = 0, bit demand = 0);
+    return low_op(pb_pkg::RQ_PREFETCH, addr, '0, '0, stream_start, demand);
   endfunction
 
   function pb_tb_req log_write(pb_pkg::pb_log_line_t log_line, pb_pkg::pb_line_t line);
     return low_op(pb_pkg::RQ_LOG_WRITE, '0, log_line, line);
   endfunction
 
-  function pb_tb_req log_read(pb_pkg::pb_log_line_t log_line);
-    return low_op(pb_pkg::RQ_LOG_READ, '0, log_line);
+  function pb_tb_req log_read(pb_pkg::pb_log_line_t log_line, bit stream_start = 0);
+    return low_op(pb_pkg::RQ_LOG_READ, '0, log_line, '0, stream_start);
   endfunction
 
   // Store into an owned line
@@ -262,7 +285,17 @@ class pb_tb_core;
     // Fetch a line that is not in the L1-I
     if ($urandom_range(99) < knobs.fetch_rate && fetch_count < knobs.fetch_outstanding) begin
       addr = pool[$urandom_range(pool.size() - 1)];
-      if (!fetch_busy.exists(addr) && !icache.exists(addr)) void'(fetch(addr, $urandom_range(3) != 0));
+      if (!fetch_busy.exists(addr) && !icache.exists(addr)) begin
+        pb_pkg::pb_line_addr_t victim;
+        bit victim_valid;
+        victim_valid = 0;
+        victim = '0;
+        if (icache.size() > 0 && $urandom_range(99) < knobs.victim_rate) begin
+          void'(icache.first(victim));
+          victim_valid = victim != addr;
+        end
+        void'(fetch(addr, $urandom_range(3) != 0, victim_valid, victim));
+      end
     end
 
     // Load or store miss, upgrade or eviction
@@ -295,7 +328,9 @@ class pb_tb_core;
     // Prefetch into the SVB
     if ($urandom_range(99) < knobs.prefetch_rate && low_count < knobs.low_outstanding) begin
       addr = pool[$urandom_range(pool.size() - 1)];
-      if (!prefetch_killed.exists(addr) && !svb.exists(addr)) void'(prefetch(addr));
+      if (!prefetch_killed.exists(addr) && !svb.exists(addr)) begin
+        void'(prefetch(addr, knobs.victim_rate > 0 && $urandom_range(3) == 0));
+      end
     end
 
     // Log write to a line of this core's share, or read of a line already written
@@ -306,7 +341,9 @@ class pb_tb_core;
       log_line = log_pool[index];
       if (!log_busy.exists(log_line) && !refm.log_writing.exists(log_line)) begin
         if ($urandom_range(1) != 0 && index % pb_pkg::NUM_CORES == core) void'(log_write(log_line, pb_tb_line::random_value()));
-        else if (refm.log_mem.exists(log_line) || !refm.log_way_enabled(log_line)) void'(log_read(log_line));
+        else if (refm.log_mem.exists(log_line) || !refm.log_way_enabled(log_line)) begin
+          void'(log_read(log_line, knobs.victim_rate > 0 && $urandom_range(3) == 0));
+        end
       end
     end
 
@@ -321,7 +358,10 @@ class pb_tb_core;
       addr = pool[$urandom_range(pool.size() - 1)];
       case ($urandom_range(2))
         0: if (!data_busy.exists(addr)) drop_clean(addr);
-        1: if (icache.exists(addr)) icache.delete(addr);
+        1: begin
+          if (icache.exists(addr) && $urandom_range(1) != 0) void'(notice(addr));
+          else if (icache.exists(addr)) icache.delete(addr);
+        end
         default: if (svb.exists(addr)) svb.delete(addr);
       endcase
     end
@@ -411,6 +451,15 @@ class pb_tb_core;
       return;
     end
 
+    // Index pointer sent ahead of a demand fetch's data
+    if (b.kind == pb_pkg::LB_POINTER) begin
+      if (lane != pb_pkg::LANE_PREFETCH || b.last !== 1'b1 || b.beat !== 1'b0) begin
+        pb_tb_log::error($sformatf("%s: early pointer off the prefetch lane or not one beat", where));
+      end
+      early_pointer(b, where);
+      return;
+    end
+
     // Responses
     if (b.kind == pb_pkg::LB_LOG_ACK) r = log_writes.size() > 0 ? log_writes[0] : null;
     else r = refm.req_find(core, lane, int'(b.id));
@@ -449,6 +498,29 @@ class pb_tb_core;
     complete(r, b.kind);
   endfunction
 
+  // Exactly one of the early beat and the fetch data carries a demand fetch's pointer
+  local function void early_pointer(pb_pkg::pb_lane_beat_t b, string where);
+    pb_tb_req r;
+    r = refm.req_find(core, pb_pkg::LANE_FETCH, int'(b.id));
+    if (r != null && (r.req.op != pb_pkg::RQ_FETCH || r.req.addr != b.addr || !r.accepted)) r = null;
+    if (r == null && last_fetch.exists(int'(b.id)) && last_fetch[int'(b.id)].req.addr == b.addr) r = last_fetch[int'(b.id)];
+    if (r == null) begin
+      pb_tb_log::error($sformatf("%s: early pointer id %0d line %h answers no fetch", where, b.id, b.addr));
+      return;
+    end
+    if (!r.req.demand) pb_tb_log::error($sformatf("%s: early pointer of a next-line fetch of line %h", where, b.addr));
+    if (r.early_seen) pb_tb_log::error($sformatf("%s: second early pointer of the fetch of line %h", where, b.addr));
+    if (!b.idx_ptr.valid || !refm.index_known(b.addr, b.idx_ptr)) begin
+      pb_tb_log::error($sformatf("%s: early pointer %h was never sent for line %h", where, b.idx_ptr, b.addr));
+    end
+    if (r.done_at >= 0 && r.rsp_idx.valid) begin
+      pb_tb_log::error($sformatf("%s: both the data and the early beat carried the pointer of line %h", where, b.addr));
+    end
+    r.early_seen = 1;
+    r.early_idx = b.idx_ptr;
+    r.early_at = pb_tb_log::cycle;
+  endfunction
+
   local function bit kind_fits(pb_pkg::pb_req_op_e op, pb_pkg::pb_lane_kind_e kind);
     case (op)
       pb_pkg::RQ_FETCH: return kind == pb_pkg::LB_FETCH_DATA;
@@ -456,7 +528,7 @@ class pb_tb_core;
       pb_pkg::RQ_UPGRADE: return kind inside {pb_pkg::LB_DATA, pb_pkg::LB_ACK};
       pb_pkg::RQ_WRITEBACK, pb_pkg::RQ_CBO_CLEAN, pb_pkg::RQ_CBO_FLUSH, pb_pkg::RQ_CBO_INVAL:
       return kind == pb_pkg::LB_ACK;
-      pb_pkg::RQ_PREFETCH: return kind inside {pb_pkg::LB_PREFETCH_DATA, pb_pkg::LB_PREFETCH_DROP};
+      pb_pkg::RQ_PREFETCH: return kind inside {pb_pkg::LB_PREFETCH_DATA, pb_pkg::LB_PREFETCH_DROP, pb_pkg::LB_PREFETCH_SKIP};
       pb_pkg::RQ_LOG_READ: return kind == pb_pkg::LB_LOG_DATA;
       pb_pkg::RQ_LOG_WRITE: return kind == pb_pkg::LB_LOG_ACK;
       default: return 0;
@@ -491,6 +563,8 @@ class pb_tb_core;
           pb_tb_log::error($sformatf("%s: index pointer %h was never sent for line %h", who, r.rsp_idx, addr));
         end
         if (!r.req.demand && r.rsp_idx.valid) pb_tb_log::error($sformatf("%s: index pointer returned on a next-line fetch", who));
+        if (r.early_seen && r.rsp_idx.valid) pb_tb_log::error($sformatf("%s: both the data and the early beat carried the pointer", who));
+        last_fetch[int'(r.req.id)] = r;
         icache[addr] = 1;
         fetch_busy.delete(addr);
         id_used[0][int'(r.req.id)] = 0;
@@ -534,6 +608,7 @@ class pb_tb_core;
       end
 
       pb_pkg::RQ_PREFETCH: begin
+        if (kind == pb_pkg::LB_PREFETCH_SKIP) refm.check_skip(core, r);
         if (kind == pb_pkg::LB_PREFETCH_DATA) begin
           if (prefetch_killed.exists(addr) && !prefetch_killed[addr]) begin
             refm.check_value(who, addr, r.rsp_line);

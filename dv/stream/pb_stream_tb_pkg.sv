@@ -14,6 +14,10 @@ package pb_stream_tb_pkg;
   localparam int ENABLE_SLACK = 3;
   localparam int READ_SLACK = 2;
   localparam int POINTER_SLACK = 16;
+  // Cycles after a stream pauses, resumes or ends in which the engine may still see it as before
+  localparam int QUIET_SLACK = 6;
+  // Cycles from a pointer to the end of its share lookup
+  localparam int SETUP_CYCLES = 3;
   localparam int LOOKUP_MISS = 0;
   localparam int LOOKUP_HIT = 1;
   localparam int LOOKUP_CLAIM = 2;
@@ -242,11 +246,13 @@ package pb_stream_tb_pkg;
     int entry;
     pb_line_addr_t addr;
     longint cycle;
+    bit start;
   } pb_expected_prefetch_t;
 
   typedef struct {
     pb_line_addr_t addr;
     bit hit;
+    bit first;
     longint push_cycle;
   } pb_fifo_entry_t;
 
@@ -291,6 +297,11 @@ package pb_stream_tb_pkg;
     int issued;
     pb_stream_occ replaced_by;
     longint range_cycle;
+    bit quiet_last;
+    longint quiet_change;
+    bit uncertain;
+    bit open_choice;
+    int start_marks;
 
     function new(int number);
       this.number = number;
@@ -307,6 +318,11 @@ package pb_stream_tb_pkg;
       draining = 0;
       issued = 0;
       range_cycle = -1000;
+      quiet_last = 0;
+      quiet_change = -1000;
+      uncertain = 0;
+      open_choice = 0;
+      start_marks = 0;
     endfunction
 
     function string name();
@@ -342,13 +358,20 @@ package pb_stream_tb_pkg;
     pb_stream_occ previous[STREAMS];
     pb_stream_occ unbound[$];
     pb_stream_occ dead_unbound[$];
+    pb_stream_occ early_ended[$];
     pb_stream_occ all_occs[$];
     bit never_used[STREAMS];
     int gen_known[STREAMS];
     bit read_busy[STREAMS];
+    longint read_done[STREAMS];
     pb_stream_occ read_owner[STREAMS];
     pb_expected_prefetch_t expected_prefetches[$];
     bit low_held;
+    bit held_pointer;
+    pb_line_addr_t held_addr;
+    pb_idx_ptr_t held_ptr;
+    bit early_due;
+    int early_line;
     pb_bank_req_t low_last;
     longint low_valid_since;
     longint stream_en_low_since;
@@ -380,6 +403,11 @@ package pb_stream_tb_pkg;
     int n_beats;
     int n_retries;
     int n_delivered;
+    int n_bank_skip;
+    int n_uncertain;
+    int n_line_open;
+    int n_start_read;
+    int n_start_prefetch;
 
     // Counts of pulses seen
     int seen_svb_hit;
@@ -431,6 +459,11 @@ package pb_stream_tb_pkg;
       n_beats = 0;
       n_retries = 0;
       n_delivered = 0;
+      n_bank_skip = 0;
+      n_uncertain = 0;
+      n_line_open = 0;
+      n_start_read = 0;
+      n_start_prefetch = 0;
       seen_svb_hit = 0;
       seen_svb_claim = 0;
       seen_consumed = 0;
@@ -476,14 +509,18 @@ package pb_stream_tb_pkg;
         never_used[s] = 1;
         gen_known[s] = -1;
         read_busy[s] = 0;
+        read_done[s] = -10;
         read_owner[s] = null;
       end
       foreach (unbound[i]) leftover(unbound[i]);
       unbound.delete();
       dead_unbound.delete();
+      early_ended.delete();
       all_occs.delete();
       expected_prefetches.delete();
       low_held = 0;
+      held_pointer = 0;
+      early_due = 0;
       last_beat_cycle = -10;
       stream_en_low_since = -1000;
       stream_en_last = 1;
@@ -595,6 +632,8 @@ package pb_stream_tb_pkg;
 
     function void expect_retry(int e);
       pb_fetch_req_t retry;
+      // A resend carries no victim, because the claim's promotion named it
+      retry = '0;
       retry.id = FETCH_ID_W'(entries[e].fetch_id);
       retry.addr = entries[e].addr;
       retry.next_line = entries[e].next_line;
@@ -669,6 +708,7 @@ package pb_stream_tb_pkg;
       step_engine(c);
       count_events(c);
       note_presence();
+      note_quiet();
     endfunction
 
     // SVB side: kill, prefetch lane, lookup, delivery, allocation
@@ -712,12 +752,12 @@ package pb_stream_tb_pkg;
       pf_entry = -1;
       pf_completes = 0;
       pf_drops = 0;
-      if (c.pf_valid && c.pf_beat.kind inside {LB_PREFETCH_DATA, LB_PREFETCH_DROP}) begin
+      if (c.pf_valid && c.pf_beat.kind inside {LB_PREFETCH_DATA, LB_PREFETCH_DROP, LB_PREFETCH_SKIP}) begin
         pb_prefetch_id_t id;
         id = pb_prefetch_id_t'(c.pf_beat.id);
         pf_entry = int'(id.entry);
         pf_completes = c.pf_beat.kind == LB_PREFETCH_DATA && c.pf_beat.beat;
-        pf_drops = c.pf_beat.kind == LB_PREFETCH_DROP;
+        pf_drops = c.pf_beat.kind inside {LB_PREFETCH_DROP, LB_PREFETCH_SKIP};
       end
 
       // Check the lookup against the state after the kill
@@ -758,8 +798,10 @@ package pb_stream_tb_pkg;
         pb_stream_report::error("o_hit or o_claim without a lookup");
       end
 
-      // Apply the prefetch lane beat
-      if (pf_entry >= 0) apply_pf(c, pf_entry);
+      // Apply the prefetch lane beat, which a claim of this cycle turns from a skip into a drop
+      if (pf_entry >= 0) begin
+        apply_pf(c, pf_entry, c.lookup_valid && seen == LOOKUP_CLAIM && lookup_entry == pf_entry);
+      end
 
       // Apply the lookup
       if (c.lookup_valid && seen == LOOKUP_HIT) begin
@@ -843,7 +885,7 @@ package pb_stream_tb_pkg;
       endcase
     endfunction
 
-    function void apply_pf(pb_stream_cycle_t c, int e);
+    function void apply_pf(pb_stream_cycle_t c, int e, bit claimed_now);
       pb_entry_state_e state;
       state = entries[e].state;
       if (!(state inside {ENTRY_PENDING, ENTRY_CLAIMED, ENTRY_KILLED}) ||
@@ -856,6 +898,25 @@ package pb_stream_tb_pkg;
         case (state)
           ENTRY_PENDING: begin
             expect_end(END_DROPPED, e);
+            entries[e].state = ENTRY_INVALID;
+          end
+          ENTRY_CLAIMED: begin
+            expect_end(END_DROPPED, e);
+            expect_retry(e);
+            entries[e].state = ENTRY_INVALID;
+          end
+          default: entries[e].state = ENTRY_INVALID;
+        endcase
+        return;
+      end
+
+      // A skip frees the entry: a pending block ends skipped, a claimed one as a drop with its
+      // fetch resent, and a killed one has ended already
+      if (c.pf_beat.kind == LB_PREFETCH_SKIP) begin
+        n_bank_skip++;
+        case (state)
+          ENTRY_PENDING: begin
+            expect_end(claimed_now ? END_DROPPED : END_SKIPPED, e);
             entries[e].state = ENTRY_INVALID;
           end
           ENTRY_CLAIMED: begin
@@ -1217,6 +1278,7 @@ package pb_stream_tb_pkg;
         END_CONSUMED: return "consumed";
         END_DISCARDED: return "discarded";
         END_INVALIDATED: return "invalidated";
+        END_SKIPPED: return "skipped";
         default: return "dropped";
       endcase
     endfunction
@@ -1250,9 +1312,14 @@ package pb_stream_tb_pkg;
         occ.ahead = 0;
       end
       if (ending.kind == END_CONSUMED) occ.last_active = pb_stream_report::cycle;
+      // A skip ends the pause like a consumption, without making the stream more recent
       if (occ.paused && occ.paused_entry == ending.entry) begin
-        if (ending.kind == END_CONSUMED) occ.paused = 0;
-        else occ.paused_for_good = 1;
+        if (ending.kind inside {END_CONSUMED, END_SKIPPED}) begin
+          occ.paused = 0;
+          occ.paused_for_good = 0;
+        end else begin
+          occ.paused_for_good = 1;
+        end
       end
     endfunction
 
@@ -1272,9 +1339,29 @@ package pb_stream_tb_pkg;
       // Requests on the low channel
       check_low(c);
 
-      // New stream from a demand fetch's pointer
-      if (c.fetch_ptr_valid && c.fetch_ptr.valid && c.stream_en) begin
-        allocate_stream(c.fetch_ptr_addr, c.fetch_ptr);
+      // New stream from a pointer on the prefetch lane, then from one held a cycle, then from
+      // the fetch data's. A fetch pointer that meets another waits a cycle in the engine.
+      begin
+        bit lane_pointer;
+        bit data_pointer;
+        bit was_held;
+        lane_pointer = c.stream_en && c.pf_valid && c.pf_beat.kind == LB_POINTER &&
+            c.pf_beat.idx_ptr.valid;
+        data_pointer = c.stream_en && c.fetch_ptr_valid && c.fetch_ptr.valid;
+        was_held = held_pointer && c.stream_en;
+        if (lane_pointer) begin
+          start_from_pointer(c, c.pf_beat.addr, c.pf_beat.idx_ptr);
+        end else if (was_held) begin
+          start_from_pointer(c, held_addr, held_ptr);
+          held_pointer = 0;
+        end
+        if (data_pointer && (lane_pointer || was_held)) begin
+          held_pointer = 1;
+          held_addr = c.fetch_ptr_addr;
+          held_ptr = c.fetch_ptr;
+        end else if (data_pointer) begin
+          start_from_pointer(c, c.fetch_ptr_addr, c.fetch_ptr);
+        end
       end
       if (c.alloc_valid && !c.stream_en &&
           pb_stream_report::cycle - stream_en_low_since > ENABLE_SLACK) begin
@@ -1290,14 +1377,204 @@ package pb_stream_tb_pkg;
       end
     endfunction
 
-    // Least recently active stream, or the streams it could be
-    function void allocate_stream(pb_line_addr_t miss_addr, pb_idx_ptr_t pointer);
+    // A stream is not replaced in the three cycles of its share lookup
+    function bit stream_fresh(pb_stream_occ occ);
+      longint age;
+      if (occ == null) return 0;
+      age = pb_stream_report::cycle - occ.alloc_cycle;
+      return age >= 1 && age <= SETUP_CYCLES;
+    endfunction
+
+    // A stream is quiet while it is paused on a block or has ended
+    function bit quiet_now(pb_stream_occ occ);
+      if (occ.phase == OCC_ENDED) return 1;
+      return occ.phase == OCC_RUN && occ.paused;
+    endfunction
+
+    // The engine may hold the next entry with a clear hit bit in its issue stages, paused on it,
+    // before the model sees the allocation. With an entry waiting in the allocation stage, the
+    // probe behind it may skip a later entry and pause on it.
+    function bit may_pause_unseen(pb_stream_occ occ);
+      bit staged;
+      if (occ.phase != OCC_RUN || occ.paused) return 0;
+      staged = 0;
+      foreach (occ.fifo[i]) begin
+        bit skip;
+        skip = skippable(occ.fifo[i].addr, occ.fifo[i].push_cycle);
+        if (!occ.fifo[i].hit && (!staged || skip)) return 1;
+        if (!skip) begin
+          if (staged) return 0;
+          staged = 1;
+        end
+      end
+      return 0;
+    endfunction
+
+    // Note when each stream last changed between quiet and streaming
+    function void note_quiet();
+      pb_stream_occ occs[$];
+      for (int s = 0; s < STREAMS; s++) if (occ_by_stream[s] != null) occs.push_back(occ_by_stream[s]);
+      foreach (unbound[i]) occs.push_back(unbound[i]);
+      foreach (occs[i]) begin
+        bit quiet;
+        quiet = quiet_now(occs[i]);
+        if (quiet != occs[i].quiet_last) begin
+          occs[i].quiet_last = quiet;
+          occs[i].quiet_change = pb_stream_report::cycle;
+        end
+      end
+    endfunction
+
+    // 0 streaming, 1 either, 2 quiet, as the engine may see the stream this cycle
+    function int quiet_status(pb_stream_occ occ);
+      if (occ.uncertain || pb_stream_report::cycle - occ.quiet_change <= QUIET_SLACK) return 1;
+      if (occ.quiet_last) return 2;
+      // A stream that found its next line unreadable may have ended already, and one that may
+      // have skipped a line with a clear hit bit may wait on it
+      if (occ.phase == OCC_RUN && (occ.draining || occ.range_possible || skip_paused(occ))) return 1;
+      return may_pause_unseen(occ) ? 1 : 0;
+    endfunction
+
+    // Streams a new stream may replace: the least recently active quiet one, else the least
+    // recently active one of all, over every way the engine may see the uncertain ones and every
+    // stream that each occupant not yet tied to a stream may hold
+    function void victims_of(pb_stream_occ holder[STREAMS], ref int streams[$],
+                             ref pb_stream_occ objects[$], ref bit no_holder);
+      int found[$];
+      int oldest_sure;
+      int oldest_all;
+      int status[STREAMS];
+      longint active[STREAMS];
+      bit settled[STREAMS];
+      for (int s = 0; s < STREAMS; s++) begin
+        status[s] = (holder[s] == null) ? 2 : quiet_status(holder[s]);
+        active[s] = (holder[s] == null) ? -1 : holder[s].last_active;
+        settled[s] = !stream_fresh(holder[s]);
+      end
+      oldest_sure = -1;
+      oldest_all = -1;
+      for (int s = 0; s < STREAMS; s++) begin
+        if (!settled[s]) continue;
+        if (oldest_all < 0 || active[s] < active[oldest_all]) oldest_all = s;
+        if (status[s] == 2 && (oldest_sure < 0 || active[s] < active[oldest_sure])) oldest_sure = s;
+      end
+      if (oldest_sure >= 0) begin
+        found.push_back(oldest_sure);
+        for (int s = 0; s < STREAMS; s++) begin
+          // Streams of one cycle order by number, the lower one older
+          if (settled[s] && status[s] == 1 && (active[s] < active[oldest_sure] ||
+              (active[s] == active[oldest_sure] && s < oldest_sure))) begin
+            found.push_back(s);
+          end
+        end
+      end else if (oldest_all >= 0) begin
+        found.push_back(oldest_all);
+        for (int s = 0; s < STREAMS; s++) begin
+          if (settled[s] && status[s] == 1 && s != oldest_all) found.push_back(s);
+        end
+      end
+      foreach (found[i]) begin
+        bit known;
+        if (!(found[i] inside {streams})) streams.push_back(found[i]);
+        if (holder[found[i]] == null) begin
+          no_holder = 1;
+          continue;
+        end
+        known = 0;
+        foreach (objects[j]) if (objects[j] == holder[found[i]]) known = 1;
+        if (!known) objects.push_back(holder[found[i]]);
+      end
+    endfunction
+
+    // Place each unbound occupant on one of its streams in turn, and collect the victims of
+    // every placement, with the occupant each victim stream has in each
+    function void place_unbound(int index, pb_stream_occ holder[STREAMS], ref int streams[$],
+                                ref pb_stream_occ objects[$], ref bit no_holder);
+      if (index == unbound.size()) begin
+        victims_of(holder, streams, objects, no_holder);
+        return;
+      end
+      foreach (unbound[index].candidates[i]) begin
+        pb_stream_occ placed[STREAMS];
+        int s;
+        s = unbound[index].candidates[i];
+        if (holder[s] != null && holder[s] != occ_by_stream[s]) continue;
+        placed = holder;
+        placed[s] = unbound[index];
+        place_unbound(index + 1, placed, streams, objects, no_holder);
+      end
+    endfunction
+
+    // Victim streams of a pointer this cycle, and the occupant replaced if it is known
+    function void replace_candidates(ref int streams[$], output pb_stream_occ victim);
+      pb_stream_occ holder[STREAMS];
+      pb_stream_occ objects[$];
+      bit no_holder;
+      streams.delete();
+      no_holder = 0;
+      for (int s = 0; s < STREAMS; s++) holder[s] = occ_by_stream[s];
+      if (pb_stream_report::trace) begin
+        for (int s = 0; s < STREAMS; s++) begin
+          if (holder[s] != null) begin
+            pb_stream_report::note($sformatf("model: %s status %0d active %0d phase %s head%s",
+                                             holder[s].name(), quiet_status(holder[s]),
+                                             holder[s].last_active, holder[s].phase.name(),
+                                             fifo_text(holder[s])));
+          end
+        end
+      end
+      place_unbound(0, holder, streams, objects, no_holder);
+      victim = null;
+      if (objects.size() == 1 && !no_holder) victim = objects[0];
+    endfunction
+
+    // The bench holds back a pointer that would end its stream at once while the model cannot
+    // tell which stream it replaces, because no log read would name the stream
+    function bit pointer_unsettled(pb_idx_ptr_t pointer);
+      int streams[$];
+      pb_stream_occ victim;
+      int free_streams;
+      int owner;
+      note_quiet();
+      foreach (unbound[i]) if (unbound[i].open_choice) return 1;
+      free_streams = 0;
+      for (int s = 0; s < STREAMS; s++) if (never_used[s]) free_streams++;
+      if (free_streams > unbound.size()) return 0;
+      replace_candidates(streams, victim);
+      if (victim != null) return 0;
+      owner = log.share_of(int'(pointer.line));
+      return owner < 0 || !log.readable(owner, int'(pointer.line) - int'(log.shares[owner].base));
+    endfunction
+
+    // A new stream's first log read goes out in the cycle of its pointer when the channel has room
+    // and the stream it replaces has no read in flight
+    function void start_from_pointer(pb_stream_cycle_t c, pb_line_addr_t addr, pb_idx_ptr_t pointer);
+      pb_stream_occ occ;
+      bit busy;
+      occ = allocate_stream(addr, pointer);
+      if (occ == null) return;
+      // The engine frees a stream number the cycle after the line's last beat
+      busy = 0;
+      foreach (occ.candidates[i]) begin
+        if (read_busy[occ.candidates[i]] || pb_stream_report::cycle - read_done[occ.candidates[i]] <= 1) begin
+          busy = 1;
+        end
+      end
+      early_due = !busy && (!c.low_valid || c.low_ready);
+      early_line = int'(pointer.line);
+    endfunction
+
+    // Least recently active quiet stream, else least recently active stream, or the streams it
+    // could be
+    function pb_stream_occ allocate_stream(pb_line_addr_t miss_addr, pb_idx_ptr_t pointer);
       pb_stream_occ occ;
       pb_stream_occ victim;
+      int victim_streams[$];
       int free_streams[$];
       int line;
       int owner;
 
+      note_quiet();
       occ_count++;
       occ = new(occ_count);
       occ.alloc_cycle = pb_stream_report::cycle;
@@ -1313,20 +1590,18 @@ package pb_stream_tb_pkg;
       if (free_streams.size() > unbound.size()) begin
         occ.candidates = free_streams;
       end else begin
-        victim = null;
-        for (int s = 0; s < STREAMS; s++) begin
-          if (occ_by_stream[s] != null &&
-              (victim == null || occ_by_stream[s].last_active < victim.last_active)) begin
-            victim = occ_by_stream[s];
-          end
-        end
-        foreach (unbound[i]) begin
-          if (victim == null || unbound[i].last_active < victim.last_active) victim = unbound[i];
-        end
-        if (victim == null) begin
+        replace_candidates(victim_streams, victim);
+        if (victim_streams.size() == 0) begin
           pb_stream_report::error("model: no stream to replace");
-          return;
+          return null;
         end
+        // The first log read names the stream, and binding it retires the occupant it replaced
+        if (victim == null) begin
+          occ.candidates = victim_streams;
+          occ.open_choice = 1;
+        end
+      end
+      if (victim != null) begin
         retire_occ(victim);
         if (victim.stream >= 0) begin
           occ.candidates.push_back(victim.stream);
@@ -1358,21 +1633,30 @@ package pb_stream_tb_pkg;
         occ.phase = OCC_ENDED;
         n_end_range++;
 
-        // Which unused stream it took stays open until the others are seen
+        // Which unused stream it took stays open until the others are seen. An occupant it may
+        // have replaced is no longer held to going on.
         if (occ.candidates.size() > 1) begin
           for (int i = 0; i < occ.candidates.size(); i++) gen_known[occ.candidates[i]] = -1;
+          if (victim_streams.size() > 1) begin
+            foreach (victim_streams[i]) begin
+              if (occ_by_stream[victim_streams[i]] != null) occ_by_stream[victim_streams[i]].uncertain = 1;
+            end
+            n_uncertain++;
+          end
           occ.read_line = -1;
           unbound.push_back(occ);
         end else begin
           bind_stream(occ, occ.candidates[0]);
         end
-        return;
+        early_ended.push_back(occ);
+        return occ;
       end
       occ.read_needed = 1;
       occ.read_line = line;
       occ.read_offset = occ.offset;
       if (occ.candidates.size() == 1) bind_stream(occ, occ.candidates[0]);
       else unbound.push_back(occ);
+      return occ;
     endfunction
 
     function string candidates_text(pb_stream_occ occ);
@@ -1427,6 +1711,16 @@ package pb_stream_tb_pkg;
     // Low channel: log reads and prefetches
     function void check_low(pb_stream_cycle_t c);
       pb_prefetch_id_t id;
+
+      // The first read of a stream whose pointer found the channel free follows at once
+      if (early_due) begin
+        early_due = 0;
+        if (!(c.low_valid && c.low_req.op == RQ_LOG_READ && c.low_req.stream_start &&
+              int'(c.low_req.log_line) == early_line)) begin
+          pb_stream_report::error($sformatf(
+              "first log read of line %0d not sent in the cycle of its pointer", early_line));
+        end
+      end
       if (low_held && (!c.low_valid || c.low_req != low_last)) begin
         pb_stream_report::error("low channel request changed or dropped before i_low_ready");
       end
@@ -1466,10 +1760,47 @@ package pb_stream_tb_pkg;
                                           req.log_line, id.entry));
       end
 
+      // A stream that its share lookup ends may still have sent its first read with its pointer
+      foreach (early_ended[i]) begin
+        if (req.stream_start && int'(req.log_line) == early_ended[i].first_line &&
+            low_valid_since > early_ended[i].alloc_cycle &&
+            low_valid_since <= early_ended[i].alloc_cycle + SETUP_CYCLES &&
+            (early_ended[i].stream == s || (early_ended[i].stream < 0 && (s inside {early_ended[i].candidates})))) begin
+          occ = early_ended[i];
+          early_ended.delete(i);
+          if (occ.stream < 0) begin
+            foreach (unbound[j]) begin
+              if (unbound[j] == occ) begin
+                unbound.delete(j);
+                break;
+              end
+            end
+            bind_stream(occ, s);
+          end
+          if (occ.gen >= 0 && occ.gen != int'(id.gen)) begin
+            pb_stream_report::error($sformatf("first log read of line %0d: gen %0d, %s expected",
+                                              req.log_line, id.gen, occ.name()));
+          end
+          // A read held on the channel may come after the stream's next replacement
+          occ.gen = int'(id.gen);
+          if (occ_by_stream[s] == occ) gen_known[s] = occ.gen;
+          read_owner[s] = occ;
+          n_start_read++;
+          return;
+        end
+      end
+      while (early_ended.size() > 0 && pb_stream_report::cycle - early_ended[0].alloc_cycle > POINTER_SLACK * 4) begin
+        void'(early_ended.pop_front());
+      end
+
       // Bind a new stream at its first read
       occ = null;
       foreach (unbound[i]) begin
-        if (int'(req.log_line) == unbound[i].read_line && (s inside {unbound[i].candidates})) begin
+        // A later read of a stream following its log can name the same line, so an open choice
+        // takes only a first read, which a new generation and the start mark tell apart
+        if (int'(req.log_line) == unbound[i].read_line && (s inside {unbound[i].candidates}) &&
+            !(unbound[i].open_choice && (!req.stream_start ||
+              (gen_known[s] >= 0 && int'(id.gen) != (gen_known[s] + 1) % (1 << STREAM_GEN_W))))) begin
           occ = unbound[i];
           unbound.delete(i);
           bind_stream(occ, s);
@@ -1559,6 +1890,12 @@ package pb_stream_tb_pkg;
         pb_stream_report::error($sformatf("%s: log read of line %0d, expected line %0d", occ.name(),
                                           req.log_line, occ.read_line));
       end
+      // The first log read of a new stream carries the start mark, and no later one does
+      if (req.stream_start != (occ.phase == OCC_CHECK)) begin
+        pb_stream_report::error($sformatf("%s: log read of line %0d with stream_start %0b", occ.name(),
+                                          req.log_line, req.stream_start));
+      end
+      if (req.stream_start) n_start_read++;
       occ.read_needed = 0;
       occ.read_outstanding = 1;
       read_owner[s] = occ;
@@ -1650,6 +1987,16 @@ package pb_stream_tb_pkg;
                                           req.addr, id.entry));
         return;
       end
+      if (req.stream_start != expected_prefetches[found].start) begin
+        pb_stream_report::error($sformatf(
+            "prefetch of %h entry %0d: stream_start %0b, expected %0b", req.addr, id.entry,
+            req.stream_start, expected_prefetches[found].start));
+      end
+      if (req.stream_start) n_start_prefetch++;
+      if (req.svb_hit || req.victim_valid) begin
+        pb_stream_report::error($sformatf("prefetch of %h with svb_hit %0b victim_valid %0b", req.addr,
+                                          req.svb_hit, req.victim_valid));
+      end
       if (expected_prefetches[found].addr != req.addr ||
           expected_prefetches[found].stream != int'(id.stream) ||
           expected_prefetches[found].gen != int'(id.gen)) begin
@@ -1672,6 +2019,7 @@ package pb_stream_tb_pkg;
       expected.entry = c.alloc_entry;
       expected.addr = c.alloc_addr;
       expected.cycle = pb_stream_report::cycle;
+      expected.start = 0;
       expected_prefetches.push_back(expected);
 
       occ = occ_by_stream[c.alloc_stream];
@@ -1731,6 +2079,12 @@ package pb_stream_tb_pkg;
         occ.paused = 1;
         occ.paused_entry = c.alloc_entry;
       end
+
+      // The first four prefetches of the entries of the first log line carry the start mark
+      if (occ.fifo[0].first && occ.start_marks < pb_stream_pkg::START_PREFETCHES) begin
+        occ.start_marks++;
+        expected_prefetches[$].start = 1;
+      end
       void'(occ.fifo.pop_front());
       occ.ahead++;
       occ.issued++;
@@ -1781,6 +2135,7 @@ package pb_stream_tb_pkg;
                                           id.stream));
       end
       read_busy[id.stream] = 0;
+      read_done[id.stream] = pb_stream_report::cycle;
       read_owner[id.stream] = null;
       occ = occ_by_stream[id.stream];
       if (occ == null || occ != owner || occ.gen != int'(id.gen) || !occ.read_outstanding ||
@@ -1788,6 +2143,21 @@ package pb_stream_tb_pkg;
         return;
       end
       occ.read_outstanding = 0;
+
+      // A first line back before the share lookup ends is read again
+      if (occ.phase == OCC_CHECK && pb_stream_report::cycle - occ.alloc_cycle < SETUP_CYCLES) begin
+        occ.read_needed = 1;
+        return;
+      end
+
+      // A stream that a new one may have replaced may have dropped its line, so a verdict that
+      // ends it is left open, and the stream is no longer held to going on
+      foreach (unbound[i]) begin
+        if (unbound[i].open_choice && (occ.stream inside {unbound[i].candidates})) begin
+          occ.uncertain = 1;
+        end
+      end
+      if (occ.uncertain) n_line_open++;
       if (bad) n_log_bad_current++;
       if (occ.phase == OCC_CHECK) begin
         bit mismatch;
@@ -1801,11 +2171,12 @@ package pb_stream_tb_pkg;
           occ.phase = OCC_ENDED;
         end else if (mismatch) begin
           n_end_check++;
+          pb_stream_report::note($sformatf("model: %s ends, check", occ.name()));
           occ.phase = OCC_ENDED;
         end else begin
           occ.phase = OCC_RUN;
           occ.expected_lap = pb_log_model::line_lap(line);
-          for (int k = occ.slot + 1; k < LOG_ENTRIES_PER_LINE; k++) push_entry(occ, line, k);
+          for (int k = occ.slot + 1; k < LOG_ENTRIES_PER_LINE; k++) push_entry(occ, line, k, 1);
         end
         return;
       end
@@ -1816,6 +2187,7 @@ package pb_stream_tb_pkg;
       end else if (pb_log_model::line_core(line) != occ.owner ||
                    pb_log_model::line_lap(line) != occ.read_lap) begin
         n_end_order++;
+        pb_stream_report::note($sformatf("model: %s ends, order", occ.name()));
         occ.phase = OCC_ENDED;
       end else begin
         occ.expected_lap = occ.read_lap;
@@ -1825,11 +2197,12 @@ package pb_stream_tb_pkg;
 
     // Older entries that may have been skipped are left out of the bound, because the model
     // learns of a skip only at the stream's next issue while the engine drops the entry at once
-    function void push_entry(pb_stream_occ occ, pb_log_data_t line, int k);
+    function void push_entry(pb_stream_occ occ, pb_log_data_t line, int k, bit first = 0);
       pb_fifo_entry_t entry;
       int held;
       entry.addr = pb_log_model::entry_addr(line, k);
       entry.hit = pb_log_model::entry_hit(line, k);
+      entry.first = first;
       entry.push_cycle = pb_stream_report::cycle;
       occ.fifo.push_back(entry);
       held = 0;
@@ -1931,7 +2304,7 @@ package pb_stream_tb_pkg;
         pb_stream_occ occ;
         int left;
         occ = occ_by_stream[s];
-        if (occ == null || !stream_en) continue;
+        if (occ == null || !stream_en || occ.uncertain) continue;
         if (occ.phase == OCC_CHECK && !occ.read_outstanding) begin
           pb_stream_report::error($sformatf("%s never read its first log line %0d", occ.name(),
                                             occ.read_line));
@@ -1969,16 +2342,16 @@ package pb_stream_tb_pkg;
       compare_count("block_invalidated", seen_invalidated, n_end[END_INVALIDATED]);
       compare_count("block_dropped", seen_dropped, n_end[END_DROPPED]);
       compare_count("stream_alloc", seen_stream_alloc, n_alloc_stream);
-      compare_count("stream_end_check", seen_end_check + seen_end_bad - n_end_bad,
-                    n_end_check + n_end_either);
-      compare_range("stream_end_bad", seen_end_bad, n_end_bad, n_end_bad + n_end_either);
-      compare_count("stream_end_order", seen_end_order, n_end_order);
+      compare_range("stream_end_check", seen_end_check + seen_end_bad - n_end_bad,
+                    n_end_check + n_end_either - n_line_open, n_end_check + n_end_either);
+      compare_range("stream_end_bad", seen_end_bad, n_end_bad - n_line_open, n_end_bad + n_end_either);
+      compare_range("stream_end_order", seen_end_order, n_end_order - n_line_open, n_end_order);
       compare_range("stream_end_range", seen_end_range, n_end_range, n_end_range + n_range_possible);
       compare_count("prefetch_issued", seen_prefetch_issued, n_prefetch);
       compare_range("prefetch_skipped", seen_prefetch_skipped, n_skip_inferred,
                     n_skip_inferred + leftover_now);
       compare_count("log_read", seen_log_read, n_log_read);
-      compare_range("log_bad", seen_log_bad, n_log_bad_current, n_log_bad_any);
+      compare_range("log_bad", seen_log_bad, n_log_bad_current - n_line_open, n_log_bad_any);
     endfunction
 
     function void summary();
@@ -1986,12 +2359,16 @@ package pb_stream_tb_pkg;
           "model: %0d hits, %0d claims (%0d delivered), %0d resends, %0d beats", n_hit, n_claim,
           n_delivered, n_retries, n_beats));
       pb_stream_report::info($sformatf(
-          "model: endings consumed %0d discarded %0d invalidated %0d dropped %0d",
-          n_end[END_CONSUMED], n_end[END_DISCARDED], n_end[END_INVALIDATED], n_end[END_DROPPED]));
+          "model: endings consumed %0d discarded %0d invalidated %0d dropped %0d skipped %0d (%0d skips on the lane)",
+          n_end[END_CONSUMED], n_end[END_DISCARDED], n_end[END_INVALIDATED], n_end[END_DROPPED],
+          n_end[END_SKIPPED], n_bank_skip));
       pb_stream_report::info($sformatf(
           "model: %0d streams, %0d log reads, %0d prefetches, %0d skips seen, stream ends check %0d bad %0d order %0d range %0d, %0d aliased endings",
           n_alloc_stream, n_log_read, n_prefetch, seen_prefetch_skipped, n_end_check, n_end_bad,
           n_end_order, n_end_range, n_gen_alias));
+      pb_stream_report::info($sformatf(
+          "model: %0d stream starts marked on log reads, %0d on prefetches, %0d replacements and %0d log lines left open",
+          n_start_read, n_start_prefetch, n_uncertain, n_line_open));
     endfunction
   endclass
 
@@ -2000,7 +2377,8 @@ package pb_stream_tb_pkg;
     ANSWER_DATA,
     ANSWER_DROP,
     ANSWER_LOG,
-    ANSWER_ACK
+    ANSWER_ACK,
+    ANSWER_SKIP
   } pb_answer_kind_e;
 
   typedef struct {
@@ -2021,6 +2399,7 @@ package pb_stream_tb_pkg;
     int latency_min;
     int latency_max;
     int drop_percent;
+    int skip_percent;
     int poison_percent;
     int gap_percent;
     int ack_percent;
@@ -2028,6 +2407,7 @@ package pb_stream_tb_pkg;
     bit hold_line[pb_line_addr_t];
     bit hold_log[int];
     bit drop_line[pb_line_addr_t];
+    bit skip_line[pb_line_addr_t];
     pb_line_poison_t poison_line[pb_line_addr_t];
     bit sending;
     pb_answer_t current;
@@ -2040,6 +2420,7 @@ package pb_stream_tb_pkg;
       latency_min = 3;
       latency_max = 10;
       drop_percent = 0;
+      skip_percent = 0;
       poison_percent = 0;
       gap_percent = 0;
       ack_percent = 0;
@@ -2085,6 +2466,9 @@ package pb_stream_tb_pkg;
         else if ($urandom_range(99) < poison_percent) answer.poison = pb_line_poison_t'($urandom());
         if (drop_line.exists(req.addr)) answer.kind = drop_line[req.addr] ? ANSWER_DROP : ANSWER_DATA;
         else answer.kind = ($urandom_range(99) < drop_percent) ? ANSWER_DROP : ANSWER_DATA;
+        if (skip_line.exists(req.addr) ? skip_line[req.addr] : $urandom_range(99) < skip_percent) begin
+          answer.kind = ANSWER_SKIP;
+        end
       end
       answers.push_back(answer);
     endfunction
@@ -2132,13 +2516,14 @@ package pb_stream_tb_pkg;
       case (answer.kind)
         ANSWER_DATA: beat.kind = LB_PREFETCH_DATA;
         ANSWER_DROP: beat.kind = LB_PREFETCH_DROP;
+        ANSWER_SKIP: beat.kind = LB_PREFETCH_SKIP;
         ANSWER_LOG: beat.kind = LB_LOG_DATA;
         default: beat.kind = LB_LOG_ACK;
       endcase
       beat.id = answer.id;
       beat.addr = answer.addr;
       beat.beat = number;
-      beat.last = number || answer.kind inside {ANSWER_DROP, ANSWER_ACK};
+      beat.last = number || answer.kind inside {ANSWER_DROP, ANSWER_SKIP, ANSWER_ACK};
       beat.log_bad = answer.log_bad;
       beat.data = answer.data[BEAT_W*number+:BEAT_W];
       beat.poison = answer.poison[GRANULES_PER_BEAT*number+:GRANULES_PER_BEAT];
@@ -2264,7 +2649,7 @@ package pb_stream_tb_pkg;
       int e;
       e = ref_model.find_entry(addr, 1);
       if (e < 0) return 1;
-      if (pf_valid && pf_beat.kind inside {LB_PREFETCH_DATA, LB_PREFETCH_DROP}) begin
+      if (pf_valid && pf_beat.kind inside {LB_PREFETCH_DATA, LB_PREFETCH_DROP, LB_PREFETCH_SKIP}) begin
         pb_prefetch_id_t id;
         id = pb_prefetch_id_t'(pf_beat.id);
         if (int'(id.entry) == e) return 0;

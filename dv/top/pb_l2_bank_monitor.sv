@@ -7,13 +7,16 @@ module pb_l2_bank_monitor
 #(
     parameter int BANK = 0,
     parameter int QUEUES = 3 * NUM_CORES,
-    parameter int SOURCES = QUEUES + 5
+    parameter int SOURCES = ARB_SOURCES
 ) (
     input logic                           i_clk,
     input logic                           i_rst_n,
     input logic                           i_fetch_valid    [NUM_CORES],
     input logic                           i_fetch_ready    [NUM_CORES],
     input pb_bank_req_t                   i_fetch_req      [NUM_CORES],
+    input logic                           i_low_valid      [NUM_CORES],
+    input logic                           i_low_ready      [NUM_CORES],
+    input pb_bank_req_t                   i_low_req        [NUM_CORES],
     input logic                           i_head_valid     [   QUEUES],
     input logic             [SOURCES-1:0] i_ready,
     input logic                           i_stall,
@@ -48,7 +51,8 @@ module pb_l2_bank_monitor
       return (op.op == BOP_PREFETCH) ? pb_top_bank_stats::LOAD_PREFETCH :
           pb_top_bank_stats::LOAD_LOG;
       SRC_INDEX: return pb_top_bank_stats::LOAD_INDEX;
-      default: return pb_top_bank_stats::LOAD_WALK;
+      SRC_WALK: return pb_top_bank_stats::LOAD_WALK;
+      default: return pb_top_bank_stats::LOAD_OTHER;
     endcase
   endfunction
 
@@ -123,10 +127,29 @@ module pb_l2_bank_monitor
         stats.note_feedback(BANK, int'(i_fb.src.core), i_fb.retry);
       end
 
-      // Note new fetches after the charge, so their first cycle is free
+      // Note new fetches after the charge, so their first cycle is free. A notice-only transfer
+      // shares the fetch channel but is no fetch
       for (int core = 0; core < NUM_CORES; core++) begin
         if (i_fetch_valid[core] && i_fetch_ready[core]) begin
-          stats.note_push(BANK, core, int'(i_fetch_req[core].id), i_fetch_req[core].addr, cycle);
+          if (i_fetch_req[core].op == RQ_NOTICE) begin
+            stats.note_notice(BANK, core, i_fetch_req[core].addr, cycle);
+          end else begin
+            stats.note_push(BANK, core, int'(i_fetch_req[core].id), i_fetch_req[core].addr, cycle);
+            if (i_fetch_req[core].victim_valid) begin
+              stats.note_victim(BANK, core, i_fetch_req[core].victim, cycle);
+            end
+          end
+        end
+      end
+
+      // Time each prefetch and log entry from its low queue to its answer on the prefetch lane
+      for (int core = 0; core < NUM_CORES; core++) begin
+        if (i_low_valid[core] && i_low_ready[core]) begin
+          stats.note_low_push(BANK, core, i_low_req[core], cycle);
+        end
+        if (i_lane_valid[core][LANE_PREFETCH] && i_lane_ready[core][LANE_PREFETCH] &&
+            !i_lane_beat[core][LANE_PREFETCH].beat) begin
+          stats.note_low_answer(BANK, core, i_lane_beat[core][LANE_PREFETCH], cycle);
         end
       end
 

@@ -159,6 +159,7 @@ class pb_top_tests;
   `include "pb_top_snoop_tests.svh"
   `include "pb_top_review_tests.svh"
   `include "pb_top_rv_tests.svh"
+  `include "pb_top_presence_tests.svh"
 
   // Dispatch on the test name
   task run();
@@ -206,6 +207,7 @@ class pb_top_tests;
         else if (snoop_test(name)) run_snoop_test();
         else if (review_test(name)) run_review_test();
         else if (rv_test(name)) run_rv_test();
+        else if (presence_test(name)) run_presence_test();
         else fail($sformatf("no test named %s", name));
       end
     endcase
@@ -1051,6 +1053,7 @@ class pb_top_tests;
     pb_line_addr_t trace[$];
     pb_line_addr_t pool[$];
     logic [31:0] counts[NUM_CORES][pb_regs_map_pkg::CORE_COUNT_EVENTS];
+    longint skips;
     boot();
     if (!pb_top_read_trace(TRACE_FILE, trace) || trace.size() == 0) begin
       fail($sformatf("cannot read the trace %s", TRACE_FILE));
@@ -1091,7 +1094,8 @@ class pb_top_tests;
         apb.read_core_count(core, e, counts[core][e]);
       end
     end
-    check_streaming_counts(counts, coverage);
+    apb.read_bank_total(pb_regs_map_pkg::BANK_COUNT_PREFETCH_SKIP, skips);
+    check_streaming_counts(counts, coverage, skips);
     if (coverage) probe.report(demand_total);
     check_demand_bound();
     env.ref_model.report_misses();
@@ -1100,9 +1104,13 @@ class pb_top_tests;
 
   // Block endings add up, and the counters agree with the pins
   function void check_streaming_counts(
-      logic [31:0] counts[NUM_CORES][pb_regs_map_pkg::CORE_COUNT_EVENTS], bit coverage);
+      logic [31:0] counts[NUM_CORES][pb_regs_map_pkg::CORE_COUNT_EVENTS], bit coverage, longint skips);
     int streamed_total;
+    longint issued_total;
+    longint ended_total;
     streamed_total = 0;
+    issued_total = 0;
+    ended_total = 0;
     foreach (env.cores[core]) begin
       longint issued;
       longint ended;
@@ -1117,7 +1125,9 @@ class pb_top_tests;
           "[test] core %0d: %0d prefetches issued, %0d blocks ended, %0d streamed responses, %0d SVB hits",
           core, issued, ended, model.streamed_responses,
           counts[core][pb_regs_map_pkg::CORE_COUNT_SVB_HIT]);
-      if (issued != ended)
+      issued_total += issued;
+      ended_total += ended;
+      if (skips == 0 ? issued != ended : issued < ended)
         fail($sformatf("core %0d issued %0d prefetches but %0d blocks ended", core, issued, ended));
       if (counts[core][pb_regs_map_pkg::CORE_COUNT_FETCH] != model.fetches_sent) begin
         fail($sformatf(
@@ -1151,6 +1161,10 @@ class pb_top_tests;
       streamed_total += model.streamed_responses;
       if (coverage) check_coverage(core, counts[core]);
     end
+    $display("[test] %0d prefetches issued, %0d blocks ended, %0d skipped by the banks", issued_total, ended_total,
+             skips);
+    if (issued_total > ended_total + skips)
+      fail($sformatf("%0d prefetches issued, %0d blocks ended and %0d skipped", issued_total, ended_total, skips));
     if (streamed_total == 0) fail("no fetch was served from an SVB");
     if (coverage) begin
       $display("FIGURE coverage_opportunity %0.1f %% target >= 80",
@@ -1204,6 +1218,10 @@ class pb_top_tests;
     int hits[$];
     longint warm;
     longint close;
+    longint notices;
+    longint notice_drops;
+    longint skips;
+    longint index_dropped;
     boot();
     if (!pb_top_read_trace(TRACE_FILE, trace) || trace.size() == 0) begin
       fail($sformatf("cannot read the trace %s", TRACE_FILE));
@@ -1234,6 +1252,7 @@ class pb_top_tests;
         fail($sformatf("core %0d ran out of traffic before the window ended", core));
     end
     drain(1000000);
+    report_presence("loaded", notices, notice_drops, skips, index_dropped);
 
     // Take the demand fetch hits requested inside the window
     foreach (env.cores[core]) begin
@@ -1250,11 +1269,14 @@ class pb_top_tests;
       fail("no demand fetch hit measured");
     end else begin
       int p99;
+      int p999;
       p99 = hits[(hits.size()*99)/100];
+      p999 = hits[(hits.size()*999)/1000];
       $display(
-          "[test] %0d demand fetch hits: median %0d, 99th percentile %0d, worst %0d cycles (target %0d)",
-          hits.size(), hits[hits.size()/2], p99, hits[$], LOADED_P99_TARGET);
+          "[test] %0d demand fetch hits: median %0d, 99th percentile %0d, 99.9th percentile %0d, worst %0d cycles (target %0d)",
+          hits.size(), hits[hits.size()/2], p99, p999, hits[$], LOADED_P99_TARGET);
       $display("FIGURE loaded_p99_first_beat %0d cycles target %0d", p99, LOADED_P99_TARGET);
+      $display("FIGURE loaded_p999_first_beat %0d cycles", p999);
       report_bank_load();
       report_fetch_split(warm, close, p99);
       if (p99 > LOADED_P99_TARGET)
