@@ -65,24 +65,28 @@ Timing
 
    * - Issue
      - Reason
-   * - The full-size top misses 450 MHz at the slow corner, every failing
-       endpoint on a path from the reset input. On commit ``e039c9b`` the
-       worst slack is -23.3 ps with a total negative slack of -53.6 ps on
-       seven endpoints, and on ``51fe030``, which takes the reset term of the
-       queue ready out of the fetch's same-line compare, -88.5 ps with
-       -7,171.7 ps (``make synth``). The layout estimate meets the clock with
-       +73 ps and +44 ps
-     - A bank's queue ready is the reset input ANDed with room, and it feeds
-       the request paths of the crossbar, the core ports and the SVBs, so the
-       reset reaches an SVB's block endings and read queue through 28 levels.
-       The worst path that does not start at the reset ends in a bank's T3
-       row with +32.9 ps (``e039c9b``). A registered reset term for the
-       readies cuts these paths but lets a queue be ready in the first cycle
-       of a reset, which the bank's reset assertion and the arbiter bench's
-       model refuse. It was tried and not kept
-   * - One bank meets 450 MHz with +218.5 ps (``make synth-bank``, commit
-       ``d64084a``), but its figure has moved by up to 300 ps between runs of
-       nearly the same RTL
+   * - The full-size top misses 450 MHz at the slow corner by 95.3 ps, with
+       a total negative slack of -12,781.4 ps on 381 of the 1,000 reported
+       endpoints (``make synth`` on commit ``57e0993``, which registers the
+       reset). No failing endpoint starts at the reset pin or the reset
+       register. The figures come from the reports of a run that ran out of
+       memory after writing them and before its summary, so the target
+       itself failed, and ``make synth`` has not run on the RTL with the
+       victim notices. Before the reset register the worst slack was -88.5 ps
+       (``51fe030``), every failing path from the reset input
+     - The worst paths end in the T3 row of a bank's tag pipeline and start
+       at the T2 mask of ways with an uncorrectable tag error
+       (``t2_double_r``), and others end in a bank's registered stall
+       (-88.8 ps) and MSHR request (-85.6 ps). The same bank alone meets the
+       clock with +305.0 ps on that RTL and +129.3 ps with the victim notices
+       (``make synth-bank``), because synthesis relaxes a whole clock where
+       one path misses by far. These paths have not been given a register.
+       Four runs with two threads were stopped by the out-of-memory killer
+       during mapping, and the fifth peaked at 15.0 GB
+   * - One bank meets 450 MHz with +129.3 ps (``make synth-bank``, commit
+       ``79a3aa8``, with the victim notices and the stream start order;
+       +305.0 ps on ``57e0993`` and +218.5 ps on ``d64084a``), but its figure
+       has moved by up to 300 ps between runs of nearly the same RTL
      - The worst group ends in the tag pipeline's event outputs from T2 (28
        levels), and the layout estimate gives +24 ps on a path from the
        reservation registers through the pick to the bank's event outputs.
@@ -414,6 +418,44 @@ Limitations
        With three more flipped bits a poisoned granule can be miscorrected
      - Both give an odd syndrome of weight five or more under the nine-bit
        code. Poison survives one further flipped bit, as *Interface* states
+   * - A bank counts a dropped victim notice through a small backlog, so the
+       ``NOTICE_DROP`` counter can lag the drops by a few cycles, and the
+       backlog saturates at 255
+     - Several notices can drop in one cycle, and the event carries one
+   * - A bank picks waiting victim notices lowest slot first, not oldest
+       first, and the low channel of a core is ready only while both its low
+       queue and its stream start queue have room
+     - Notices only clear presence bits, so their order is free. A full start
+       queue stalls the other, which the aging rule still bounds
+   * - A pointer returned early from the tag stage queues behind earlier
+       prefetch-lane beats and can arrive after the fetch data, and a fetch
+       answered after a downgrade returns its pointer with the data
+     - The stream engine starts a stream from whichever of the two carries
+       the pointer
+   * - A stream engine that gets a third pointer while one waits in its hold
+       register loses one, and a pointer that finds all four streams in their
+       share lookup is dropped. No event counts either
+     - The stream unit bench sends at most three pointers in four cycles, so
+       the drop with all four streams in lookup is not tested
+   * - A new stream's first log read leaves before its share check, so a
+       stale pointer now costs a log read
+     - The read is sent in the cycle the pointer arrives to start the stream
+       sooner. A failed check cancels it or ignores its line
+   * - The low channel arbiter of a core lets a new stream's request pass a
+       waiting log write for up to 64 cycles
+     - The stream start order applies at the channel as in the bank
+   * - ``tc_port_victim_bank`` turns the port's victim-bank assertion off for
+       the one fetch that breaks the rule and checks the port's own flag
+     - The runner fails every run in which an assertion fires. On a copy
+       without the ``$assertoff`` the assertion fires
+   * - The stream unit bench holds back random pointers while its model
+       cannot yet tell which stream a pointer replaced (0 to 1,110 a run)
+     - This keeps the model exact at the cost of some stimulus
+   * - The arbiter aging proof assumes the notice and stream start queues
+       stay empty, so the 64-cycle bound of a stream start passing an older
+       entry is checked in simulation only (``tc_stream_start_order_bank``,
+       ``tc_stream_start_storm``)
+     - The proof's harness predates those queues
    * - The document index needs a documentation generator that understands
        ``toctree``, and the repository holds no configuration for one
      - The documents are checked one by one with docutils, which ignores the
