@@ -91,9 +91,12 @@ Units
      - 1
      - APB slave, configuration, counters, error log, interrupt
 
-The larger units are split into modules of their own. The bank arbiter uses
-``pb_bank_queue`` and ``pb_bank_req_queue``, whose heads are held by
-``pb_bank_park``. The tag pipeline keeps its RAM in ``pb_tag_ram``, chooses
+The larger units are split into modules of their own. The bank arbiter takes
+its candidates from ``pb_bank_sources``, whose input queues are
+``pb_bank_queue`` and ``pb_bank_req_queue`` instances with their heads held by
+``pb_bank_park``. The L1-I victim notices wait in ``pb_bank_notice_queue``,
+and each core's start queue and its order against the low queue are placed in
+a ``pb_bank_low_order``. The tag pipeline keeps its RAM in ``pb_tag_ram``, chooses
 the victim in ``pb_tag_victim`` and places its decision in ``pb_tag_decide``,
 which takes core requests and external snoops from ``pb_tag_core_op`` and
 completions, fills and walker steps from ``pb_tag_complete``. The data
@@ -556,6 +559,11 @@ bound. The two queues of a core have at most one operation in the pipeline
 between them, and the decision returns to the one in flight. Each queue keeps
 its own head age, and the offered head's age decides whether the core's low
 source joins the first demand tier, so the aging rule is unchanged.
+
+Each core's start queue is placed in a ``pb_bank_low_order`` beside its low
+queue. The block chooses the offered head, routes the pick and its outcome to
+the queue that holds the operation, and finds the offered head's lane room and
+slot need from the entries of both queues.
 
 L1-I victim notices come from three places: the victim of a fetch
 (``victim_valid`` of an ``RQ_FETCH``), an ``RQ_NOTICE`` transfer on the fetch

@@ -7,15 +7,11 @@ module pb_bank_sources_cover
 (
     input logic                   i_clk,
     input logic                   i_rst_n,
-    input logic                   head_promoted  [ARB_CORE_QUEUES],
-    input logic                   head_valid     [ARB_CORE_QUEUES],
-    input logic                   head_second    [ARB_CORE_QUEUES],
+    input logic                   head_promoted[ARB_CORE_QUEUES],
+    input logic                   head_valid   [ARB_CORE_QUEUES],
+    input logic                   head_second  [ARB_CORE_QUEUES],
     input logic [ARB_SOURCES-1:0] i_pick,
     input logic [  NUM_CORES-1:0] fetch_blocked,
-    input logic                   sel_start      [      NUM_CORES],
-    input logic                   start_valid    [      NUM_CORES],
-    input logic                   own_valid      [ARB_CORE_QUEUES],
-    input logic                   own_oldest_aged[ARB_CORE_QUEUES],
     input logic                   notice_valid,
     input logic                   notice_drop
 );
@@ -45,24 +41,6 @@ module pb_bank_sources_cover
   cover property (@(posedge i_clk) disable iff (!i_rst_n) second_picked);
   c_fetch_held_by_data_line :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) blocked_fetch);
-
-  // A new stream's entry passing an older one, and held by an entry past its bound
-  logic start_passed;
-  logic start_held;
-
-  always_comb begin
-    start_passed = 1'b0;
-    start_held   = 1'b0;
-    for (int core = 0; core < NUM_CORES; core++) begin
-      start_passed = start_passed || (sel_start[core] && own_valid[2*NUM_CORES+core]);
-      start_held   = start_held || (start_valid[core] && own_oldest_aged[2*NUM_CORES+core]);
-    end
-  end
-
-  c_stream_start_passes :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) start_passed);
-  c_stream_start_held :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) start_held);
 
   // L1-I victim notices picked and dropped
   c_notice_picked :

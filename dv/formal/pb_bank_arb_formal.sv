@@ -493,10 +493,10 @@ module pb_bank_arb_formal
     always_comb begin
       if (i_rst_n && started_r) begin
         a_start_empty :
-        assert (u_arb.u_sources.g_queue[LOW_POSITION+core].g_start.u_start_queue.count_r == '0);
+        assert (u_arb.u_sources.g_queue[LOW_POSITION+core].g_start.u_low_order.u_start_queue.count_r == '0);
         a_start_idle :
-        assert (!u_arb.u_sources.g_queue[LOW_POSITION+core].g_start.u_start_queue.u_park.in_flight_r &&
-            !u_arb.u_sources.g_queue[LOW_POSITION+core].g_start.u_start_queue.u_park.waiting_r);
+        assert (!u_arb.u_sources.g_queue[LOW_POSITION+core].g_start.u_low_order.u_start_queue.u_park.in_flight_r &&
+            !u_arb.u_sources.g_queue[LOW_POSITION+core].g_start.u_low_order.u_start_queue.u_park.waiting_r);
       end
     end
   end

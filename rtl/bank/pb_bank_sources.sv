@@ -110,16 +110,8 @@ module pb_bank_sources
 
   // Start queues of the low class, one per core
   logic start_full[NUM_CORES];
-  logic start_valid[NUM_CORES];
-  pb_bank_req_t start_head[NUM_CORES];
-  pb_bank_req_t start_entries[NUM_CORES][LOW_QUEUE_DEPTH];
-  logic [LOW_QUEUE_DEPTH-1:0] start_offer[NUM_CORES];
-  logic [LOW_QUEUE_DEPTH-1:0] start_slot[NUM_CORES];
-  logic start_aged[NUM_CORES];
-  logic start_promoted[NUM_CORES];
-  logic start_head_promoted[NUM_CORES];
-  logic start_in_flight[NUM_CORES];
-  logic sel_start[NUM_CORES];
+  logic low_room_ok[NUM_CORES];
+  logic low_slot[NUM_CORES];
 
   // Bank queue heads
   logic index_full;
@@ -155,8 +147,8 @@ module pb_bank_sources
   // Candidates
   pb_bk_op_t cand_op[SOURCES];
   src_vec_t cand_ready;
-  logic [FETCH_QUEUE_DEPTH-1:0] entry_room_ok[CORE_QUEUES];
-  logic [FETCH_QUEUE_DEPTH-1:0] entry_slot[CORE_QUEUES];
+  logic [FETCH_QUEUE_DEPTH-1:0] entry_room_ok[2*NUM_CORES];
+  logic [FETCH_QUEUE_DEPTH-1:0] entry_slot[2*NUM_CORES];
   logic [INDEX_QUEUE_DEPTH-1:0] index_room_ok;
   logic [INDEX_QUEUE_DEPTH-1:0] index_slot;
   logic head_room_ok[CORE_QUEUES];
@@ -286,68 +278,44 @@ module pb_bank_sources
     );
 
     if (KIND == 2) begin : g_start
-      logic                           unused_start;
-      logic                           start_second;
-      logic     [LOW_QUEUE_DEPTH-1:0] start_live;
-      logic     [LOW_QUEUE_DEPTH-1:0] start_write;
-      pb_line_t                       start_line;
-      logic                           unused_start_outputs;
-
-      assign unused_start_outputs = ^{start_second, start_live, start_write, start_line};
-
-      // Queue a new stream's first entries apart from the older ones
-      pb_bank_req_queue #(
-          .DEPTH      (LOW_QUEUE_DEPTH),
-          .HAS_LINE   (1'b0),
-          .WAIT_CYCLES(WAIT_CYCLES),
-          .AGE_LIMIT  (AGING_LIMIT)
-      ) u_start_queue (
-          .i_clk          (i_clk),
-          .i_rst_n        (i_rst_n),
-          .i_push         (i_low_valid[CORE] && o_low_ready[CORE] && i_low_req[CORE].stream_start),
-          .i_req          (i_low_req[CORE]),
-          .i_line         ('0),
-          .o_full         (start_full[CORE]),
-          .o_head_valid   (start_valid[CORE]),
-          .o_head         (start_head[CORE]),
-          .o_head_second  (start_second),
-          .o_entries      (start_entries[CORE]),
-          .o_live_mask    (start_live),
-          .o_write_onehot (start_write),
-          .o_head_onehot  (start_offer[CORE]),
-          .o_head_line    (start_line),
-          .o_head_aged    (start_aged[CORE]),
-          .o_promoted     (start_promoted[CORE]),
-          .o_head_promoted(start_head_promoted[CORE]),
-          .o_in_flight    (start_in_flight[CORE]),
-          .o_oldest_aged  (unused_start),
-          .i_issue        (pick_onehot[queue] && sel_start[CORE]),
-          .i_done         (done_vec[queue] && start_in_flight[CORE]),
-          .i_retry        (retry_vec[queue] && start_in_flight[CORE]),
-          .i_wake         (i_wake),
+      // Order the start queue against the low queue
+      pb_bank_low_order #(
+          .WAIT_CYCLES(WAIT_CYCLES)
+      ) u_low_order (
+          .i_clk(i_clk),
+          .i_rst_n(i_rst_n),
+          .i_push(i_low_valid[CORE] && o_low_ready[CORE] && i_low_req[CORE].stream_start),
+          .i_req(i_low_req[CORE]),
+          .i_wake(i_wake),
           .i_promote_valid(i_promote_valid && i_promote.core == pb_core_t'(CORE)),
-          .i_promote_addr (i_promote.addr)
+          .i_promote_addr(i_promote.addr),
+          .i_pick(pick_onehot[queue]),
+          .i_done(done_vec[queue]),
+          .i_retry(retry_vec[queue]),
+          .i_prefetch_room(i_lane_room[CORE][LANE_PREFETCH]),
+          .i_own_valid(own_valid[queue]),
+          .i_own_head(own_head[queue]),
+          .i_own_entries(queue_entries[queue]),
+          .i_own_offer(queue_offer[queue]),
+          .i_own_line(own_line[queue]),
+          .i_own_aged(own_aged[queue]),
+          .i_own_promoted(own_promoted[queue]),
+          .i_own_head_promoted(own_head_promoted[queue]),
+          .i_own_in_flight(own_in_flight[queue]),
+          .i_own_oldest_aged(own_oldest_aged[queue]),
+          .o_start_full(start_full[CORE]),
+          .o_head_valid(head_valid[queue]),
+          .o_head_req(head_req[queue]),
+          .o_head_aged(head_aged[queue]),
+          .o_head_line(head_line[queue]),
+          .o_head_promoted(head_promoted[queue]),
+          .o_head_self_promoted(head_self_promoted[queue]),
+          .o_head_room_ok(low_room_ok[CORE]),
+          .o_head_slot(low_slot[CORE]),
+          .o_own_issue(own_issue[queue]),
+          .o_own_done(own_done[queue]),
+          .o_own_retry(own_retry[queue])
       );
-
-      // Offer the start head unless an older entry has waited its bound since
-      // it arrived. One of the two queues has an op in flight at a time, so
-      // the outcome goes to the one in flight.
-      assign sel_start[CORE] = start_valid[CORE] && !own_in_flight[queue] &&
-          !own_oldest_aged[queue];
-      assign head_valid[queue] = sel_start[CORE] || (own_valid[queue] && !start_in_flight[CORE]);
-      assign head_req[queue] = sel_start[CORE] ? start_head[CORE] : own_head[queue];
-      assign head_aged[queue] = sel_start[CORE] ? start_aged[CORE] : own_aged[queue];
-
-      // Show no line while a start entry is in flight. The low queue may be
-      // empty then, and a log write pushed into it would change the line of
-      // the issued op during a stall.
-      assign head_line[queue] = start_in_flight[CORE] ? '0 : own_line[queue];
-      assign head_promoted[queue] = own_promoted[queue] || start_promoted[CORE];
-      assign head_self_promoted[queue] = sel_start[CORE] ? start_head_promoted[CORE] :
-          own_head_promoted[queue];
-      assign own_issue[queue] = pick_onehot[queue] && !sel_start[CORE];
-      assign own_done[queue] = done_vec[queue] && !start_in_flight[CORE];
-      assign own_retry[queue] = retry_vec[queue] && !start_in_flight[CORE];
     end else begin : g_own
       logic unused_own;
       assign unused_own = ^{own_head_promoted[queue], own_oldest_aged[queue]};
@@ -570,7 +538,7 @@ module pb_bank_sources
   // select by the queue's offer pointer, which keeps the head mux, the op decode
   // and the room compare off the pick.
   always_comb begin
-    for (int queue = 0; queue < CORE_QUEUES; queue++) begin
+    for (int queue = 0; queue < 2 * NUM_CORES; queue++) begin
       for (int entry = 0; entry < FETCH_QUEUE_DEPTH; entry++) begin
         pb_bk_op_e op;
         op = pb_bk_op_e'({1'b0, queue_entries[queue][entry].op});
@@ -582,37 +550,10 @@ module pb_bank_sources
       head_slot[queue] = |(queue_offer[queue] & entry_slot[queue]);
     end
 
-    // Find a low head's beats from the entries and the offers, which are
-    // registers, so that the room takes two fixed compares and no select. Every
-    // low op answers on the prefetch lane.
+    // Take the low heads from their order blocks
     for (int core = 0; core < NUM_CORES; core++) begin
-      logic [LOW_QUEUE_DEPTH-1:0] own_one;
-      logic [LOW_QUEUE_DEPTH-1:0] own_two;
-      logic [LOW_QUEUE_DEPTH-1:0] start_one;
-      logic [LOW_QUEUE_DEPTH-1:0] start_two;
-      logic                       need_one;
-      logic                       need_two;
-      for (int entry = 0; entry < LOW_QUEUE_DEPTH; entry++) begin
-        pb_bk_op_e own_op;
-        pb_bk_op_e start_op;
-        own_op = pb_bk_op_e'({1'b0, queue_entries[2*NUM_CORES+core][entry].op});
-        start_op = pb_bk_op_e'({1'b0, start_entries[core][entry].op});
-        own_one[entry] = int'(pb_bk_resp_beats(own_op)) >= 1;
-        own_two[entry] = int'(pb_bk_resp_beats(own_op)) >= 2;
-        start_one[entry] = int'(pb_bk_resp_beats(start_op)) >= 1;
-        start_two[entry] = int'(pb_bk_resp_beats(start_op)) >= 2;
-        start_slot[core][entry] = pb_bk_needs_slot(start_op);
-      end
-      need_one = sel_start[core] ? |(start_offer[core] & start_one) :
-          |(queue_offer[2*NUM_CORES+core] & own_one);
-      need_two = sel_start[core] ? |(start_offer[core] & start_two) :
-          |(queue_offer[2*NUM_CORES+core] & own_two);
-      head_room_ok[2*NUM_CORES+core] =
-          (!need_one || int'(i_lane_room[core][LANE_PREFETCH]) >= 1) &&
-          (!need_two || int'(i_lane_room[core][LANE_PREFETCH]) >= 2);
-      if (sel_start[core]) begin
-        head_slot[2*NUM_CORES+core] = |(start_offer[core] & start_slot[core]);
-      end
+      head_room_ok[2*NUM_CORES+core] = low_room_ok[core];
+      head_slot[2*NUM_CORES+core] = low_slot[core];
     end
     for (int entry = 0; entry < INDEX_QUEUE_DEPTH; entry++) begin
       pb_bk_op_e op;
@@ -822,17 +763,8 @@ module pb_bank_sources
     else $error("pb_bank_sources: fetch of core %0d passed a data request of its line", core);
   end
 
-  // A core's low and start queues have one op in flight between them, and
-  // the start head never passes an entry that has waited its bound
-  for (genvar core = 0; core < NUM_CORES; core++) begin : g_start_check
-    assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
-        !(own_in_flight[2*NUM_CORES+core] && start_in_flight[core]))
-    else $error("pb_bank_sources: both low queues of core %0d have an op in flight", core);
-
-    assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
-        sel_start[core] |-> !own_oldest_aged[2*NUM_CORES+core] && !own_in_flight[2*NUM_CORES+core])
-    else $error("pb_bank_sources: start head of core %0d offered past an aged entry", core);
-
+  // The low channel is taken only while both queues of its core have room
+  for (genvar core = 0; core < NUM_CORES; core++) begin : g_low_check
     assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
         i_low_valid[core] && o_low_ready[core] |-> !start_full[core] &&
         !queue_full[2*NUM_CORES+core])
