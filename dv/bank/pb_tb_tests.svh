@@ -54,6 +54,7 @@ class pb_tb_tests;
       "tc_index_svb_hit_bank": index_svb_hit();
       "tc_stream_start_order_bank": stream_start_order();
       "tc_pointer_early_bank": pointer_early();
+      "tc_log_write_lane_room_bank": log_write_lane_room();
       "rt_bank_mixed_1", "rt_bank_mixed_2", "rt_bank_mixed_3": random_mixed(name);
       "rt_bank_errors": random_errors();
       default: pb_tb_log::error($sformatf("no test named %s", name));
@@ -2049,6 +2050,42 @@ class pb_tb_tests;
     for (int i = 0; i < 4; i++) fillers.push_back(env.cores[0].prefetch(line(19, 110 + i), 1));
     wait_all(fillers);
   endtask
+  // A log write behind a full prefetch lane waits for its beat of room
+  task log_write_lane_room();
+    pb_tb_req fillers[$];
+    pb_tb_req r;
+    pb_pkg::pb_log_line_t log_line;
+    pb_pkg::pb_line_t data;
+    longint released_at;
+    env.set_log_ways(1);
+    setup();
+    for (int i = 0; i < 4; i++) fetch_into(3, line(23, 130 + i));
+    env.cycles(20);
+
+    // Fill the prefetch lane, then queue the write behind it
+    env.cores[0].lane_stall_left[pb_pkg::LANE_PREFETCH] = 1000;
+    for (int i = 0; i < 4; i++) fillers.push_back(env.cores[0].prefetch(line(23, 130 + i)));
+    env.cycles(20);
+    log_line = env.log_line_at(0, 23);
+    data = pb_tb_line::random_value();
+    r = env.cores[0].log_write(log_line, data);
+    env.cycles(30);
+
+    // Release the lane and check that the write answered only then
+    released_at = pb_tb_log::cycle;
+    env.cores[0].lane_stall_left[pb_pkg::LANE_PREFETCH] = 0;
+    wait_all(fillers);
+    env.wait_done(r);
+    pb_tb_log::info($sformatf("log write accepted in cycle %0d, lane released in %0d, answered in %0d",
+                              r.accepted_at, released_at, r.beat0_at));
+    if (r.beat0_at < released_at) pb_tb_log::error("a log write answered while the prefetch lane had no room");
+
+    // Read the line back
+    r = env.cores[1].log_read(log_line);
+    env.wait_done(r);
+    if (r.rsp_log_bad || r.rsp_line.data !== data.data) pb_tb_log::error("log line read back differs from its write");
+  endtask
+
   // A demand fetch's pointer goes ahead on the prefetch lane when it has room
   task pointer_early();
     pb_pkg::pb_bank_req_t update;

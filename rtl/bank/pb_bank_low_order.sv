@@ -162,6 +162,11 @@ module pb_bank_low_order
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
       sel_start |-> !i_own_oldest_aged && !i_own_in_flight)
   else $error("pb_bank_low_order: start head offered past an aged entry");
+
+  // Only prefetches and log reads start a stream
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+      i_push |-> i_req.op inside {RQ_PREFETCH, RQ_LOG_READ})
+  else $error("pb_bank_low_order: start entry with op %0d", i_req.op);
 `endif
 
 endmodule
