@@ -853,7 +853,9 @@ its bank:
        ``addr`` set to the victim line, otherwise nothing
    * - Claim
      - A promotion (``pb_promote_t``) with the victim. A later retry of the
-       fetch goes out as ``RQ_FETCH`` with the victim fields the SVB gives it.
+       fetch goes out as ``RQ_FETCH`` with no victim, because the promotion
+       has already named it, and a second notice could clear the bit of a
+       line that the core has fetched again since.
 
 A lookup starts only when the fetch channel's output register is free or
 being emptied, and a claim also needs room in the two-entry promotion buffer,
