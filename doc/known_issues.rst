@@ -186,6 +186,26 @@ target. A test stays marked until it has passed in both simulators.
        ``9b32ad6`` only. The other top-level tests have not run on the change,
        and no target test has run in Verilator on it
 
+Planned tests
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Issue
+     - Reason
+   * - Three counterexamples of the message model's notice scope are not yet
+       directed tests: ``tc_notice_meets_fetch`` (a notice queued at its
+       fetch's decision), ``tc_skip_claimed`` (a retry that names its victim
+       again) and ``tc_stream_all_in_l1i`` (a served line with its SVB bit
+       cleared and its index update dropped). *Protocol models* describes
+       each
+     - The design follows the rule each case broke, and the planted faults
+       of the model find them. The random streaming tests and
+       ``tc_victim_notice_vs_fetch``, ``tc_skip_claimed_entry_dropped`` and
+       ``tc_skip_allowance`` run near them, but none forces the sequence
+
 Proofs
 ------
 

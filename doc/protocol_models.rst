@@ -425,7 +425,7 @@ its model. Each produced its counterexample within two seconds.
      - A skip of a claimed entry is handled as a drop
      - Outstanding work can progress
      - 1,463
-     - ``tc_tr1_skip_claimed_hang``
+     - ``tc_skip_claimed_entry_dropped``
    * - ``msg_promoted_skipped``
      - A promoted prefetch is never skipped
      - Claimed fetch answered by its promoted prefetch
@@ -451,13 +451,13 @@ steps, and is to become a directed test at the bank or top level. Where
 test. X is the line, Y is another line of its bank, core 0 and core 1 are two
 cores, and B is another cluster.
 
-The cases of the victim notices and the skip are covered at the top level by
-tests that the verification engineer writes from *Interface*. Of these,
-``tc_victim_notice_vs_fetch``, ``tc_skip_claimed_entry`` and
-``tc_notice_drop_full`` are already in *Test plan*. ``tc_notice_meets_fetch``,
-``tc_skip_claimed``, ``tc_tr1_skip_claimed_hang`` and ``tc_stream_all_in_l1i``
-are new and are still to be written. ``tc_port_promote_order`` belongs to the
-core port's unit bench.
+The cases of the victim notices and the skip are covered by top-level tests
+written from *Interface*. ``tc_victim_notice_vs_fetch``,
+``tc_skip_claimed_entry``, ``tc_skip_claimed_entry_dropped`` and
+``tc_notice_drop_full`` are in the top-level list, and
+``tc_port_promote_order`` is a test of the core port's unit bench.
+``tc_notice_meets_fetch``, ``tc_skip_claimed`` and ``tc_stream_all_in_l1i``
+are planned and not written yet, and *Known issues* lists them.
 
 ``tc_same_line_back_to_back``, miss then miss
   Core 0 and core 1 each issue a ReadShared of X, which misses. The two
@@ -577,7 +577,7 @@ core port's unit bench.
   delivered the victim, so a retry names none. The test lets a skip reach
   Y's claimed entry after core 1 has fetched X again, and then writes X.
 
-``tc_tr1_skip_claimed_hang``
+``tc_skip_claimed_entry_dropped``
   Core 1 holds X. The stream prefetches X, the L1-I gives X up, and the
   notice waits. The prefetch reaches the tags, finds the bit set and is
   answered with a skip. Core 1 then fetches X and claims the pending entry.
