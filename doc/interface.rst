@@ -1357,8 +1357,12 @@ dropped, without changing the count of the new stream.
 
 The bank returns the index pointer of a demand fetch from its tag lookup,
 ahead of the data, when the core's prefetch lane has room for it, and with the
-data otherwise. The stream engine issues the first log read in the cycle the
-pointer arrives.
+data otherwise. The stream reads the pointer's log line only once it has
+found that the bank has acknowledged the line's write (see *Requests that
+meet*). An index update leaves the log writer with each entry, while the line
+is written only when it is full, so a pointer can name a line that is still
+being packed or has never been written since reset. Such a line holds random
+check bits, and a read of it would report a spurious ``ERR_LOG_DOUBLE``.
 
 A new stream's first log read, and the prefetches of the entries read from
 that first log line (at most four), go ahead of the older prefetches, log

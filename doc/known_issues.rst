@@ -457,10 +457,12 @@ Limitations
        share lookup is dropped. No event counts either
      - The stream unit bench sends at most three pointers in four cycles, so
        the drop with all four streams in lookup is not tested
-   * - A new stream's first log read leaves before its share check, so a
-       stale pointer now costs a log read
-     - The read is sent in the cycle the pointer arrives to start the stream
-       sooner. A failed check cancels it or ignores its line
+   * - A new stream's first log read leaves the engine five cycles after the
+       pointer on a free channel (``tc_stream_lane_pointer``), four cycles
+       later than a read sent with the pointer
+     - The read waits for the share lookup, because the pointer can name a
+       line that the log writer is still packing or has never written, and
+       the bank reports such a line's random check bits as ``ERR_LOG_DOUBLE``
    * - The low channel arbiter of a core lets a new stream's request pass a
        waiting log write for up to 64 cycles
      - The stream start order applies at the channel as in the bank

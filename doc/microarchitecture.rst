@@ -1003,9 +1003,10 @@ its count of blocks ahead and a ``STREAM_GEN_W``-bit generation number.
    * - Idle
      - Nothing to do. The state after reset
    * - Check
-     - The log line at the pointer has been requested. The stream goes on
-       only if the entry at the slot equals the miss address and
-       ``log_bad`` is clear. The line's lap bit becomes the expected lap
+     - The share lookup runs, then the log line at the pointer is read if the
+       lookup found it readable. The stream goes on only if the entry at the
+       slot equals the miss address and ``log_bad`` is clear. The line's lap
+       bit becomes the expected lap
    * - Streaming
      - Issues the FIFO head while fewer than ``BLOCKS_AHEAD`` = 4 blocks are
        issued and not yet ended. Reads the next log line of the share once
@@ -1078,17 +1079,18 @@ cycles after its pointer) is never replaced, and a pointer that finds all four
 streams so is dropped. The shares, windows and log capacity are sampled when
 the pointer arrives.
 
-The first log read is loaded onto the low channel in the cycle of the pointer,
-ahead of every other request, when the channel has room and the stream number
-has no read in flight, so it leaves the engine one cycle after the pointer.
-Otherwise the stream asks for it at once and the read goes as soon as the
-channel and the stream number allow, without waiting for the share lookup. The
-lookup ends three cycles after the pointer. If it finds no share or an
-unreadable line, a read not yet sent is cancelled, and the line of one already
-sent is ignored when it returns. A first line that returns before the lookup
-ends is ignored and read again. The path from the log data to the first
-prefetch is unchanged: the check register, the issue and probe stage, the
-allocation stage and the prefetch queue, then the low channel register.
+The share lookup ends three cycles after the pointer. Only a lookup that finds
+the pointer's line readable lets the stream ask for it, and the read then takes
+its turn on the low channel like any other. When the channel is free, the
+first log read leaves the engine five cycles after the pointer: the three
+lookup stages, the stream's request register and the low channel register
+(``tc_stream_lane_pointer``). The read must not go earlier, because an index
+pointer can name a line that the log writer is still packing or has never
+written. A read sent with the pointer reached such lines in nine top-level
+tests, and the bank reported their random check bits as ``ERR_LOG_DOUBLE``.
+The path from the log data to the first prefetch is the check register, the
+issue and probe stage, the allocation stage and the prefetch queue, then the
+low channel register.
 
 The first log read of a new stream and its first prefetches carry
 ``stream_start``. The first prefetches are the first four SVB allocations of

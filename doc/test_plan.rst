@@ -993,6 +993,15 @@ under measured targets, and DR-14 by that test and ``tc_index_drop``.
      - Reset with streams, claims and fills in flight. A lookup in the first
        cycle after it finds no entry, and streams start again
      - Passes
+   * - ``tc_stream_lane_pointer``
+     - stream
+     - Streams started from ``LB_POINTER`` beats, in consecutive cycles and
+       beside a fetch pointer of the same cycle. A pointer to the line the
+       writer is packing ends its stream with no log read, and on an idle
+       channel the first log read must leave five cycles after its pointer.
+       The reference model flags every first log read that leaves within
+       three cycles of its pointer, before the share lookup's verdict
+     - Passes
 
 Random tests
 ------------

@@ -19,7 +19,9 @@ module pb_stream_cover
     input logic             lap_nxt,
     input pb_svb_end_t      i_end        [SVB_END_KINDS],
     input logic             i_replace,
-    input logic             i_early_read,
+    input logic             i_read_grant,
+    input logic             read_req_r,
+    input logic             read_out_r,
     input logic             resume,
     input logic             skipped
 );
@@ -75,11 +77,18 @@ module pb_stream_cover
   cover property (@(posedge i_clk) disable iff (!i_rst_n) state_r == STREAM_PAUSED && i_replace);
   c_skip_resumes :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) resume && skipped);
-  c_early_first_read :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_early_read);
+  c_replaced_reading :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_replace && read_out_r);
   c_live_replaced :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r inside {STREAM_STREAMING, STREAM_PAUSED, STREAM_WAITING} && state_nxt == STREAM_CHECK);
+
+  // First log read after the share lookup, at once and behind a read of the old generation
+  c_first_read_granted :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) state_r == STREAM_CHECK && i_read_grant);
+  c_first_read_behind_old :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == STREAM_CHECK && read_req_r && read_out_r);
 
   // Reasons a stream ends here; the log line checks end the others
   c_end_no_share :

@@ -18,6 +18,8 @@ package pb_stream_tb_pkg;
   localparam int QUIET_SLACK = 6;
   // Cycles from a pointer to the end of its share lookup
   localparam int SETUP_CYCLES = 3;
+  // Cycles from a pointer to its first log read on a free channel
+  localparam int FIRST_READ_CYCLES = 5;
   localparam int LOOKUP_MISS = 0;
   localparam int LOOKUP_HIT = 1;
   localparam int LOOKUP_CLAIM = 2;
@@ -302,6 +304,7 @@ package pb_stream_tb_pkg;
     bit uncertain;
     bit open_choice;
     int start_marks;
+    longint first_read_cycle;
 
     function new(int number);
       this.number = number;
@@ -323,6 +326,7 @@ package pb_stream_tb_pkg;
       uncertain = 0;
       open_choice = 0;
       start_marks = 0;
+      first_read_cycle = -1;
     endfunction
 
     function string name();
@@ -358,20 +362,17 @@ package pb_stream_tb_pkg;
     pb_stream_occ previous[STREAMS];
     pb_stream_occ unbound[$];
     pb_stream_occ dead_unbound[$];
-    pb_stream_occ early_ended[$];
+    pb_stream_occ range_ended[$];
     pb_stream_occ all_occs[$];
     bit never_used[STREAMS];
     int gen_known[STREAMS];
     bit read_busy[STREAMS];
-    longint read_done[STREAMS];
     pb_stream_occ read_owner[STREAMS];
     pb_expected_prefetch_t expected_prefetches[$];
     bit low_held;
     bit held_pointer;
     pb_line_addr_t held_addr;
     pb_idx_ptr_t held_ptr;
-    bit early_due;
-    int early_line;
     pb_bank_req_t low_last;
     longint low_valid_since;
     longint stream_en_low_since;
@@ -408,6 +409,9 @@ package pb_stream_tb_pkg;
     int n_line_open;
     int n_start_read;
     int n_start_prefetch;
+    int n_first_read;
+    longint first_read_min;
+    longint first_read_max;
 
     // Counts of pulses seen
     int seen_svb_hit;
@@ -464,6 +468,9 @@ package pb_stream_tb_pkg;
       n_line_open = 0;
       n_start_read = 0;
       n_start_prefetch = 0;
+      n_first_read = 0;
+      first_read_min = -1;
+      first_read_max = -1;
       seen_svb_hit = 0;
       seen_svb_claim = 0;
       seen_consumed = 0;
@@ -509,18 +516,16 @@ package pb_stream_tb_pkg;
         never_used[s] = 1;
         gen_known[s] = -1;
         read_busy[s] = 0;
-        read_done[s] = -10;
         read_owner[s] = null;
       end
       foreach (unbound[i]) leftover(unbound[i]);
       unbound.delete();
       dead_unbound.delete();
-      early_ended.delete();
+      range_ended.delete();
       all_occs.delete();
       expected_prefetches.delete();
       low_held = 0;
       held_pointer = 0;
-      early_due = 0;
       last_beat_cycle = -10;
       stream_en_low_since = -1000;
       stream_en_last = 1;
@@ -1350,9 +1355,9 @@ package pb_stream_tb_pkg;
         data_pointer = c.stream_en && c.fetch_ptr_valid && c.fetch_ptr.valid;
         was_held = held_pointer && c.stream_en;
         if (lane_pointer) begin
-          start_from_pointer(c, c.pf_beat.addr, c.pf_beat.idx_ptr);
+          void'(allocate_stream(c.pf_beat.addr, c.pf_beat.idx_ptr));
         end else if (was_held) begin
-          start_from_pointer(c, held_addr, held_ptr);
+          void'(allocate_stream(held_addr, held_ptr));
           held_pointer = 0;
         end
         if (data_pointer && (lane_pointer || was_held)) begin
@@ -1360,7 +1365,7 @@ package pb_stream_tb_pkg;
           held_addr = c.fetch_ptr_addr;
           held_ptr = c.fetch_ptr;
         end else if (data_pointer) begin
-          start_from_pointer(c, c.fetch_ptr_addr, c.fetch_ptr);
+          void'(allocate_stream(c.fetch_ptr_addr, c.fetch_ptr));
         end
       end
       if (c.alloc_valid && !c.stream_en &&
@@ -1546,24 +1551,6 @@ package pb_stream_tb_pkg;
       return owner < 0 || !log.readable(owner, int'(pointer.line) - int'(log.shares[owner].base));
     endfunction
 
-    // A new stream's first log read goes out in the cycle of its pointer when the channel has room
-    // and the stream it replaces has no read in flight
-    function void start_from_pointer(pb_stream_cycle_t c, pb_line_addr_t addr, pb_idx_ptr_t pointer);
-      pb_stream_occ occ;
-      bit busy;
-      occ = allocate_stream(addr, pointer);
-      if (occ == null) return;
-      // The engine frees a stream number the cycle after the line's last beat
-      busy = 0;
-      foreach (occ.candidates[i]) begin
-        if (read_busy[occ.candidates[i]] || pb_stream_report::cycle - read_done[occ.candidates[i]] <= 1) begin
-          busy = 1;
-        end
-      end
-      early_due = !busy && (!c.low_valid || c.low_ready);
-      early_line = int'(pointer.line);
-    endfunction
-
     // Least recently active quiet stream, else least recently active stream, or the streams it
     // could be
     function pb_stream_occ allocate_stream(pb_line_addr_t miss_addr, pb_idx_ptr_t pointer);
@@ -1648,7 +1635,7 @@ package pb_stream_tb_pkg;
         end else begin
           bind_stream(occ, occ.candidates[0]);
         end
-        early_ended.push_back(occ);
+        range_ended.push_back(occ);
         return occ;
       end
       occ.read_needed = 1;
@@ -1711,16 +1698,6 @@ package pb_stream_tb_pkg;
     // Low channel: log reads and prefetches
     function void check_low(pb_stream_cycle_t c);
       pb_prefetch_id_t id;
-
-      // The first read of a stream whose pointer found the channel free follows at once
-      if (early_due) begin
-        early_due = 0;
-        if (!(c.low_valid && c.low_req.op == RQ_LOG_READ && c.low_req.stream_start &&
-              int'(c.low_req.log_line) == early_line)) begin
-          pb_stream_report::error($sformatf(
-              "first log read of line %0d not sent in the cycle of its pointer", early_line));
-        end
-      end
       if (low_held && (!c.low_valid || c.low_req != low_last)) begin
         pb_stream_report::error("low channel request changed or dropped before i_low_ready");
       end
@@ -1760,37 +1737,21 @@ package pb_stream_tb_pkg;
                                           req.log_line, id.entry));
       end
 
-      // A stream that its share lookup ends may still have sent its first read with its pointer
-      foreach (early_ended[i]) begin
-        if (req.stream_start && int'(req.log_line) == early_ended[i].first_line &&
-            low_valid_since > early_ended[i].alloc_cycle &&
-            low_valid_since <= early_ended[i].alloc_cycle + SETUP_CYCLES &&
-            (early_ended[i].stream == s || (early_ended[i].stream < 0 && (s inside {early_ended[i].candidates})))) begin
-          occ = early_ended[i];
-          early_ended.delete(i);
-          if (occ.stream < 0) begin
-            foreach (unbound[j]) begin
-              if (unbound[j] == occ) begin
-                unbound.delete(j);
-                break;
-              end
-            end
-            bind_stream(occ, s);
-          end
-          if (occ.gen >= 0 && occ.gen != int'(id.gen)) begin
-            pb_stream_report::error($sformatf("first log read of line %0d: gen %0d, %s expected",
-                                              req.log_line, id.gen, occ.name()));
-          end
-          // A read held on the channel may come after the stream's next replacement
-          occ.gen = int'(id.gen);
-          if (occ_by_stream[s] == occ) gen_known[s] = occ.gen;
-          read_owner[s] = occ;
-          n_start_read++;
-          return;
-        end
+      // A log read never overtakes the write of its line, so a stream whose share lookup found
+      // its line unreadable reads nothing. A later stream of the same line may read it.
+      while (range_ended.size() > 0 && pb_stream_report::cycle - range_ended[0].alloc_cycle > POINTER_SLACK * 4) begin
+        void'(range_ended.pop_front());
       end
-      while (early_ended.size() > 0 && pb_stream_report::cycle - early_ended[0].alloc_cycle > POINTER_SLACK * 4) begin
-        void'(early_ended.pop_front());
+      if (req.stream_start && !first_read_wanted(int'(req.log_line), s)) begin
+        foreach (range_ended[i]) begin
+          if (int'(req.log_line) == range_ended[i].first_line &&
+              (range_ended[i].stream == s || (range_ended[i].stream < 0 && (s inside {range_ended[i].candidates})))) begin
+            pb_stream_report::error($sformatf(
+                "first log read of line %0d by stream %0d, which its share lookup found unreadable",
+                req.log_line, s));
+            return;
+          end
+        end
       end
 
       // Bind a new stream at its first read
@@ -1895,10 +1856,41 @@ package pb_stream_tb_pkg;
         pb_stream_report::error($sformatf("%s: log read of line %0d with stream_start %0b", occ.name(),
                                           req.log_line, req.stream_start));
       end
-      if (req.stream_start) n_start_read++;
+      if (req.stream_start) first_read(occ, req);
       occ.read_needed = 0;
       occ.read_outstanding = 1;
       read_owner[s] = occ;
+    endfunction
+
+    // A stream that waits for its first line may read it
+    function bit first_read_wanted(int line, int s);
+      if (occ_by_stream[s] != null && occ_by_stream[s].phase == OCC_CHECK &&
+          occ_by_stream[s].read_needed && occ_by_stream[s].read_line == line) begin
+        return 1;
+      end
+      foreach (unbound[i]) begin
+        if (unbound[i].phase == OCC_CHECK && unbound[i].read_line == line &&
+            (s inside {unbound[i].candidates})) begin
+          return 1;
+        end
+      end
+      return 0;
+    endfunction
+
+    // The first log read waits for the share lookup's verdict, three cycles after the pointer
+    function void first_read(pb_stream_occ occ, pb_bank_req_t req);
+      longint delay;
+      n_start_read++;
+      n_first_read++;
+      delay = low_valid_since - occ.alloc_cycle;
+      occ.first_read_cycle = low_valid_since;
+      if (first_read_min < 0 || delay < first_read_min) first_read_min = delay;
+      if (delay > first_read_max) first_read_max = delay;
+      if (delay <= SETUP_CYCLES) begin
+        pb_stream_report::error($sformatf(
+            "%s: first log read of line %0d %0d cycles after its pointer, before the share lookup's verdict",
+            occ.name(), req.log_line, delay));
+      end
     endfunction
 
     function string fifo_text(pb_stream_occ occ);
@@ -2135,7 +2127,6 @@ package pb_stream_tb_pkg;
                                           id.stream));
       end
       read_busy[id.stream] = 0;
-      read_done[id.stream] = pb_stream_report::cycle;
       read_owner[id.stream] = null;
       occ = occ_by_stream[id.stream];
       if (occ == null || occ != owner || occ.gen != int'(id.gen) || !occ.read_outstanding ||
@@ -2143,12 +2134,6 @@ package pb_stream_tb_pkg;
         return;
       end
       occ.read_outstanding = 0;
-
-      // A first line back before the share lookup ends is read again
-      if (occ.phase == OCC_CHECK && pb_stream_report::cycle - occ.alloc_cycle < SETUP_CYCLES) begin
-        occ.read_needed = 1;
-        return;
-      end
 
       // A stream that a new one may have replaced may have dropped its line, so a verdict that
       // ends it is left open, and the stream is no longer held to going on
@@ -2369,6 +2354,11 @@ package pb_stream_tb_pkg;
       pb_stream_report::info($sformatf(
           "model: %0d stream starts marked on log reads, %0d on prefetches, %0d replacements and %0d log lines left open",
           n_start_read, n_start_prefetch, n_uncertain, n_line_open));
+      if (n_first_read > 0) begin
+        pb_stream_report::info($sformatf(
+            "model: %0d first log reads, %0d to %0d cycles after their pointers", n_first_read,
+            first_read_min, first_read_max));
+      end
     endfunction
   endclass
 

@@ -665,6 +665,16 @@ module tb_pb_stream #(
     return -1;
   endfunction
 
+  // Cycles from the pointer of the stream of a log line to its first log read
+  function automatic longint first_read_delay(int line);
+    foreach (ref_model.all_occs[i]) begin
+      if (ref_model.all_occs[i].first_line == line && ref_model.all_occs[i].first_read_cycle >= 0) begin
+        return ref_model.all_occs[i].first_read_cycle - ref_model.all_occs[i].alloc_cycle;
+      end
+    end
+    return -1;
+  endfunction
+
   task automatic wait_issued(int line, int count, int limit = 3000);
     int waited;
     int s;
@@ -1786,12 +1796,36 @@ module tb_pb_stream #(
   task automatic tc_stream_lane_pointer();
     pb_pointer_t pointer;
     int reads_before;
+    int range_before;
+    int reads_seen;
+    longint delay;
     $display("[%0d] streams started from pointer beats on the prefetch lane", cycle);
     standard_logs();
     lane_pointer_percent = 100;
+
+    // Point at the line being packed, which the stream must not read
+    $display("[%0d] pointer beat to the line the writer is packing", cycle);
+    range_before = ref_model.n_end_range;
+    reads_seen = ref_model.n_log_read;
+    start_stream(64 + 20, 0);
+    step(20);
+    if (ref_model.n_end_range != range_before + 1 || ref_model.n_log_read != reads_seen) begin
+      pb_stream_report::error($sformatf(
+          "pointer to the packed line: %0d range ends and %0d log reads, expected 1 and 0",
+          ref_model.n_end_range - range_before, ref_model.n_log_read - reads_seen));
+    end
+
+    // Measure the first log read of a stream on an idle channel
     start_stream(2, 3);
-    start_stream(64 + 2, 0);
     wait_issued(2, BLOCKS_AHEAD);
+    delay = first_read_delay(2);
+    $display("[%0d] first log read %0d cycles after its pointer beat, %0d expected", cycle, delay,
+             FIRST_READ_CYCLES);
+    if (delay != FIRST_READ_CYCLES) begin
+      pb_stream_report::error($sformatf("first log read %0d cycles after its pointer, expected %0d",
+                                        delay, FIRST_READ_CYCLES));
+    end
+    start_stream(64 + 2, 0);
     wait_issued(66, BLOCKS_AHEAD);
 
     // Three pointers in three cycles

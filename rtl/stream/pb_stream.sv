@@ -12,8 +12,6 @@ module pb_stream
 
     // Replacement, and the share lookup that follows it
     input logic             i_replace,
-    input pb_log_line_t     i_replace_line,
-    input logic             i_early_read,
     input logic             i_setup_valid,
     input pb_stream_setup_t i_setup,
 
@@ -319,27 +317,21 @@ module pb_stream
       read_wait_nxt = 1'b1;
     end
 
-    // Give up a first line that returns before the share lookup, and read it again
-    if (i_line_back && setup_wait_r) begin
-      read_wait_nxt = 1'b0;
-    end
-
     // Wait while the FIFO is empty and the next line is on its way
     if (state_nxt == STREAM_STREAMING || state_nxt == STREAM_WAITING) begin
       state_nxt = (count_nxt == '0 && (read_req_nxt || read_wait_nxt)) ? STREAM_WAITING :
           STREAM_STREAMING;
     end
 
-    // Replace the stream and read the pointer's line at once, in this cycle if
-    // the engine sent the read already. A read that the share lookup finds
-    // outside every share or unreadable is cancelled or its line ignored.
+    // Replace the stream, then read the pointer's line once the share lookup
+    // finds it readable. The pointer can name a line that the log writer is
+    // still packing or has never written, whose read would overtake its write.
     if (i_replace) begin
       state_nxt = STREAM_CHECK;
       gen_nxt = gen_r + 1'b1;
       ahead_nxt = '0;
-      read_req_nxt = !i_early_read;
-      read_wait_nxt = i_early_read;
-      read_line_nxt = i_replace_line;
+      read_req_nxt = 1'b0;
+      read_wait_nxt = 1'b0;
       pause_known_nxt = 1'b0;
       pause_line_on_nxt = 1'b0;
       setup_wait_nxt = 1'b1;
@@ -352,8 +344,7 @@ module pb_stream
     end
     if (i_setup_valid) begin
       state_nxt = i_setup.ok ? STREAM_CHECK : STREAM_ENDED;
-      read_req_nxt = i_setup.ok && !read_wait_nxt;
-      read_wait_nxt = i_setup.ok && read_wait_nxt;
+      read_req_nxt = i_setup.ok;
       setup_wait_nxt = 1'b0;
       drain_nxt = 1'b0;
       read_line_nxt = i_setup.line;
@@ -370,7 +361,7 @@ module pb_stream
     if (i_line_back) begin
       read_out_nxt = 1'b0;
     end
-    if (i_read_grant || i_early_read) begin
+    if (i_read_grant) begin
       read_out_nxt = 1'b1;
     end
   end
@@ -462,8 +453,7 @@ module pb_stream
   assign o_head = fifo_r[rd_ptr_r];
   assign o_head_first = (first_left_r != '0);
 
-  // Hold back a first read that the share lookup ends in this cycle
-  assign o_read_req = i_stream_en && read_req_r && !read_out_r && !(i_setup_valid && !i_setup.ok);
+  assign o_read_req = i_stream_en && read_req_r && !read_out_r;
   assign o_read_line = read_line_r;
 
   assign o_touch = consumed;
@@ -476,8 +466,7 @@ module pb_stream
     o_view.gen = gen_r;
     o_view.live = (state_r == STREAM_STREAMING) || (state_r == STREAM_WAITING);
     o_view.ended = (state_r == STREAM_ENDED);
-    o_view.reading = read_wait_r && !setup_wait_r;
-    o_view.read_out = read_out_r;
+    o_view.reading = read_wait_r;
     o_view.setup_wait = setup_wait_r;
     o_view.first = (state_r == STREAM_CHECK);
     o_view.quiet     = (state_r == STREAM_IDLE) || (state_r == STREAM_PAUSED) ||
@@ -565,14 +554,14 @@ module pb_stream
 
   a_grant_requested :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
-    i_read_grant |-> o_read_req && !i_early_read)
+    i_read_grant |-> o_read_req)
   else $error("pb_stream %0d: log read granted without a request", STREAM_ID);
 
-  // A first read sent with the pointer needs the stream number free of reads
-  a_early_read_free :
+  // No log read is asked for or awaited before the share lookup's verdict
+  a_read_after_lookup :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
-    i_early_read |-> i_replace && !read_out_r)
-  else $error("pb_stream %0d: first read sent with a read in flight", STREAM_ID);
+    setup_wait_r |-> !read_req_r && !read_wait_r && !i_read_grant)
+  else $error("pb_stream %0d: log read before the share lookup ended", STREAM_ID);
 
   // A stream that the lookup ends has no read asked for or awaited
   a_setup_end_quiet :

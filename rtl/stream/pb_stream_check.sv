@@ -161,7 +161,7 @@ module pb_stream_check
   assign unused_beat = ^{i_pf_beat.addr, i_pf_beat.tracker, i_pf_beat.grant, i_pf_beat.idx_ptr,
                          i_pf_beat.last, i_pf_beat.poison, i_pf_beat.data[BEAT_W-1:BEAT1_USED_W],
                          line_id.entry, view.live, view.ended, view.quiet, view.start_open,
-                         view.read_out, view.setup_wait};
+                         view.setup_wait};
 
   // Parameter checks
   if (STREAM_FIFO_DEPTH < LOG_ENTRIES_PER_LINE + REFILL_LEVEL) begin : g_bad_depth

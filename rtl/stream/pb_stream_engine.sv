@@ -167,9 +167,6 @@ module pb_stream_engine
   logic                                                     low_any;
   logic                                                     low_prefetch;
   logic                                                     low_load;
-  logic                                                     arb_load;
-  logic                                                     early_read;
-  pb_prefetch_id_t                                          early_id;
   logic                                                     low_valid_r;
   pb_bank_req_t                                             low_req_r;
   pb_bank_req_t                                             low_req_nxt;
@@ -331,8 +328,6 @@ module pb_stream_engine
         .i_rst_n            (i_rst_n),
         .i_stream_en        (i_stream_en),
         .i_replace          (replace[stream]),
-        .i_replace_line     (fetch_ptr.line),
-        .i_early_read       (early_read && replace[stream]),
         .i_setup_valid      (setup_here[stream]),
         .i_setup            (setup),
         .i_windows          (i_windows),
@@ -537,21 +532,16 @@ module pb_stream_engine
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_req      (low_request),
-      .i_advance  (arb_load),
+      .i_advance  (low_load),
       .o_grant    (low_grant),
       .o_grant_idx(low_idx),
       .o_any      (low_any)
   );
 
-  // Send a new stream's first log read in the cycle of its pointer, ahead of
-  // the other requests, when the channel has room and the stream number has no
-  // read in flight. Otherwise the stream asks for it as for any read.
-  assign early_read = ptr_take && !views[victim_idx].read_out && (!low_valid_r || i_low_ready);
-  assign arb_load = low_any && (!low_valid_r || i_low_ready) && !early_read;
-  assign low_load = arb_load || early_read;
-  assign read_grant = arb_load ? low_grant[STREAMS-1:0] : '0;
+  assign low_load = low_any && (!low_valid_r || i_low_ready);
+  assign read_grant = low_load ? low_grant[STREAMS-1:0] : '0;
   assign low_prefetch = low_grant[PREFETCH_SOURCE];
-  assign prefetch_pop = arb_load && low_prefetch;
+  assign prefetch_pop = low_load && low_prefetch;
 
   // Build the request of the winner
   always_comb begin
@@ -559,18 +549,9 @@ module pb_stream_engine
     read_id.stream = pb_stream_t'(low_idx);
     read_id.gen = views[pb_stream_t'(low_idx)].gen;
 
-    early_id = '0;
-    early_id.stream = victim_idx;
-    early_id.gen = views[victim_idx].gen + 1'b1;
-
     low_req_nxt = '0;
     low_req_nxt.core = pb_core_t'(CORE_ID);
-    if (early_read) begin
-      low_req_nxt.op = RQ_LOG_READ;
-      low_req_nxt.id = REQ_ID_W'(early_id);
-      low_req_nxt.log_line = fetch_ptr.line;
-      low_req_nxt.stream_start = 1'b1;
-    end else if (low_prefetch) begin
+    if (low_prefetch) begin
       low_req_nxt.op = RQ_PREFETCH;
       low_req_nxt.id = REQ_ID_W'(prefetch_head.id);
       low_req_nxt.addr = prefetch_head.addr;
@@ -667,7 +648,7 @@ module pb_stream_engine
   // its first line's entries, is marked as a stream start
   a_start_read_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
-    arb_load && !low_prefetch |-> low_req_nxt.stream_start == views[pb_stream_t'(low_idx)].first)
+    low_load && !low_prefetch |-> low_req_nxt.stream_start == views[pb_stream_t'(low_idx)].first)
   else $error("pb_stream_engine %0d: log read start mark %0b", CORE_ID, low_req_nxt.stream_start);
 
   a_start_prefetch_first :
@@ -675,16 +656,11 @@ module pb_stream_engine
     alloc_fire && alloc_start |-> alloc_first_r)
   else $error("pb_stream_engine %0d: prefetch marked outside the first log line", CORE_ID);
 
-  // A pointer whose stream number is free and whose channel has room reads
-  // its line in its own cycle
-  a_early_read :
+  // A log read goes only to a stream past its share lookup
+  a_read_after_lookup :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
-    ptr_take && !views[victim_idx].read_out && (!low_valid_r || i_low_ready) |=>
-      o_low_valid && o_low_req.op == RQ_LOG_READ && o_low_req.stream_start && o_low_req.log_line ==
-      $past(
-      fetch_ptr.line
-  ))
-  else $error("pb_stream_engine %0d: first log read not sent in its pointer's cycle", CORE_ID);
+    low_load && !low_prefetch |-> !views[pb_stream_t'(low_idx)].setup_wait)
+  else $error("pb_stream_engine %0d: log read of stream %0d in its share lookup", CORE_ID, low_idx);
 
   // The two pointer sources never name one fetch, and the hold register keeps one
   a_pointer_hold :

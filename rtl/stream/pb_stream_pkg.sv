@@ -53,7 +53,6 @@ package pb_stream_pkg;
     logic live;
     logic ended;
     logic reading;
-    logic read_out;
     logic setup_wait;
     logic first;
     logic quiet;
