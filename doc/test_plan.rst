@@ -692,7 +692,10 @@ under measured targets, and DR-14 by that test and ``tc_index_drop``.
        several states reach memory and leave the cluster, no log line is
        written back as data, and the next access of each reads the fabric.
        The streams go on over the flushed log lines. The sets of lines held
-       in the SVBs are flushed as well, and each holder gets an InvalidateI
+       in the SVBs are flushed as well, and each holder gets an InvalidateI.
+       The held lines are taken from the SVB allocations and endings inside
+       the L2, because the stream model leaves its blocks open while victim
+       notices may drop
      - Passes
    * - ``tc_flush_all_streaming``
      - top
@@ -725,7 +728,11 @@ under measured targets, and DR-14 by that test and ``tc_index_drop``.
        is written or dropped by a full queue, none is written for a line out
        of the L2, a written pointer starts one stream over the entries
        reported after it, no stream starts where the update was dropped, and
-       streaming goes on after the drops
+       streaming goes on after the drops. The reports carry ``svb_hit``, whose
+       index updates set core 0's L1-I bits of lines it never fetched, so
+       core 1 writes the lines after the first and writes them back before
+       the stream starts. The InvalidateI clears the bits, and the banks then
+       prefetch the lines instead of skipping them
      - Passes
    * - ``tc_mshr_full_exact``
      - top
@@ -746,7 +753,12 @@ under measured targets, and DR-14 by that test and ``tc_index_drop``.
        keeps four blocks ahead. An issued entry with a clear hit bit pauses
        the stream until its block is fetched. A line pending in the SVB for
        one stream is skipped by another. No allocation in the test is for a
-       line among the core's last 16 fetches
+       line among the core's last 16 fetches. The 17th newest line is still
+       in core 0's L1-I, so the bank skips its prefetch and the stream
+       allocates one line past four ahead. Core 1 writes and writes back
+       every other line of a sequence that is in the L2 after it is logged,
+       because the reports' hit bits set core 0's L1-I bits, as in
+       ``tc_index_drop``
      - Passes
    * - ``tc_skip_claimed_entry``, ``tc_skip_claimed_entry_dropped``
      - top
@@ -808,7 +820,9 @@ under measured targets, and DR-14 by that test and ``tc_index_drop``.
      - RV-7. Core 0 fetches a line, core 1 writes it and writes it back, and
        a stream from the head of its sequence then reaches it while it is
        among core 0's recent fetches. The InvalidateI has taken the line out
-       of the filter, so it is prefetched and streamed
+       of the filter, so it is prefetched and streamed. The other lines after
+       the head have core 0's L1-I bits cleared in the same way as in
+       ``tc_skip_rule``
      - Passes
    * - ``tc_stream_wait_lookup``
      - top
@@ -817,7 +831,9 @@ under measured targets, and DR-14 by that test and ``tc_index_drop``.
        0 asks for that stream's next line meanwhile, and the line must not be
        allocated once the entries are filled. The stream model takes an SVB
        entry as free whenever a stream issues, so the test does not judge
-       the blocks it predicts
+       the blocks it predicts. The target's lines after its head have core
+       0's L1-I bits cleared as in ``tc_skip_rule``, and the fillers' lines
+       stay out of the L2
      - Passes in both simulators since the fix of RV-8
    * - ``tc_demand_offer_first``
      - top
@@ -826,7 +842,9 @@ under measured targets, and DR-14 by that test and ``tc_index_drop``.
        demand fetches miss in that bank. Each demand fill must reach core 1
        within six cycles of its latency on an idle bank, and at least one
        must arrive while core 0's prefetch lane intake is saturated, or the
-       case was not reached
+       case was not reached. The lines in the L2 after each head have core
+       0's L1-I bits cleared as in ``tc_skip_rule``, and the lines read from
+       memory stay out of the L2
      - Passes, without showing that a prefetch offer waited for lane room
    * - ``tc_tag_errors``
      - bank

@@ -842,7 +842,10 @@
       fail($sformatf("%0d pointers written for %0d reports of lines in the L2", updated[1] - updated[0],
                      present.size()));
 
-    // The pointer of the first line starts a stream over the lines reported after it
+    // The pointer of the first line starts a stream over the lines reported after it. The reports'
+    // hit bits set core 0's L1-I bits, which a write of core 1 clears, so that the banks prefetch
+    // the lines after the first
+    filter_clear_presence(present[1:$]);
     review_read_core(0, start_counts);
     env.cores[0].push_op(OP_FETCH, present[0]);
     review_settle();

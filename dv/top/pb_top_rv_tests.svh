@@ -198,13 +198,25 @@
     env.wait_quiet(100000);
   endtask
 
+  // Take core 0's L1-I bits of lines off again. A report with its hit bit set sets the bit, as
+  // if the SVB had served the line, so core 1 writes each line and writes it back, and the
+  // InvalidateI clears the bit of a line that core 0 never held.
+  task filter_clear_presence(pb_line_addr_t lines[$]);
+    foreach (lines[i]) env.cores[1].push_op(OP_STORE, lines[i]);
+    env.wait_quiet(100000);
+    foreach (lines[i]) env.cores[1].push_op(OP_EVICT, lines[i]);
+    env.wait_quiet(100000);
+  endtask
+
   // Log a sequence with its hit bits, then fill the log line and one more, so that every stream
-  // over the sequence finds its next log line readable
-  task filter_log(pb_line_addr_t lines[$], bit hits[$]);
+  // over the sequence finds its next log line readable. Unless told otherwise, the lines after the
+  // head get core 0's L1-I bits cleared, so that the banks prefetch them.
+  task filter_log(pb_line_addr_t lines[$], bit hits[$], bit clear = 1);
     pb_line_addr_t pad[$];
     bit pad_hits[$];
     int logged;
     filter_report(lines, hits);
+    if (clear) filter_clear_presence(lines[1:$]);
     logged = env.ref_model.streams.current_epoch(0).addr.size();
     for (int i = 0; i < (LOG_ENTRIES_PER_LINE - logged % LOG_ENTRIES_PER_LINE) % LOG_ENTRIES_PER_LINE
          + LOG_ENTRIES_PER_LINE; i++) begin
@@ -263,7 +275,8 @@
     filter_expect(lines[1], start, 0, "16th newest line asked for");
     for (int i = 2; i <= 1 + BLOCKS_AHEAD; i++) filter_expect(lines[i], start, 1, "line after a skipped entry");
 
-    // One more fetch makes it the 17th newest, which is prefetched
+    // One more fetch makes it the 17th newest, which the engine issues. The L1-I still holds it,
+    // so the bank skips it and the stream counts it as used, one block past four ahead
     filter_sequence(101, 3, 8, lines, hits);
     filter_make_resident(lines);
     filter_log(lines, hits);
@@ -271,8 +284,8 @@
     env.wait_quiet(100000);
     filter_lookups(301, pb_top_core::RECENT_FETCHES - 1);
     filter_start(lines[0], start);
-    for (int i = 1; i <= BLOCKS_AHEAD; i++) filter_expect(lines[i], start, 1, "17th newest line and after");
-    filter_expect(lines[1 + BLOCKS_AHEAD], start, 0, "line past four blocks ahead");
+    for (int i = 1; i <= 1 + BLOCKS_AHEAD; i++) filter_expect(lines[i], start, 1, "17th newest line and after");
+    filter_expect(lines[2 + BLOCKS_AHEAD], start, 0, "line past four blocks ahead");
 
     // A skipped entry with a clear hit bit counts as used, so the stream does not pause on it
     filter_sequence(102, 4, 8, lines, hits);
@@ -309,8 +322,11 @@
     filter_make_resident(lines[2:$]);
     filter_make_resident(other[0:0]);
     filter_make_resident(other[2:$]);
-    filter_log(lines, hits);
-    filter_log(other, other_hits);
+    // The shared line stays out of the L2, so only the bits of the resident lines are cleared
+    filter_log(lines, hits, 0);
+    filter_log(other, other_hits, 0);
+    filter_clear_presence(lines[2:$]);
+    filter_clear_presence(other[2:$]);
     rv_hold_reads(PENDING_LATENCY);
     review_read_core(0, start_counts);
     start = env.cycle;
@@ -393,7 +409,8 @@
     filter_sequence(130, 2, 10, target, target_hits);
     filter_make_resident(heads);
     filter_make_resident(target);
-    foreach (fillers[bank]) filter_log(fillers[bank], filler_hits[bank]);
+    // Only the heads of the fillers are in the L2, so their other lines have no L1-I bit to clear
+    foreach (fillers[bank]) filter_log(fillers[bank], filler_hits[bank], 0);
     filter_log(target, target_hits);
 
     // The model takes an SVB entry as free whenever a stream issues, so it cannot judge this run
@@ -527,7 +544,10 @@
         if (k >= 2 || i % 3 != 2 || i == 0) resident.push_back(sequences[k][i]);
       end
       filter_make_resident(resident);
-      filter_log(sequences[k], hits[k]);
+
+      // Clear the bits of the resident lines only, because a write would bring the others in
+      filter_log(sequences[k], hits[k], 0);
+      filter_clear_presence(resident[1:$]);
       heads.push_back(sequences[k][0]);
     end
     foreach (heads[k]) begin
