@@ -23,6 +23,17 @@
   maint_fab_seen_t fab_seen[pb_line_addr_t][$];
   maint_snoop_seen_t snoop_seen[pb_line_addr_t][$];
   bit pins_watched;
+
+  // Block in each SVB entry, from the allocations and endings inside the L2
+  typedef struct {
+    bit held;
+    pb_line_addr_t addr;
+    int stream;
+    int gen;
+    longint since;
+  } maint_svb_entry_t;
+
+  maint_svb_entry_t svb_entries[NUM_CORES][SVB_BLOCKS];
   longint irq_first = -1;
   longint irq_high_cycles;
 
@@ -68,8 +79,32 @@
         if (irq_first < 0) irq_first = env.cycle;
         irq_high_cycles++;
       end
+      watch_svb();
     end
   endtask
+
+  // Follow the blocks held in the SVBs. The discard of a replaced block can be reported after the
+  // allocation that replaced it, so an ending frees its entry only if its stream and generation match
+  function void watch_svb();
+    for (int core = 0; core < NUM_CORES; core++) begin
+      for (int kind = 0; kind < SVB_END_KINDS; kind++) begin
+        pb_svb_end_t ending;
+        ending = env.stream_vif.block_end[core][kind];
+        if (ending.valid && svb_entries[core][ending.entry].stream == int'(ending.stream)
+            && svb_entries[core][ending.entry].gen == int'(ending.gen))
+          svb_entries[core][ending.entry].held = 0;
+      end
+      if (env.stream_vif.alloc_fire[core]) begin
+        maint_svb_entry_t entry;
+        entry.held = 1;
+        entry.addr = env.stream_vif.alloc_addr[core];
+        entry.stream = int'(env.stream_vif.alloc_stream[core]);
+        entry.gen = int'(env.stream_vif.alloc_gen[core]);
+        entry.since = env.cycle;
+        svb_entries[core][env.stream_vif.alloc_entry[core]] = entry;
+      end
+    end
+  endfunction
 
   // Fabric requests of one kind for a line within a window of cycles
   function int fab_count(pb_line_addr_t addr, pb_fab_req_op_e op, longint from, longint upto);
@@ -400,14 +435,16 @@
     longint start;
     int busy_total;
     int fetched;
+    // Take blocks that the SVBs have held for 300 cycles. The stream model leaves the blocks open
+    // while victim notices may drop, so the allocations inside the L2 name them
     foreach (env.cores[core]) begin
-      foreach (env.ref_model.streams.blocks[core][i]) begin
-        pb_top_stream_block block;
-        block = env.ref_model.streams.blocks[core][i];
-        if (held.size() >= 4 || block.issued + 300 > env.cycle || block.addr inside {held}) continue;
+      foreach (svb_entries[core][entry]) begin
+        maint_svb_entry_t block;
+        block = svb_entries[core][entry];
+        if (held.size() >= 4 || !block.held || block.since + 300 > env.cycle || block.addr inside {held}) continue;
         held.push_back(block.addr);
         holder.push_back(core);
-        since.push_back(block.issued);
+        since.push_back(block.since);
       end
     end
     if (held.size() == 0) begin
