@@ -65,24 +65,26 @@ Timing
 
    * - Issue
      - Reason
-   * - The full-size top misses 450 MHz at the slow corner, every failing
-       endpoint on a path from the reset input. On commit ``e039c9b`` the
-       worst slack is -23.3 ps with a total negative slack of -53.6 ps on
-       seven endpoints, and on ``51fe030``, which takes the reset term of the
-       queue ready out of the fetch's same-line compare, -88.5 ps with
-       -7,171.7 ps (``make synth``). The layout estimate meets the clock with
-       +73 ps and +44 ps
-     - A bank's queue ready is the reset input ANDed with room, and it feeds
-       the request paths of the crossbar, the core ports and the SVBs, so the
-       reset reaches an SVB's block endings and read queue through 28 levels.
-       The worst path that does not start at the reset ends in a bank's T3
-       row with +32.9 ps (``e039c9b``). A registered reset term for the
-       readies cuts these paths but lets a queue be ready in the first cycle
-       of a reset, which the bank's reset assertion and the arbiter bench's
-       model refuse. It was tried and not kept
-   * - One bank meets 450 MHz with +218.5 ps (``make synth-bank``, commit
-       ``d64084a``), but its figure has moved by up to 300 ps between runs of
-       nearly the same RTL
+   * - The full-size top misses 450 MHz at the slow corner by 95.3 ps, with
+       a total negative slack of -12,781.4 ps on 381 of the 1,000 reported
+       endpoints (``make synth`` on commit ``57e0993``, which registers the
+       reset). No failing endpoint starts at the reset pin or the reset
+       register. The figures come from the reports of a run that ran out of
+       memory after writing them and before its summary, so the target
+       itself failed. Before the reset register the worst slack was -88.5 ps
+       (``51fe030``), every failing path from the reset input
+     - The worst paths end in the T3 row of a bank's tag pipeline and start
+       at the T2 mask of ways with an uncorrectable tag error
+       (``t2_double_r``), and others end in a bank's registered stall
+       (-88.8 ps) and MSHR request (-85.6 ps). The same bank alone meets the
+       clock with +305.0 ps on that RTL (``make synth-bank``), because
+       synthesis relaxes a whole clock where one path misses by far. These
+       paths have not been given a register. Four runs with two threads were
+       stopped by the out-of-memory killer during mapping, and the fifth
+       peaked at 15.0 GB
+   * - One bank meets 450 MHz with +305.0 ps (``make synth-bank``, commit
+       ``57e0993``; +218.5 ps on ``d64084a``), but its figure has moved by up
+       to 300 ps between runs of nearly the same RTL
      - The worst group ends in the tag pipeline's event outputs from T2 (28
        levels), and the layout estimate gives +24 ps on a path from the
        reservation registers through the pick to the bank's event outputs.

@@ -54,7 +54,7 @@ SystemVerilog for ASAP7 at 450 MHz with one clock and one synchronous active-low
 | Core ports and crossbar | Built | Unit tests pass |
 | Bank: arbiter with a registered issue stage, two demand tiers and two heads per fetch queue, tag pipeline with a registered stall, data pipeline, MSHRs, coherence engine, response lanes | Built, meets 450 MHz alone | Unit tests and the bank testbench pass |
 | Streaming: SVB, stream engine with its filter of recent fetch lines, and log writer of each core | Built and wired at the top | The unit testbenches of the SVB, stream engine and low channel arbiter pass; top-level streaming tests listed below |
-| Top level `pb_l2_top` | Built | Top-level testbench in `make test`, in both simulators |
+| Top level `pb_l2_top`, with the reset pin registered once behind its own cell (`pb_reset_reg`) | Built | Top-level testbench: every test in Verilator under `make test`, the latency, reset and random-mix tests also in the second simulator, and every test in both under `make regress` |
 | Proofs at small sizes: lane and FIFO order, SVB block endings, arbiter aging, MSHR waiters and lines, single L1-D owner, victim under a tracker | Written | `make formal` passes all seven, the arbiter aging proof unbounded by k-induction (36 s) |
 
 Temporal streaming runs end to end: a core's retired misses are logged into its share of the log
@@ -67,22 +67,17 @@ pass: the message model in two scopes and the tag pipeline model, each with its 
 found.
 
 This is not a release. A release passes `make pnr`, which lays out the two-bank build unit by unit,
-and three of its ten units miss a sign-off figure: the bank's layout has no detailed routing, the crossbar
-misses hold at the fast corner and the SVB misses setup by 10.1 ps. The full-size top misses 450 MHz
-by tens of picoseconds on paths from the reset input.
+and three of its ten units miss a sign-off figure after two attempts each: the bank's layout has
+no detailed routing, the crossbar misses hold at the fast corner and the SVB misses setup by
+10.1 ps. The full-size top misses 450 MHz by 95.3 ps on a bank's tag pipeline path, which the
+bank alone meets. No failing path starts at the reset pin any more.
 
 ## Measured results
 
-The latency and streaming figures come from the top-level tests at seed 1 in the second
-simulator, which print them as `FIGURE` lines, in the last `.ci/run`. That run, on a clean clone
-of commit `cc7082a`, took 54 minutes and ended with 165 passed, 3 failed: lint, elab, formal (seven
-proofs) and mutants (84 of 84) passed, and 161 tests passed. `tc_loaded_latency` failed in Verilator
-at 21 cycles and is marked as a known issue again, `tc_flush_range_streaming` failed in Verilator on
-a stream assertion that refused a replacement in the cycle of a skip pause, which the design lets
-take over (the assertion is corrected in `1c1a110`, and the test then passed in both simulators),
-and coverage failed because these two runs left no coverage files (99.3 % of lines, 98.6 % of
-branches, 134 of 139 cover points, no point missed). `.ci/run` has not been repeated on the final
-commit.
+The latency and streaming figures come from the top-level tests at seed 1, which print them as
+`FIGURE` lines. The second simulator's figures are those of the last `make regress`, and the
+Verilator figures those of the last `.ci/run`. CI time is given for the last runs of `.ci/run`, each
+with the cores it ran on.
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
