@@ -66,7 +66,7 @@ help:
 	@echo "make mutants      the active rows of dv/mutants/mutants.tsv, each on its own copy (JOBS=$(JOBS))"
 	@echo "make model        protocol models (not part of CI)"
 	@echo "make synth        full-size synthesis and timing at the slow corner"
-	@echo "make synth-bank   one full-size bank (BANK_ID=0) with its own constraints"
+	@echo "make synth-bank   one full-size bank (BANK_ID=0) with the unit budgets of the constraints"
 	@echo "make synth-small  the two-bank build that make pnr lays out"
 	@echo "make pnr          synthesis and layout of each unit of the small build, judged at both corners (PNR_UNIT, PNR_FROM, PNR_TO)"
 	@echo "make equiv        equivalence of each unit's synthesized and routed netlists to the RTL (PNR_UNIT, EQUIV_ONLY)"
