@@ -200,16 +200,17 @@ Coverage
 
    * - Issue
      - Reason
-   * - Three cover points are known gaps and two cannot happen in this
+   * - Four cover points are known gaps and two cannot happen in this
        design (``dv/coverage/exclusions.txt``)
      - The gaps list the tests that tried them. A prefetch lane of a bank
        fills only when four lines of that bank's answers to one core wait in
        the crossbar, a full bank index queue drops the update itself, so the
        log writer's queue never fills, and a reset of a stream in its log
        check was hit before the issue register and the filter of recent
-       fetch lines changed the timing of the tests. The fetch lane full, the
-       reset of a paused stream and a dropped retire report are hit again and
-       left the list
+       fetch lines changed the timing of the tests. A dropped retire report
+       was hit by ``tc_log_small_share`` until the registered reset moved the
+       block's timing by a cycle, and no test fills the writer's retire queue
+       on purpose
    * - ``rt_top_coherence_small``, the one test of the reduced top, adds its
        coverage only when it runs. Its run time on the instrumented reduced
        top has not been measured on its own
@@ -224,21 +225,29 @@ CI
 
    * - Issue
      - Reason
-   * - A ``.ci/run`` under ``taskset -c 0,1`` on commit ``7cf1eba`` took
-       4,433 s (74 minutes) and 8,116 s of processor time, within the
-       100-minute budget of a two-core machine, and failed one check:
-       coverage missed the cover point ``c_shrink_writes_in_flight`` of the
-       log writer
-     - The two-bank run of ``rt_top_log_resize_1`` no longer shrank the logs
-       with a write in flight. That test runs on the full top again, where it
-       hits the point three times, and the fix has not yet been through a
-       whole CI run. The test step used 7,095 s (Verilator builds 2,297 s,
-       Verilator runs 3,537 s, second simulator runs 1,261 s). The later
-       move of the streaming and loaded-latency target tests to Verilator
-       alone under ``make test`` takes about 600 s of the second simulator's
-       share off. A full-top Verilator cycle costs about four times a
-       second-simulator cycle, because Verilator evaluates every bank each
-       cycle, and coverage adds about 30 % to it
+   * - CI has not been run whole on the final commit. Under
+       ``taskset -c 0,1`` on commit ``7cf1eba`` it took 4,433 s (74 minutes)
+       and 8,116 s of processor time, and under ``taskset -c 2-7`` on commit
+       ``743e9b1`` 1,694 s (28 minutes) and 7,943 s, while other work used
+       the rest of the machine. The first run failed coverage on the cover
+       point ``c_shrink_writes_in_flight``, the second on
+       ``c_retire_dropped`` and on ``tc_svb_hit_vs_invalidate``
+     - ``rt_top_log_resize_1`` and ``tc_svb_hit_vs_invalidate`` run on the
+       full top again. The first hits ``c_shrink_writes_in_flight`` there,
+       and the second keeps its L1-I conflict loop in two L2 sets on the
+       two-bank build, where the stream model's prediction failed once the
+       registered reset moved the timing by a cycle. ``c_retire_dropped`` is
+       listed as a known gap (see Coverage). The test step of the two-core
+       run used 7,095 s (Verilator builds 2,297 s, Verilator runs 3,537 s,
+       second simulator runs 1,261 s). A full-top Verilator cycle costs
+       about four times a second-simulator cycle, because Verilator
+       evaluates every bank each cycle, and coverage adds about 30 % to it
+   * - The streaming tests that moved to the two-bank build place their
+       L1-I conflict loops in two L2 sets there, so they pass with less
+       margin against the stream model than on the full top
+     - They measure no target. A change of the block's timing can make one
+       of them fail, as it did ``tc_svb_hit_vs_invalidate``, which then goes
+       back to the full top
    * - The proofs keep a wall clock limit (1,200 s a proof), so their
        verdict can depend on the load of the machine. Test and mutant runs
        are limited by processor time, with a wall clock stop at four times

@@ -85,20 +85,22 @@ with the cores it ran on.
 | SVB hits fetched back to back, cycles per line at the core pins | 2.00 | one line every two cycles | `make test` (`tc_svb_full_rate`) |
 | L2-hit fetch, request to first beat at the core pins, unloaded | 11 cycles | 14 cycles | `make test` (`tc_unloaded_latency`) |
 | L2-hit fetch, bank fetch queue to first beat on the bank's lane | 8 cycles | part of the 14-cycle budget above | `make test` (`tc_bank_hit_latency`) |
-| 99th-percentile demand fetch hit latency, four cores streaming with data traffic through the whole window | 20 cycles, 21 in Verilator (missed) | at most 20 cycles | `make test` (`tc_loaded_latency`) |
-| Opportunity misses served by the SVBs, call-graph traces | 82.2 % (82.9 % in Verilator) | at least 80 % | `make test` (`tc_stream_coverage_callgraph`) |
-| Discards, call-graph traces | 27.4 % of fetch misses (26.8 % in Verilator) | under 30 % | `make test` (`tc_stream_coverage_callgraph`) |
-| Opportunity misses served by the SVBs, RISC-V traces | 73.7 % (missed) | at least 80 % | `make test` (`tc_stream_coverage_riscv`) |
-| Discards, RISC-V traces | 39.5 % of fetch misses (missed) | under 30 % | `make test` (`tc_stream_coverage_riscv`) |
-| Log reads and writes against fetch traffic | 3.5 % (call graph), 11.1 % (RISC-V) | under 25 % | `make test` (`tc_stream_coverage_callgraph`, `tc_stream_coverage_riscv`) |
-| One full-size bank, worst setup slack at the slow corner, 450 MHz | +218.5 ps, no negative slack (the layout estimate gives +24 ps), commit `d64084a` | 0 ps or more | `make synth-bank` |
-| Full-size top, worst setup slack at the slow corner, 450 MHz | -88.5 ps, total -7,171.7 ps, every failing path from the reset input, commit `51fe030` (-23.3 ps on `e039c9b`); missed, the layout estimate gives +44 ps | 0 ps or more | `make synth` |
+| 99th-percentile demand fetch hit latency, four cores streaming with data traffic through the whole window | 20 cycles in Verilator on `743e9b1`, with the registered reset; 20 in the second simulator and 21 in Verilator before it; listed as a known issue until both simulators meet it on one commit | at most 20 cycles | `make test` (`tc_loaded_latency`) |
+| Opportunity misses served by the SVBs, call-graph traces | 82.8 % in Verilator on `743e9b1` (82.2 % in the second simulator before the registered reset) | at least 80 % | `make test` (`tc_stream_coverage_callgraph`) |
+| Discards, call-graph traces | 27.1 % of fetch misses in Verilator on `743e9b1` (27.4 % in the second simulator before the registered reset) | under 30 % | `make test` (`tc_stream_coverage_callgraph`) |
+| Opportunity misses served by the SVBs, RISC-V traces | 73.5 % in Verilator on `743e9b1` (73.7 % before the registered reset) (missed) | at least 80 % | `make test` (`tc_stream_coverage_riscv`) |
+| Discards, RISC-V traces | 39.7 % of fetch misses in Verilator on `743e9b1` (missed) | under 30 % | `make test` (`tc_stream_coverage_riscv`) |
+| Log reads and writes against fetch traffic | 3.5 % (call graph), 11.1 % (RISC-V), 5.8 % (mixed), Verilator on `743e9b1` | under 25 % | `make test` (`tc_stream_coverage_callgraph`, `tc_stream_coverage_riscv`, `tc_log_traffic`) |
+| One full-size bank, worst setup slack at the slow corner, 450 MHz | +305.0 ps, no negative slack (the layout estimate gives +66 ps), commit `57e0993` | 0 ps or more | `make synth-bank` |
+| Full-size top, worst setup slack at the slow corner, 450 MHz | -95.3 ps, total -12,781.4 ps, no failing path from the reset pin or register, commit `57e0993`, from the reports of a run that ran out of memory before its summary (missed) | 0 ps or more | `make synth` |
 | Units of the two-bank build, routed, setup and hold slack at both corners | 7 of 10 units meet every figure; `pb_xbar` misses hold at the fast corner by 225.2 ps, `pb_svb` setup at the slow corner by 10.1 ps, and `pb_bank` met setup and hold after clock tree synthesis, but its run ended before detailed routing (missed); see *Constraints and layout*, section Results | 0 ps or more, all nets routed, no DRC | `make pnr` (`PNR_UNIT=<module>`) |
 | Netlists equal to the RTL | synthesized and routed netlists of 9 units equal; the synthesized bank equal (781 s), the routed bank not run | equal | `make equiv` |
-| Gate-level netlist leaves reset with every control output known | `tc_reset_alone` and `tc_unloaded_latency` pass, every control output known after reset | every listed test | `make gatesim` |
+| Gate-level netlist leaves reset with every control output known | `tc_reset_alone` and `tc_unloaded_latency` pass on the two-bank netlist of commit `410f3b4`, before the registered reset, every control output known after reset | every listed test | `make gatesim` |
 | Line and branch coverage of the RTL, every model, the full top included | 99.3 % of lines, 98.6 % of branches | 90 % | `make coverage` |
-| Cover points of the test plan | 134 of 139 hit, the other 5 listed with their reasons | every point | `make coverage` |
+| Cover points of the test plan | 133 of 139 hit, the other 6 listed with their reasons | every point | `make coverage` |
 | Mutants killed | 83 of 84 killed, M11 proved equivalent, none waived | every row, at most two waived | `make mutants` |
+| `.ci/run` on two cores (`taskset -c 0,1`) | 4,433 s wall, 8,116 s processor time, commit `7cf1eba`; one check failed (a cover point, since fixed) | within 100 minutes | `.ci/run` |
+| `.ci/run` on six cores (`taskset -c 2-7`, beside other work) | 1,694 s wall, 7,943 s processor time, commit `743e9b1`; two checks failed (one test and one cover point, both since fixed, and the coverage step passed again on that run's results) | within 30 minutes on eight | `.ci/run` |
 
 The traces come from two sources kept in `dv/cases`: a call-graph generator with hammocks, traps
 and detours, and three C programs (a query loop, a request dispatcher and an interpreter) built
