@@ -99,7 +99,7 @@ list passed at its listed seed in the simulators that ``make test`` runs it in.
      - Passes
    * - ``dv/top/tests.txt``
      - Tests of the top-level testbench, listed below
-     - Passes, except the 4 tests marked ``known-issue``, which *Known
+     - Passes, except the 3 tests marked ``known-issue``, which *Known
        issues* lists with their reasons
 
 Tests named in this plan but in no list are planned and not written yet.
