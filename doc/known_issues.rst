@@ -124,11 +124,11 @@ Each figure is the best measured in the design as it stands.
      - The pause on skipped lines cost about 2.5 points of coverage while it
        cut discards to 27.4 % (26.8 % in Verilator)
    * - Loaded latency: the 99th percentile of demand fetch hit latency is 20
-       cycles in Verilator on commit ``743e9b1``, with the registered reset,
-       and was 20 in the second simulator and 21 in Verilator before it,
-       against at most 20 (``tc_loaded_latency``, seed 1), with data traffic
-       through the whole measured window. It meets the target with no margin,
-       and the second simulator has not run it on the registered reset
+       cycles in Verilator on commit ``743e9b1`` and 21 in the second
+       simulator on ``5e53560``, both with the registered reset, against at most
+       20 (``tc_loaded_latency``, seed 1), with data traffic through the whole
+       measured window. Before the registered reset it was 20 in the second
+       simulator and 21 in Verilator (``make regress`` on ``c597932``)
      - The new arbitration (fetches ahead of young data requests, offers
        that answer no core below demand, two heads per fetch queue, the slot
        kept for a held fetch) took the figure from 26 to 20 in both

@@ -75,8 +75,10 @@ bank alone meets. No failing path starts at the reset pin any more.
 ## Measured results
 
 The latency and streaming figures come from the top-level tests at seed 1, which print them as
-`FIGURE` lines. The second simulator's figures are those of the last `make regress`, and the
-Verilator figures those of the last `.ci/run`. CI time is given for the last runs of `.ci/run`, each
+`FIGURE` lines, and each names the commit it was measured on. The Verilator figures come from the
+last `.ci/run`. The last `make regress`, on commit `c597932` before the registered reset, ran every
+test in both simulators on two cores (`taskset -c 0,1`) in 4,758 s: 163 passed, 0 failed, and the
+three known-issue tests failed as listed. CI time is given for the last runs of `.ci/run`, each
 with the cores it ran on.
 
 | Figure | Result | Target | Measured by |
@@ -85,11 +87,11 @@ with the cores it ran on.
 | SVB hits fetched back to back, cycles per line at the core pins | 2.00 | one line every two cycles | `make test` (`tc_svb_full_rate`) |
 | L2-hit fetch, request to first beat at the core pins, unloaded | 11 cycles | 14 cycles | `make test` (`tc_unloaded_latency`) |
 | L2-hit fetch, bank fetch queue to first beat on the bank's lane | 8 cycles | part of the 14-cycle budget above | `make test` (`tc_bank_hit_latency`) |
-| 99th-percentile demand fetch hit latency, four cores streaming with data traffic through the whole window | 20 cycles in Verilator on `743e9b1`, with the registered reset; 20 in the second simulator and 21 in Verilator before it; listed as a known issue until both simulators meet it on one commit | at most 20 cycles | `make test` (`tc_loaded_latency`) |
-| Opportunity misses served by the SVBs, call-graph traces | 82.8 % in Verilator on `743e9b1` (82.2 % in the second simulator before the registered reset) | at least 80 % | `make test` (`tc_stream_coverage_callgraph`) |
-| Discards, call-graph traces | 27.1 % of fetch misses in Verilator on `743e9b1` (27.4 % in the second simulator before the registered reset) | under 30 % | `make test` (`tc_stream_coverage_callgraph`) |
-| Opportunity misses served by the SVBs, RISC-V traces | 73.5 % in Verilator on `743e9b1` (73.7 % before the registered reset) (missed) | at least 80 % | `make test` (`tc_stream_coverage_riscv`) |
-| Discards, RISC-V traces | 39.7 % of fetch misses in Verilator on `743e9b1` (missed) | under 30 % | `make test` (`tc_stream_coverage_riscv`) |
+| 99th-percentile demand fetch hit latency, four cores streaming with data traffic through the whole window | 20 cycles in Verilator (`743e9b1`) and 21 in the second simulator (`5e53560`) with the registered reset; 20 in the second simulator and 21 in Verilator before it (`c597932`) (missed) | at most 20 cycles | `make test` (`tc_loaded_latency`) |
+| Opportunity misses served by the SVBs, call-graph traces | 82.8 % in Verilator (`743e9b1`) and 82.4 % in the second simulator (`5e53560`) | at least 80 % | `make test` (`tc_stream_coverage_callgraph`) |
+| Discards, call-graph traces | 27.1 % of fetch misses in Verilator (`743e9b1`) and 28.6 % in the second simulator (`5e53560`) | under 30 % | `make test` (`tc_stream_coverage_callgraph`) |
+| Opportunity misses served by the SVBs, RISC-V traces | 73.5 % in Verilator (`743e9b1`); 73.7 % in both simulators before the registered reset (`c597932`) (missed) | at least 80 % | `make test` (`tc_stream_coverage_riscv`) |
+| Discards, RISC-V traces | 39.7 % of fetch misses in Verilator (`743e9b1`); 39.5 % in the second simulator before the registered reset (`c597932`) (missed) | under 30 % | `make test` (`tc_stream_coverage_riscv`) |
 | Log reads and writes against fetch traffic | 3.5 % (call graph), 11.1 % (RISC-V), 5.8 % (mixed), Verilator on `743e9b1` | under 25 % | `make test` (`tc_stream_coverage_callgraph`, `tc_stream_coverage_riscv`, `tc_log_traffic`) |
 | One full-size bank, worst setup slack at the slow corner, 450 MHz | +305.0 ps, no negative slack (the layout estimate gives +66 ps), commit `57e0993` | 0 ps or more | `make synth-bank` |
 | Full-size top, worst setup slack at the slow corner, 450 MHz | -95.3 ps, total -12,781.4 ps, no failing path from the reset pin or register, commit `57e0993`, from the reports of a run that ran out of memory before its summary (missed) | 0 ps or more | `make synth` |
