@@ -105,8 +105,9 @@ Each figure is the best measured in the design as it stands.
    * - Coverage and discards on the RISC-V traces: the SVBs serve 73.7 % of
        opportunity misses (target at least 80 %) with discards at 39.5 % of
        fetch misses (target under 30 %) (``tc_stream_coverage_riscv``, seed 1,
-       second simulator, in the last ``.ci/run``; 73.7 % and 39.8 % in
-       Verilator on commit ``1c1a110``)
+       second simulator, ``make regress`` on commit ``c597932``; 73.7 % and
+       39.8 % in Verilator there, and 73.5 % and 39.7 % in Verilator on
+       ``743e9b1`` with the registered reset)
      - These traces recur far less than the workloads of "Temporal
        Instruction Fetch Streaming" (section 4.2). 54 to 63 % of their misses
        repeat an earlier stream, against 94 %, and the median repeating
@@ -120,7 +121,8 @@ Each figure is the best measured in the design as it stands.
        stream's first log read ahead of older prefetch traffic were not built
    * - Coverage on the call-graph traces meets its target by 2.2 to 2.9
        points: 82.2 % in the second simulator and 82.9 % in Verilator
-       (``tc_stream_coverage_callgraph``)
+       (``tc_stream_coverage_callgraph``, ``make regress`` on ``c597932``),
+       and 82.4 % and 82.8 % with the registered reset
      - The pause on skipped lines cost about 2.5 points of coverage while it
        cut discards to 27.4 % (26.8 % in Verilator)
    * - Loaded latency: the 99th percentile of demand fetch hit latency is 20
