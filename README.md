@@ -54,7 +54,7 @@ SystemVerilog for ASAP7 at 450 MHz with one clock and one synchronous active-low
 | Core ports and crossbar | Built | Unit tests pass |
 | Bank: arbiter with a registered issue stage, two demand tiers and two heads per fetch queue, tag pipeline with a registered stall, data pipeline, MSHRs, coherence engine, response lanes | Built, meets 450 MHz alone | Unit tests and the bank testbench pass |
 | Streaming: SVB, stream engine with its filter of recent fetch lines, and log writer of each core | Built and wired at the top | The unit testbenches of the SVB, stream engine and low channel arbiter pass; top-level streaming tests listed below |
-| Top level `pb_l2_top` | Built | Top-level testbench in `make test`, in both simulators |
+| Top level `pb_l2_top`, with the reset pin registered once behind its own cell (`pb_reset_reg`) | Built | Top-level testbench: every test in Verilator under `make test`, the latency, reset and random-mix tests also in the second simulator, and every test in both under `make regress` |
 | Proofs at small sizes: lane and FIFO order, SVB block endings, arbiter aging, MSHR waiters and lines, single L1-D owner, victim under a tracker | Written | `make formal` passes all seven, the arbiter aging proof unbounded by k-induction (36 s) |
 
 Temporal streaming runs end to end: a core's retired misses are logged into its share of the log
@@ -67,22 +67,19 @@ pass: the message model in two scopes and the tag pipeline model, each with its 
 found.
 
 This is not a release. A release passes `make pnr`, which lays out the two-bank build unit by unit,
-and three of its ten units miss a sign-off figure: the bank's layout has no detailed routing, the crossbar
-misses hold at the fast corner and the SVB misses setup by 10.1 ps. The full-size top misses 450 MHz
-by tens of picoseconds on paths from the reset input.
+and three of its ten units miss a sign-off figure after two attempts each: the bank's layout has
+no detailed routing, the crossbar misses hold at the fast corner and the SVB misses setup by
+10.1 ps. The full-size top misses 450 MHz by 95.3 ps on a bank's tag pipeline path, which the
+bank alone meets. No failing path starts at the reset pin any more.
 
 ## Measured results
 
-The latency and streaming figures come from the top-level tests at seed 1 in the second
-simulator, which print them as `FIGURE` lines, in the last `.ci/run`. That run, on a clean clone
-of commit `cc7082a`, took 54 minutes and ended with 165 passed, 3 failed: lint, elab, formal (seven
-proofs) and mutants (84 of 84) passed, and 161 tests passed. `tc_loaded_latency` failed in Verilator
-at 21 cycles and is marked as a known issue again, `tc_flush_range_streaming` failed in Verilator on
-a stream assertion that refused a replacement in the cycle of a skip pause, which the design lets
-take over (the assertion is corrected in `1c1a110`, and the test then passed in both simulators),
-and coverage failed because these two runs left no coverage files (99.3 % of lines, 98.6 % of
-branches, 134 of 139 cover points, no point missed). `.ci/run` has not been repeated on the final
-commit.
+The latency and streaming figures come from the top-level tests at seed 1, which print them as
+`FIGURE` lines, and each names the commit it was measured on. The Verilator figures come from the
+last `.ci/run`. The last `make regress`, on commit `c597932` before the registered reset, ran every
+test in both simulators on two cores (`taskset -c 0,1`) in 4,758 s: 163 passed, 0 failed, and the
+three known-issue tests failed as listed. CI time is given for the last runs of `.ci/run`, each
+with the cores it ran on.
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
@@ -90,20 +87,22 @@ commit.
 | SVB hits fetched back to back, cycles per line at the core pins | 2.00 | one line every two cycles | `make test` (`tc_svb_full_rate`) |
 | L2-hit fetch, request to first beat at the core pins, unloaded | 11 cycles | 14 cycles | `make test` (`tc_unloaded_latency`) |
 | L2-hit fetch, bank fetch queue to first beat on the bank's lane | 8 cycles | part of the 14-cycle budget above | `make test` (`tc_bank_hit_latency`) |
-| 99th-percentile demand fetch hit latency, four cores streaming with data traffic through the whole window | 20 cycles, 21 in Verilator (missed) | at most 20 cycles | `make test` (`tc_loaded_latency`) |
-| Opportunity misses served by the SVBs, call-graph traces | 82.2 % (82.9 % in Verilator) | at least 80 % | `make test` (`tc_stream_coverage_callgraph`) |
-| Discards, call-graph traces | 27.4 % of fetch misses (26.8 % in Verilator) | under 30 % | `make test` (`tc_stream_coverage_callgraph`) |
-| Opportunity misses served by the SVBs, RISC-V traces | 73.7 % (missed) | at least 80 % | `make test` (`tc_stream_coverage_riscv`) |
-| Discards, RISC-V traces | 39.5 % of fetch misses (missed) | under 30 % | `make test` (`tc_stream_coverage_riscv`) |
-| Log reads and writes against fetch traffic | 3.5 % (call graph), 11.1 % (RISC-V) | under 25 % | `make test` (`tc_stream_coverage_callgraph`, `tc_stream_coverage_riscv`) |
-| One full-size bank, worst setup slack at the slow corner, 450 MHz | +218.5 ps, no negative slack (the layout estimate gives +24 ps), commit `d64084a` | 0 ps or more | `make synth-bank` |
-| Full-size top, worst setup slack at the slow corner, 450 MHz | -88.5 ps, total -7,171.7 ps, every failing path from the reset input, commit `51fe030` (-23.3 ps on `e039c9b`); missed, the layout estimate gives +44 ps | 0 ps or more | `make synth` |
+| 99th-percentile demand fetch hit latency, four cores streaming with data traffic through the whole window | 20 cycles in Verilator (`743e9b1`) and 21 in the second simulator (`5e53560`) with the registered reset; 20 in the second simulator and 21 in Verilator before it (`c597932`) (missed) | at most 20 cycles | `make test` (`tc_loaded_latency`) |
+| Opportunity misses served by the SVBs, call-graph traces | 82.8 % in Verilator (`743e9b1`) and 82.4 % in the second simulator (`5e53560`) | at least 80 % | `make test` (`tc_stream_coverage_callgraph`) |
+| Discards, call-graph traces | 27.1 % of fetch misses in Verilator (`743e9b1`) and 28.6 % in the second simulator (`5e53560`) | under 30 % | `make test` (`tc_stream_coverage_callgraph`) |
+| Opportunity misses served by the SVBs, RISC-V traces | 73.5 % in Verilator (`743e9b1`); 73.7 % in both simulators before the registered reset (`c597932`) (missed) | at least 80 % | `make test` (`tc_stream_coverage_riscv`) |
+| Discards, RISC-V traces | 39.7 % of fetch misses in Verilator (`743e9b1`); 39.5 % in the second simulator before the registered reset (`c597932`) (missed) | under 30 % | `make test` (`tc_stream_coverage_riscv`) |
+| Log reads and writes against fetch traffic | 3.5 % (call graph), 11.1 % (RISC-V), 5.8 % (mixed), Verilator on `743e9b1` | under 25 % | `make test` (`tc_stream_coverage_callgraph`, `tc_stream_coverage_riscv`, `tc_log_traffic`) |
+| One full-size bank, worst setup slack at the slow corner, 450 MHz | +305.0 ps, no negative slack (the layout estimate gives +66 ps), commit `57e0993` | 0 ps or more | `make synth-bank` |
+| Full-size top, worst setup slack at the slow corner, 450 MHz | -95.3 ps, total -12,781.4 ps, no failing path from the reset pin or register, commit `57e0993`, from the reports of a run that ran out of memory before its summary (missed) | 0 ps or more | `make synth` |
 | Units of the two-bank build, routed, setup and hold slack at both corners | 7 of 10 units meet every figure; `pb_xbar` misses hold at the fast corner by 225.2 ps, `pb_svb` setup at the slow corner by 10.1 ps, and `pb_bank` met setup and hold after clock tree synthesis, but its run ended before detailed routing (missed); see *Constraints and layout*, section Results | 0 ps or more, all nets routed, no DRC | `make pnr` (`PNR_UNIT=<module>`) |
 | Netlists equal to the RTL | synthesized and routed netlists of 9 units equal; the synthesized bank equal (781 s), the routed bank not run | equal | `make equiv` |
-| Gate-level netlist leaves reset with every control output known | `tc_reset_alone` and `tc_unloaded_latency` pass, every control output known after reset | every listed test | `make gatesim` |
+| Gate-level netlist leaves reset with every control output known | `tc_reset_alone` and `tc_unloaded_latency` pass on the two-bank netlist of commit `410f3b4`, before the registered reset, every control output known after reset | every listed test | `make gatesim` |
 | Line and branch coverage of the RTL, every model, the full top included | 99.3 % of lines, 98.6 % of branches | 90 % | `make coverage` |
-| Cover points of the test plan | 134 of 139 hit, the other 5 listed with their reasons | every point | `make coverage` |
+| Cover points of the test plan | 133 of 139 hit, the other 6 listed with their reasons | every point | `make coverage` |
 | Mutants killed | 83 of 84 killed, M11 proved equivalent, none waived | every row, at most two waived | `make mutants` |
+| `.ci/run` on two cores (`taskset -c 0,1`) | 4,433 s wall, 8,116 s processor time, commit `7cf1eba`; one check failed (a cover point, since fixed) | within 100 minutes | `.ci/run` |
+| `.ci/run` on six cores (`taskset -c 2-7`, beside other work) | 1,694 s wall, 7,943 s processor time, commit `743e9b1`; two checks failed (one test and one cover point, both since fixed, and the coverage step passed again on that run's results) | within 30 minutes on eight | `.ci/run` |
 
 The traces come from two sources kept in `dv/cases`: a call-graph generator with hammocks, traps
 and detours, and three C programs (a query loop, a request dispatcher and an interpreter) built
