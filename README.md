@@ -51,16 +51,18 @@ SystemVerilog for ASAP7 at 450 MHz with one clock and one synchronous active-low
 | Registers and register header, with core, bank and fabric interface counters | Built | Unit test passes; error log, interrupt and counters tested at the top |
 | Maintenance engine (initialization walk, set/way flush, log resizing) | Built | Unit test passes; Cbo races, flushes and log resizing under streaming tested at the top |
 | Fabric interface and 32-line writeback buffer | Built | Unit test passes |
-| Core ports and crossbar | Built | Unit tests pass |
-| Bank: arbiter with a registered issue stage, two demand tiers and two heads per fetch queue, tag pipeline with a registered stall, data pipeline, MSHRs, coherence engine, response lanes | Built, meets 450 MHz alone | Unit tests and the bank testbench pass |
-| Streaming: SVB, stream engine with its filter of recent fetch lines, and log writer of each core | Built and wired at the top | The unit testbenches of the SVB, stream engine and low channel arbiter pass; top-level streaming tests listed below |
+| Core ports and crossbar, with the L1-I victim of each fetch and the notice-only transfer of an SVB hit | Built | Unit tests pass |
+| Bank: input queues and candidate ops (`pb_bank_sources`), a start queue per core for new streams (`pb_bank_low_order`), the L1-I victim notice queue, an arbiter with a registered issue stage, two demand tiers and two heads per fetch queue, tag pipeline with a registered stall and the prefetch skip, data pipeline, MSHRs, coherence engine, response lanes | Built, meets 450 MHz alone | Unit tests and the bank testbench pass |
+| Streaming: SVB with the skipped ending, stream engine with its filter of recent fetch lines, paused-first replacement and the start from an early pointer, and log writer of each core | Built and wired at the top | The unit testbenches of the SVB, stream engine and low channel arbiter pass; top-level streaming tests listed below |
 | Top level `pb_l2_top`, with the reset pin registered once behind its own cell (`pb_reset_reg`) | Built | Top-level testbench: every test in Verilator under `make test`, the latency, reset and random-mix tests also in the second simulator, and every test in both under `make regress` |
 | Proofs at small sizes: lane and FIFO order, SVB block endings, arbiter aging, MSHR waiters and lines, single L1-D owner, victim under a tracker | Written | `make formal` passes all seven, the arbiter aging proof unbounded by k-induction (36 s) |
 
 Temporal streaming runs end to end: a core's retired misses are logged into its share of the log
 ways, index updates set each line's pointer, a later demand miss starts a stream from the pointer,
 the stream checks the log line and prefetches the following blocks four ahead, skipping lines the
-core has just fetched, and the next fetches hit the SVB. Data granules carry a nine-bit Hsiao code,
+core has just fetched, and the next fetches hit the SVB. Each fetch names the line its L1-I gives
+up, the banks clear that core's L1-I presence bit, and a prefetch of a line the core's L1-I still
+holds is answered with a skip and reads no data. Data granules carry a nine-bit Hsiao code,
 so poison survives one further flipped bit. [doc/known_issues.rst](doc/known_issues.rst) lists
 every check that has not run, failing test and missed target. The protocol models (`make model`)
 pass: the message model in two scopes and the tag pipeline model, each with its planted faults
