@@ -366,8 +366,13 @@ class Runner:
                     return f"cannot execute {command[0]}"
                 self.processes.add(process)
             try:
+                before = getattr(self.cpu, "seconds", 0.0)
                 status = self.wait(process, remaining)
-                if cpu_limit is not None and status in (-signal.SIGXCPU, -signal.SIGKILL):
+
+                # Tell the processor limit from another kill, such as the kernel's on low memory
+                used = getattr(self.cpu, "seconds", 0.0) - before
+                if cpu_limit is not None and status in (-signal.SIGXCPU, -signal.SIGKILL) and \
+                        used >= cpu_limit - 1:
                     log.write(f"\nstopped after {cpu_limit:.0f} s of processor time\n")
                     return "processor timeout"
                 return status
