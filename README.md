@@ -128,7 +128,9 @@ with `make check-tools`, and starts `make formal`, and `make lint` followed by `
 background. It then runs `make test`, `make coverage` and `make mutants` in turn, prints the logs of
 the background targets, prints its wall time and processor time, and ends with one line that counts
 the tests plus lint, coverage, elab, formal and mutants as one check each. It sizes the parallel
-runs to the machine, with `JOBS`, `VERILATOR_JOBS` and `FORMAL_JOBS` set to the number of cores.
+runs to the machine: `JOBS` is the number of cores or one run per 4 GB of memory, whichever is
+less, because a run of the full top in the second simulator takes up to 3 GB, `VERILATOR_JOBS` is
+the number of cores up to four, and `FORMAL_JOBS` the number of cores.
 `make ci` runs lint, test, coverage, elab and formal without the install step. You can also run
 each target alone.
 
