@@ -28,9 +28,10 @@ first written stays in its list with that mark.
 top and file list once per simulator and runs each test on it with assertions
 on, in Verilator 5.052 and in the second simulator given in the tools folder.
 Every unit test runs in both simulators. Of the top-level tests, those that
-measure a target, reset the block or run the random mix run in both, and the
-others, marked ``regress`` in ``dv/top/tests.txt``, run in Verilator alone,
-whose instrumented model also gives their coverage. ``make regress`` runs
+measure the unloaded latencies, reset the block or run the random mix run in
+both, and the others, the streaming and loaded-latency target tests among
+them, are marked ``regress`` in ``dv/top/tests.txt`` and run in Verilator
+alone, whose instrumented model also gives their coverage. ``make regress`` runs
 every listed test in both simulators, and a release passes it. The runner
 passes ``+pb_test=<name>`` and ``+pb_ram_seed=<seed>`` to both simulators, so
 one testbench top serves all the tests of the bank and all those of the top

@@ -135,9 +135,10 @@ the number of cores up to four, and `FORMAL_JOBS` the number of cores.
 each target alone.
 
 `make test` runs every test listed in `dv/**/tests.txt`. Every unit test, and the top-level tests
-that measure the targets, reset the block or run the random mix, run in both simulators. The other
-top-level tests are marked `regress` in `dv/top/tests.txt` and run in Verilator alone, whose
-instrumented model also gives their coverage. `make regress` runs every listed test in both
+that measure the unloaded latencies, reset the block or run the random mix, run in both
+simulators. The other top-level tests, the streaming and loaded-latency target tests among them,
+are marked `regress` in `dv/top/tests.txt` and run in Verilator alone, whose instrumented model
+also gives their coverage. `make regress` runs every listed test in both
 simulators, and a release passes it. Set `TESTS` to run only some tests (a test named this way runs
 in both simulators) and `JOBS` to change how many run at once (the default is 4):
 
