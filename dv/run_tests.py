@@ -492,11 +492,7 @@ class Runner:
         if os.path.exists(data):
             os.remove(data)
         run.append(f"+verilator+coverage+file+{data}")
-        wall = WALL_FACTOR * self.arguments.timeout
-        status = self.call(run, run_log, deadline, limit=wall, nice=True,
-                           cpu_limit=self.arguments.timeout)
-        failure = self.result(status, run_log, "simulation", wall)
-        return failure or self.check(run_log, test)
+        return self.simulate(run, run_log, deadline, test)
 
     def run_template(self, test, directory, template, label, deadline):
         work = os.path.join(directory, label)
@@ -515,6 +511,10 @@ class Runner:
                 return f"no design module found in {test.top} of {test.filelist}"
             command += [word.format(dut=module, **fields) for module in modules]
         log_path = os.path.join(directory, f"{label}.log")
+        return self.simulate(command, log_path, deadline, test)
+
+    def simulate(self, command, log_path, deadline, test):
+        # Run one simulation at low priority within its processor and wall clock limits
         wall = WALL_FACTOR * self.arguments.timeout
         status = self.call(command, log_path, deadline, limit=wall, nice=True,
                            cpu_limit=self.arguments.timeout)

@@ -200,7 +200,7 @@ class Runner:
         words = self.tests.get(test)
         if words is None:
             return f"test {test} is not listed in a tests.txt under dv/"
-        if "known-issue" in words[4:]:
+        if run_tests.KNOWN_ISSUE in words[4:]:
             return f"test {test} is a known issue, so it cannot judge a mutant"
         return None
 
