@@ -130,14 +130,17 @@ with `make check-tools`, and starts `make formal`, and `make lint` followed by `
 background. It then runs `make test`, `make coverage` and `make mutants` in turn, prints the logs of
 the background targets, prints its wall time and processor time, and ends with one line that counts
 the tests plus lint, coverage, elab, formal and mutants as one check each. It sizes the parallel
-runs to the machine, with `JOBS`, `VERILATOR_JOBS` and `FORMAL_JOBS` set to the number of cores.
+runs to the machine: `JOBS` is the number of cores or one run per 4 GB of memory, whichever is
+less, because a run of the full top in the second simulator takes up to 3 GB, `VERILATOR_JOBS` is
+the number of cores up to four, and `FORMAL_JOBS` the number of cores.
 `make ci` runs lint, test, coverage, elab and formal without the install step. You can also run
 each target alone.
 
 `make test` runs every test listed in `dv/**/tests.txt`. Every unit test, and the top-level tests
-that measure the targets, reset the block or run the random mix, run in both simulators. The other
-top-level tests are marked `regress` in `dv/top/tests.txt` and run in Verilator alone, whose
-instrumented model also gives their coverage. `make regress` runs every listed test in both
+that measure the unloaded latencies, reset the block or run the random mix, run in both
+simulators. The other top-level tests, the streaming and loaded-latency target tests among them,
+are marked `regress` in `dv/top/tests.txt` and run in Verilator alone, whose instrumented model
+also gives their coverage. `make regress` runs every listed test in both
 simulators, and a release passes it. Set `TESTS` to run only some tests (a test named this way runs
 in both simulators) and `JOBS` to change how many run at once (the default is 4):
 
