@@ -3,6 +3,8 @@
   localparam int MEET_ROUNDS = 16;
   // Fabric read latency that keeps the MSHR of Y live while the fetch of X is decided
   localparam int MEET_HOLD_LATENCY = 800;
+  // Cycles of loads ahead of the fetch of Y in a busy round
+  localparam int MEET_BUSY_LEAD = 100;
   localparam int CLAIM_SWEEP_ROUNDS = 24;
   // Cycles to wait for a stream's prefetch of Y to reach its bank
   localparam int CLAIM_PREFETCH_WAIT = 3000;
@@ -113,16 +115,22 @@
   task notice_meets_fetch();
     notice_writes_t writes;
     int ahead;
+    int cancelled;
     int saved_latency[2];
     longint applied_total;
     longint dropped_total;
     boot();
     writes = '{default: 0};
     ahead = 0;
+    cancelled = 0;
     applied_total = 0;
     dropped_total = 0;
     saved_latency[0] = cfg.read_latency_min;
     saved_latency[1] = cfg.read_latency_max;
+
+    // Bring the lines of the busy rounds into the L2
+    presence_busy_bank(int'(pb_addr_bank(pb_top_addr(code_base, 5))), 1, 200);
+    env.wait_quiet(100000);
     for (int round = 0; round < MEET_ROUNDS; round++) begin
       pb_line_addr_t x;
       pb_line_addr_t w;
@@ -172,8 +180,12 @@
         continue;
       end
 
-      // Core 0 fetches Y, giving up X, and fetches X again gap cycles later
-      if (busy) presence_busy_bank(int'(pb_addr_bank(x)), 1, 200);
+      // Core 0 fetches Y, giving up X, and fetches X again gap cycles later. In busy rounds cores 1
+      // and 2 have filled the tag pipeline with loads first, so that the notice of X waits.
+      if (busy) begin
+        presence_busy_bank(int'(pb_addr_bank(x)), 1, 300);
+        env.wait_cycles(MEET_BUSY_LEAD);
+      end
       mark = env.cores[0].latencies.size();
       env.cores[0].push_op(OP_FETCH, y);
       env.wait_cycles(gap);
@@ -202,6 +214,7 @@
       $display("[test] round %0d: gap %0d%s, X answered at %0d and Y at %0d, %0d victims named, %0d notices applied, %0d dropped",
                round, gap, busy ? ", bank busy" : "", x_at, y_at, named, applied_after - applied_before,
                dropped_after - dropped_before);
+      if (dropped_after > dropped_before) cancelled++;
       if (applied_after - applied_before + dropped_after - dropped_before != longint'(named))
         fail($sformatf("round %0d: %0d victims named, but the banks applied %0d notices and dropped %0d", round,
                        named, applied_after - applied_before, dropped_after - dropped_before));
@@ -209,8 +222,9 @@
       // Core 1's write must reach the copy of X
       notice_write_held(x, 1, $sformatf("round %0d", round), writes);
     end
-    $display("[test] %0d rounds, the fetch of X decided first in %0d, %0d InvalidateI snoops reached the copies, %0d notices applied, %0d dropped",
-             MEET_ROUNDS, ahead, writes.invalidations, applied_total, dropped_total);
+    $display("[test] %0d rounds, the fetch of X decided first in %0d, a notice dropped in %0d, %0d InvalidateI snoops reached the copies, %0d notices applied, %0d dropped",
+             MEET_ROUNDS, ahead, cancelled, writes.invalidations, applied_total, dropped_total);
+    if (cancelled == 0) fail("no notice of X was still waiting when the fetch of X arrived, so the case was not reached");
     if (writes.rounds != MEET_ROUNDS) fail($sformatf("only %0d of %0d rounds reached the write", writes.rounds, MEET_ROUNDS));
     drain();
   endtask
@@ -237,6 +251,16 @@
     y = lines[1];
     cfg.miss_think_max = 2;
     review_train(0, lines, 3);
+    review_settle();
+
+    // The training stream has run on into the next lap and left the head and Y valid in the SVB.
+    // Core 1 writes both, which kills those entries, so that the head misses the SVB in round 0.
+    foreach (lines[i]) begin
+      if (i > 1) break;
+      env.cores[1].push_op(OP_STORE, lines[i]);
+      env.cores[1].push_op(OP_EVICT, lines[i]);
+    end
+    env.wait_quiet(100000);
     review_settle();
     writes = '{default: 0};
     outcomes = '{default: 0};
