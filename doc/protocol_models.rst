@@ -453,11 +453,10 @@ cores, and B is another cluster.
 
 The cases of the victim notices and the skip are covered by top-level tests
 written from *Interface*. ``tc_victim_notice_vs_fetch``,
-``tc_skip_claimed_entry``, ``tc_skip_claimed_entry_dropped`` and
-``tc_notice_drop_full`` are in the top-level list, and
-``tc_port_promote_order`` is a test of the core port's unit bench.
-``tc_notice_meets_fetch``, ``tc_skip_claimed`` and ``tc_stream_all_in_l1i``
-are planned and not written yet, and *Known issues* lists them.
+``tc_notice_meets_fetch``, ``tc_skip_claimed``,
+``tc_skip_claimed_entry``, ``tc_skip_claimed_entry_dropped``,
+``tc_stream_all_in_l1i`` and ``tc_notice_drop_full`` are in the top-level
+list, and ``tc_port_promote_order`` is a test of the core port's unit bench.
 
 ``tc_same_line_back_to_back``, miss then miss
   Core 0 and core 1 each issue a ReadShared of X, which misses. The two
@@ -602,9 +601,9 @@ are planned and not written yet, and *Known issues* lists them.
   Core 0 prefetches X into its SVB, which sets its SVB bit, and fetches X
   from the SVB. If the SVB hit clears the SVB bit of the served line and the
   index update of the line is dropped, the L1-I holds X with neither bit set
-  (run ``msg_svb_bit_cleared``). The test streams a loop into the L1-I with
-  the index queue full, so every index update is dropped, then writes each
-  line and checks that every core holding one received its InvalidateI.
+  (run ``msg_svb_bit_cleared``). The test serves lines from the SVB to
+  fetches that never retire, so no index update is sent for them, then writes
+  each line and checks that the core holding it received its InvalidateI.
 
 ``tc_notice_drop_full``
   This case comes from the covers rather than from a fault. A dropped notice

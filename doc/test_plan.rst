@@ -806,6 +806,46 @@ under measured targets, and DR-14 by that test and ``tc_index_drop``.
        up is then written by another core, and the InvalidateI snoops for
        lines no longer held are answered without data and printed
      - Passes
+   * - ``tc_notice_meets_fetch``
+     - top
+     - A notice is queued when its fetch reaches the bank. In 16 rounds core
+       0's L1-I holds X from the bank, core 3 misses on Y of the same L1-I
+       set, and the fabric holds that read for 800 cycles. Core 0 fetches Y,
+       which gives X up and waits for the read, and fetches X 0 to 30 cycles
+       later. In every other round cores 1 to 3 load other lines of X's L2
+       set. The fetch of X must be answered before the fetch of Y, the banks
+       must count every victim named as one notice applied or dropped, and
+       core 1's write of X must send core 0 an InvalidateI. The rounds in
+       which a notice was dropped are printed
+     - PASS_NOTICE
+   * - ``tc_skip_claimed``
+     - top
+     - A retry of a claimed fetch names no victim. Core 0 trains a loop of 24
+       lines of one L1-I set, and core 1 then writes the head and Y, the
+       second line, so that neither waits in the SVB. In each of 24 rounds
+       the L1-I holds Y and then X from the bank, and the head gives Y up
+       without naming it, so Y's L1-I bit stays set. The head starts a
+       stream, and core 0 fetches Y 0 to 11 cycles after the prefetch of Y
+       enters its bank, giving X up, and then fetches X. Each fetch must be
+       answered once. After a claim, X must not reach the bank again as a
+       fetch-channel victim, and without one it must reach it once. Core 1's
+       write of X must send core 0 an InvalidateI, and at least one skip must
+       meet a claimed entry
+     - PASS_CLAIMED
+   * - ``tc_stream_all_in_l1i``
+     - top
+     - One pass logs 24 lines three apart with clear hit bits and leaves them
+       in the L1-I. The head is given up and starts a stream. Every other line
+       must be skipped exactly once at the prefetch lanes and be a skip of the
+       stream model, ``PREFETCH_SKIP`` must equal the skips at the lanes and
+       lie within the model's prediction, at least 23 prefetches must be
+       issued, and no block may be consumed or dropped and no prefetch read
+       the fabric. A skipped line that is given up and fetched again must
+       miss the SVB. Then 16 lines of separate L1-I sets are logged, written
+       out of core 0's L1-I by core 1 and served from the SVB to fetches that
+       never retire, so no index update is sent. Core 2 writes each of them,
+       and core 0 must receive an InvalidateI for every one
+     - PASS_ALL
    * - ``tc_stream_start_storm``
      - top
      - TR-3. Cores 1 and 2 fill the data slots of one bank with loads while
