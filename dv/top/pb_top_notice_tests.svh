@@ -100,8 +100,7 @@
     return 0;
   endfunction
 
-  // Keep the L2 set of a line busy with loads of cores 1 to 3. Each load holds the set in the tag
-  // pipeline, and a load waiting for the set wins it over a notice when it frees.
+  // Loads of cores 1 to 3 to other lines of the L2 set of a line
   task notice_fill_set(pb_line_addr_t addr, int operations);
     pb_line_addr_t pool[$];
     for (int k = 1; k <= MEET_SET_LINES; k++) pool.push_back(pb_top_same_set(addr, k));
@@ -288,7 +287,6 @@
     pb_line_addr_t y;
     notice_writes_t writes;
     int outcomes[3];
-    int victims_seen;
     boot();
     bring_up_streaming(0);
     review_one_streaming_core(0, 0);
@@ -310,7 +308,6 @@
     review_settle();
     writes = '{default: 0};
     outcomes = '{default: 0};
-    victims_seen = 0;
     for (int round = 0; round < CLAIM_SWEEP_ROUNDS; round++) begin
       pb_line_addr_t x;
       review_counts_t start_counts;
@@ -407,7 +404,6 @@
       if (claims == 0 && x_victims != 1)
         fail($sformatf("round %0d: the fetch of Y missed the SVB and X reached the bank %0d times as its victim",
                        round, x_victims));
-      victims_seen += x_victims;
 
       // Core 1's write must reach the copy of X
       notice_write_held(x, 1, $sformatf("round %0d", round), writes);
@@ -508,7 +504,7 @@
     if (review_delta(start_counts, end_counts, pb_regs_map_pkg::CORE_COUNT_PREFETCH_ISSUED) != longint'(lane_skips))
       fail($sformatf("%0d prefetches issued over lines the L1-I holds, %0d skipped",
                      review_delta(start_counts, end_counts, pb_regs_map_pkg::CORE_COUNT_PREFETCH_ISSUED), lane_skips));
-    if (review_delta(start_counts, end_counts, pb_regs_map_pkg::CORE_COUNT_PREFETCH_ISSUED) < longint'(lines.size() - 1))
+    if (review_delta(start_counts, end_counts, pb_regs_map_pkg::CORE_COUNT_PREFETCH_ISSUED) < longint'(lines.size()) - 1)
       fail($sformatf("%0d prefetches issued for %0d lines after the head, so the skips did not return the allowance",
                      review_delta(start_counts, end_counts, pb_regs_map_pkg::CORE_COUNT_PREFETCH_ISSUED),
                      lines.size() - 1));
