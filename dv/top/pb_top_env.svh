@@ -86,6 +86,7 @@ class pb_top_env;
     end
     if (!reset_now && was_reset) reset_release = cycle;
     was_reset = reset_now;
+    if (!reset_now) ref_model.streams.tick(cycle);
 
     // Inputs of the block for the next cycle
     for (int core = 0; core < NUM_CORES; core++) begin

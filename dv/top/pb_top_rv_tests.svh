@@ -399,6 +399,7 @@
     longint asked;
     longint first;
     int pending;
+    int mark;
     filter_bring_up(1);
 
     // Eight sequences, one per bank, whose heads are in the L2 and whose other lines are not
@@ -412,9 +413,6 @@
     // Only the heads of the fillers are in the L2, so their other lines have no L1-I bit to clear
     foreach (fillers[bank]) filter_log(fillers[bank], filler_hits[bank], 0);
     filter_log(target, target_hits);
-
-    // The model takes an SVB entry as free whenever a stream issues, so it cannot judge this run
-    env.ref_model.streams.strict_checks = 0;
 
     // Each stream leaves four prefetches from memory pending in its bank, 32 in all
     rv_hold_reads(PENDING_LATENCY);
@@ -452,6 +450,15 @@
       fail($sformatf("line %0h after the skipped one allocated %0d times, once expected", target[2],
                      filter_allocated(0, target[2], start, first)));
     filter_check_allocs(0, 0, "stream waiting for an entry");
+
+    // Follow the target on, so that the model judges the blocks of the stream that waited
+    mark = env.cores[0].latencies.size();
+    for (int i = 2; i < target.size(); i++) begin
+      env.cores[0].push_op(OP_FETCH, target[i]);
+      env.wait_quiet(100000);
+    end
+    $display("[test] cycle %0d: %0d of the target's %0d lines after the skipped one streamed", env.cycle,
+             streamed_since(0, mark), target.size() - 2);
     rv_finish();
   endtask
 

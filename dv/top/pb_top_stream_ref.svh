@@ -100,6 +100,8 @@ class pb_top_stream_block;
   longint last_use;
   bit strict;
   bit discarded;
+  bit read_seen;
+  longint filled;
   pb_top_stream_track track;
 
   function new(pb_line_addr_t addr, int seq, longint issued, bit strict, pb_top_stream_track track);
@@ -109,6 +111,7 @@ class pb_top_stream_block;
     this.last_use = issued;
     this.strict = strict;
     this.track = track;
+    this.filled = -1;
   endfunction
 endclass
 
@@ -130,6 +133,9 @@ class pb_top_stream_track;
   int issued;
   pb_top_stream_block paused_on;
   bit paused_on_line;
+  bit waiting;
+  int held_seq;
+  bit held_withdrawn;
   pb_line_addr_t paused_line;
   longint need_time;
   int need_line;
@@ -231,8 +237,9 @@ class pb_top_stream_ref;
   longint slot_active[NUM_CORES][STREAMS];
   int track_count;
 
-  // Blocks the model takes as live in each SVB
+  // Blocks the model takes as live in each SVB, and the streams that wait for an entry
   pb_top_stream_block blocks[NUM_CORES][$];
+  pb_top_stream_track held[NUM_CORES][$];
 
   // InvalidateI snoops seen at the pins, per core and line
   longint invalidations[NUM_CORES][pb_line_addr_t][$];
@@ -290,6 +297,7 @@ class pb_top_stream_ref;
       epochs[core].delete();
       tracks[core].delete();
       blocks[core].delete();
+      held[core].delete();
       invalidations[core].delete();
       victims[core].delete();
       skip_track[core].delete();
@@ -434,6 +442,7 @@ class pb_top_stream_ref;
   // A fetch answered at the pins
   function void on_fetch(int core, pb_line_addr_t addr, bit next_line, bit streamed, longint t0,
                          longint t_first, bit fabric_read);
+    foreach (held[core][i]) if (held[core][i].epoch.addr[held[core][i].held_seq] == addr) held[core][i].held_withdrawn = 1;
     if (streamed) on_streamed(core, addr, t_first);
     else on_unstreamed(core, addr, t0, t_first);
     resume_skipped(core, addr, t_first);
@@ -556,7 +565,7 @@ class pb_top_stream_ref;
   endfunction
 
   // A block leaves the SVB; its stream may issue again
-  function void end_block(pb_top_stream_block block, longint now, string how);
+  function void end_block(pb_top_stream_block block, longint now, string how, bit go_on = 1);
     pb_top_stream_track track;
     int core;
     track = block.track;
@@ -575,7 +584,7 @@ class pb_top_stream_ref;
       touch_slot(track, now);
     end
     if (how inside {"consumed", "skipped"} && track.paused_on == block) track.paused_on = null;
-    advance(track, now);
+    if (go_on) advance(track, now);
   endfunction
 
   // An L1-I victim sent in a fetch request
@@ -751,11 +760,10 @@ class pb_top_stream_ref;
     pb_top_log_epoch epoch;
     epoch = track.epoch;
     while (!track.finished && !track.replaced && stream_en[track.core] && track.ahead < BLOCKS_AHEAD
-           && track.paused_on == null && !track.paused_on_line) begin
+           && track.paused_on == null && !track.paused_on_line && !track.waiting) begin
       int seq;
       int written;
-      pb_top_stream_block block;
-      bit strict;
+      pb_top_stream_track freed;
       seq = track.next_seq;
       written = seq / LOG_ENTRIES_PER_LINE;
 
@@ -815,15 +823,104 @@ class pb_top_stream_ref;
         end
         default: ;
       endcase
-      strict = track.strict && !owned_elsewhere(epoch.addr[seq]);
-      make_room(track.core, now);
-      block = new(epoch.addr[seq], seq, now, strict, track);
-      blocks[track.core].push_back(block);
-      blocks_predicted++;
-      track.issued++;
-      track.ahead++;
-      if (!epoch.hit[seq]) track.paused_on = block;
+      // With no SVB entry to take, the stream holds the entry until one frees
+      if (!make_room(track, now, 0, freed)) begin
+        track.waiting = 1;
+        track.held_seq = seq;
+        track.held_withdrawn = 0;
+        held[track.core].push_back(track);
+        break;
+      end
+      place(track, seq, now);
+      if (freed != null && freed != track) advance(freed, now);
     end
+  endfunction
+
+  // A block the stream issues into the entry it took
+  function void place(pb_top_stream_track track, int seq, longint now);
+    pb_top_stream_block block;
+    bit strict;
+    strict = track.strict && !owned_elsewhere(track.epoch.addr[seq]);
+    block = new(track.epoch.addr[seq], seq, now, strict, track);
+    blocks[track.core].push_back(block);
+    blocks_predicted++;
+    track.issued++;
+    track.ahead++;
+    if (!track.epoch.hit[seq]) track.paused_on = block;
+  endfunction
+
+  // A held entry whose line the core looks up is withdrawn as a skip, without a pause. Otherwise
+  // the stream places it once an entry frees, and goes on
+  function void resume_waiting(int core, longint now);
+    pb_top_stream_track waiting[$];
+    for (int i = held[core].size() - 1; i >= 0; i--) begin
+      if (!held[core][i].waiting || held[core][i].replaced) held[core].delete(i);
+    end
+    if (held[core].size() == 0 || !stream_en[core]) return;
+    waiting = held[core];
+    held[core].delete();
+    foreach (waiting[i]) begin
+      pb_top_stream_track track;
+      pb_top_stream_track freed;
+      pb_line_addr_t addr;
+      track = waiting[i];
+      addr = track.epoch.addr[track.held_seq];
+      if (track.held_withdrawn || recently_fetched(core, addr)) begin
+        track.waiting = 0;
+        cfg.note(addr, now, $sformatf("stream model: held entry of core %0d withdrawn", core));
+        advance(track, now);
+        continue;
+      end
+      if (!make_room(track, now, 1, freed)) begin
+        held[core].push_back(track);
+        continue;
+      end
+      // The streams take turns for a freed entry, so the order among them is open
+      if (waiting.size() > 1) track.strict = 0;
+      track.waiting = 0;
+      place(track, track.held_seq, now);
+      advance(track, now);
+      if (freed != null && freed != track) advance(freed, now);
+    end
+  endfunction
+
+  // Follow the fabric reads of the blocks and release the streams held for an SVB entry
+  function void tick(longint now);
+    for (int core = 0; core < NUM_CORES; core++) begin
+      foreach (blocks[core][i]) begin
+        pb_top_stream_block block;
+        block = blocks[core][i];
+        if (reading(block.addr)) begin
+          block.read_seen = 1;
+          block.filled = -1;
+        end else if (block.read_seen && block.filled < 0) begin
+          block.filled = now;
+        end
+      end
+      resume_waiting(core, now);
+    end
+  endfunction
+
+  // A fabric read of the line is outstanding, so a prefetch of it is pending
+  function bit reading(pb_line_addr_t addr);
+    int id;
+    if (fabric == null || !fabric.txn_by_line.exists(addr)) return 0;
+    id = fabric.txn_by_line[addr];
+    if (!fabric.txns.exists(id)) return 0;
+    return fabric.txns[id].req.op inside {FREQ_READ_SHARED, FREQ_READ_UNIQUE}
+        && fabric.txns[id].step inside {pb_top_fabric::STEP_WAIT, pb_top_fabric::STEP_DATA};
+  endfunction
+
+  // The core has a fetch of the line out, which claims or consumes its entry
+  function bit claimed(int core, pb_line_addr_t addr);
+    if (ref_model.cores[core] == null || !ref_model.cores[core].fetch_by_addr.exists(addr)) return 0;
+    return ref_model.cores[core].fetch_by_addr[addr] >= 0;
+  endfunction
+
+  // The block may still be on its way to the SVB, or its fill may be
+  function bit maybe_pending(pb_top_stream_block block, longint now);
+    if (block.issued + issue_settle > now) return 1;
+    return block.filled >= 0 && block.filled + PREFETCH_SETTLE > now;
   endfunction
 
   function bit recently_fetched(int core, pb_line_addr_t addr);
@@ -852,19 +949,45 @@ class pb_top_stream_ref;
     return 0;
   endfunction
 
-  // A full SVB replaces its least recently used valid block, which ends as discarded
-  function void make_room(int core, longint now);
+  // A full SVB replaces its least recently used valid block, which ends as discarded. Pending and
+  // claimed entries are never taken, so with all of them so the stream waits. A block whose fill
+  // the model cannot place in time may be valid or not, so the engine's choice among those older
+  // than the victim is open. A stream held before takes only a block surely valid
+  function bit make_room(pb_top_stream_track track, longint now, bit held, output pb_top_stream_track freed);
+    int core;
     int victim;
-    if (blocks[core].size() < SVB_BLOCKS) return;
+    int open_victim;
+    core = track.core;
+    freed = null;
+    if (blocks[core].size() < SVB_BLOCKS) return 1;
     victim = -1;
+    open_victim = -1;
     foreach (blocks[core][i]) begin
-      if (blocks[core][i].issued + issue_settle > now) continue;
-      if (victim < 0 || blocks[core][i].last_use < blocks[core][victim].last_use) victim = i;
+      pb_top_stream_block block;
+      block = blocks[core][i];
+      if (reading(block.addr) || claimed(core, block.addr)) continue;
+      if (maybe_pending(block, now)) begin
+        if (open_victim < 0 || block.last_use < blocks[core][open_victim].last_use) open_victim = i;
+      end else if (victim < 0 || block.last_use < blocks[core][victim].last_use) begin
+        victim = i;
+      end
     end
-    if (victim < 0) victim = 0;
-    blocks[core][victim].track.strict = 0;
+    if (victim < 0) begin
+      if (open_victim < 0 || held) return 0;
+      victim = open_victim;
+      track.strict = 0;
+    end
+    foreach (blocks[core][i]) begin
+      if (i == victim || blocks[core][i].last_use >= blocks[core][victim].last_use) continue;
+      if (reading(blocks[core][i].addr) || claimed(core, blocks[core][i].addr)) continue;
+      blocks[core][i].strict = 0;
+      blocks[core][i].track.strict = 0;
+    end
+    freed = blocks[core][victim].track;
+    freed.strict = 0;
     blocks[core][victim].discarded = 1;
-    end_block(blocks[core][victim], now, "discarded");
+    end_block(blocks[core][victim], now, "discarded", 0);
+    return 1;
   endfunction
 
   // A suspect stands unless an invalidation, a write or a refill of the line explains it
