@@ -160,6 +160,7 @@ class pb_top_tests;
   `include "pb_top_review_tests.svh"
   `include "pb_top_rv_tests.svh"
   `include "pb_top_presence_tests.svh"
+  `include "pb_top_retire_tests.svh"
 
   // Dispatch on the test name
   task run();
@@ -208,6 +209,7 @@ class pb_top_tests;
         else if (review_test(name)) run_review_test();
         else if (rv_test(name)) run_rv_test();
         else if (presence_test(name)) run_presence_test();
+        else if (retire_test(name)) run_retire_test();
         else fail($sformatf("no test named %s", name));
       end
     endcase
