@@ -908,6 +908,13 @@ silently. It evicts S and E lines silently and M lines with a WriteBack.
      - All copies in the cluster are invalidated, the requester's included,
        and modified data is discarded
 
+The presence records that decide the grant of a ReadShared are those in the
+tags, and they are conservative. A ReadShared can therefore be answered with
+``GRANT_SHARED`` for a line that no other cache holds any longer, for example
+after a silent L1-D eviction, a dropped victim notice or an SVB block that the
+core has used. A core must accept either grant. ``GRANT_UNIQUE`` is never given
+while the tags record another copy.
+
 The decision between Ack and Data for an Upgrade is made when the answer is
 produced. If an invalidation took the core's copy while the Upgrade waited,
 the answer carries the data. A data request does not snoop the L1-D of the
@@ -1330,24 +1337,28 @@ Streams
 ~~~~~~~
 
 A demand fetch that misses the SVB and finds a valid pointer starts a stream
-for its core, if streaming is enabled for it. The stream reads the log line at
-the pointer and follows it only if the entry there equals the miss address and
-the line has no uncorrectable error. It then prefetches the logged lines that
-follow into the SVB, keeping four blocks prefetched and not yet used, and
-reads the next log lines of the share as it goes. When the next line is not
-yet written, the stream prefetches the entries it has already read and then
-ends. It pauses after an entry
-whose hit bit is clear until that block is used. A logged line that the SVB
-already holds, or that is among the last 16 lines the core has asked for
-(demand and next-line fetches alike, counted as they are looked up in the
-SVB), is skipped and not prefetched. A line leaves those 16 when an
-InvalidateI for it enters the core's ordered instruction-side queue, because
-the L1-I no longer holds it, so a stream prefetches it again. A skipped line
-among those 16 counts as used, so the stream does not pause on it. A skipped line that only the SVB
+for its core, if streaming is enabled for it. This includes a demand fetch
+that claimed an entry whose prefetch was then killed, dropped or skipped,
+because that fetch is read from the L2 like a miss. The stream reads the log
+line at the pointer and follows it only if the entry there equals the miss
+address and the line has no uncorrectable error. It then prefetches the logged
+lines that follow into the SVB, keeping four blocks prefetched and not yet
+used, and reads the next log lines of the share as it goes. When the next line
+is not yet written, the stream prefetches the entries it has already read and
+then ends. It pauses after an entry whose hit bit is clear until that block is
+used. A logged line that the SVB already holds, or that is among the last 16
+lines the core has asked for (demand and next-line fetches alike, counted as
+they are looked up in the SVB), is skipped and not prefetched. Every lookup
+takes one of the 16 places, so a line that the core asks for twice holds two
+of them. Reset empties the list, and writes to ``STREAM_EN`` or ``LOG_SHARE``
+leave it as it is. A line leaves those 16 when an InvalidateI for it enters
+the core's ordered instruction-side queue, because the L1-I no longer holds
+it, so a stream prefetches it again. A skipped line among those 16 counts as
+used, so the stream does not pause on it. A skipped line that only the SVB
 holds pauses the stream if its hit bit is clear, until the core looks that
-line up. A stream ends silently when
-a check fails, so a stale pointer into an overwritten or resized log, or a
-damaged log line, costs only the prefetches it no longer makes.
+line up. A stream ends silently when a check fails, so a stale pointer into an
+overwritten or resized log, or a damaged log line, costs only the prefetches
+it no longer makes.
 
 Each core has four streams. A demand miss that starts a stream replaces a
 stream that is paused or has ended before one that is still streaming, and
@@ -1393,6 +1404,21 @@ A stream keeps at most four blocks issued and not yet ended. Every block it
 issues ends once, as consumed, discarded by replacement, invalidated, dropped
 by the bank or skipped, and each ending gives its place back to the stream
 that issued it.
+
+Each SVB holds 32 blocks. A new block takes an invalid entry if there is one,
+and otherwise the least recently used entry whose block has arrived and has
+not been claimed, and that block ends as discarded. An entry whose prefetch is
+still outstanding, or that a fetch has claimed, is never taken. When every
+entry is in one of these states, the stream waits with its next block held
+until an entry can be taken. If the core looks up the held line meanwhile, the
+stream skips that entry, so the line is not prefetched after the core's own
+fetch.
+
+A stream paused after an entry with a clear hit bit resumes when that block is
+consumed or skipped. A fetch of the line that is looked up before the stream
+has taken an SVB entry for the block overtakes it. The stream then skips the
+entry and goes on without waiting for the block. If the paused block ends in
+any other way, the stream stays paused until it is replaced.
 
 Reset
 -----
