@@ -264,6 +264,8 @@ class pb_top_stream_ref;
   int fabric_prefetches;
   int skips_predicted;
   int skips_open;
+  int streams_held;
+  int held_skipped;
   bit strict_checks;
   bit quiet_checks;
   longint issue_settle;
@@ -442,7 +444,9 @@ class pb_top_stream_ref;
   // A fetch answered at the pins
   function void on_fetch(int core, pb_line_addr_t addr, bit next_line, bit streamed, longint t0,
                          longint t_first, bit fabric_read);
-    foreach (held[core][i]) if (held[core][i].epoch.addr[held[core][i].held_seq] == addr) held[core][i].held_withdrawn = 1;
+    foreach (held[core][i]) begin
+      if (held[core][i].epoch.addr[held[core][i].held_seq] == addr) held[core][i].held_withdrawn = 1;
+    end
     if (streamed) on_streamed(core, addr, t_first);
     else on_unstreamed(core, addr, t0, t_first);
     resume_skipped(core, addr, t_first);
@@ -829,6 +833,7 @@ class pb_top_stream_ref;
         track.held_seq = seq;
         track.held_withdrawn = 0;
         held[track.core].push_back(track);
+        streams_held++;
         break;
       end
       place(track, seq, now);
@@ -867,6 +872,7 @@ class pb_top_stream_ref;
       addr = track.epoch.addr[track.held_seq];
       if (track.held_withdrawn || recently_fetched(core, addr)) begin
         track.waiting = 0;
+        held_skipped++;
         cfg.note(addr, now, $sformatf("stream model: held entry of core %0d withdrawn", core));
         advance(track, now);
         continue;
@@ -950,9 +956,9 @@ class pb_top_stream_ref;
   endfunction
 
   // A full SVB replaces its least recently used valid block, which ends as discarded. Pending and
-  // claimed entries are never taken, so with all of them so the stream waits. A block whose fill
-  // the model cannot place in time may be valid or not, so the engine's choice among those older
-  // than the victim is open. A stream held before takes only a block surely valid
+  // claimed entries are never taken, and with no other entry the stream waits. The model cannot
+  // time every fill, so a block that may still be pending leaves the engine's choice open. A held
+  // stream takes only a block that is surely valid
   function bit make_room(pb_top_stream_track track, longint now, bit held, output pb_top_stream_track freed);
     int core;
     int victim;
@@ -1055,8 +1061,8 @@ class pb_top_stream_ref;
     streamed = 0;
     foreach (streamed_seen[core]) streamed += streamed_seen[core];
     $display(
-        "[stream ref] %0d streams followed (%0d strict), %0d blocks predicted, %0d consumed as predicted, %0d late, %0d streamed answers, %0d fabric prefetch reads, %0d skips predicted, %0d entries left open by the L1-I bit",
+        "[stream ref] %0d streams followed (%0d strict), %0d blocks predicted, %0d consumed as predicted, %0d late, %0d streamed answers, %0d fabric prefetch reads, %0d skips predicted, %0d entries left open by the L1-I bit, %0d waits for an SVB entry, %0d held entries skipped",
         streams_started, streams_strict, blocks_predicted, blocks_consumed, blocks_late, streamed,
-        fabric_prefetches, skips_predicted, skips_open);
+        fabric_prefetches, skips_predicted, skips_open, streams_held, held_skipped);
   endfunction
 endclass
