@@ -243,8 +243,14 @@ for that core's SVB or that is among the last 16 lines the core model sent,
 and pausing after an entry whose hit bit is clear until
 that block is consumed. It crosses into the next log line only if that line
 was readable when four entries of the current one remained. A streamed answer
-ends a block as consumed, an InvalidateI at the core's pins ends it as
-invalidated, and the least recently used block is discarded when 32 are held.
+ends a block as consumed, and an InvalidateI at the core's pins ends it as
+invalidated. With 32 blocks held, a new block discards the least recently
+used one that is neither pending nor claimed. The model takes a block as
+pending while a fabric read of its line is outstanding, and for 40 cycles
+after its issue and after that read's last beat, and as claimed while the core
+has a fetch of its line out. When every block is pending or claimed, the
+stream waits with its entry held, and it places the entry once a block is
+surely valid, or skips it if the core has fetched the line meanwhile.
 A new stream replaces one that the model takes as paused or ended before one
 still streaming, and the least recently active one among those. Streaming
 disabled for a core holds its streams, which go on from where they were once
@@ -290,6 +296,13 @@ the model sees the block only at the pins, the checks use this tolerance:
   not strict. When another stream of the core was last active within 32
   cycles of the one the model replaces, the engine may have replaced that one
   instead, and that stream and its recent blocks are not strict either.
+* A block that may still be pending can be the engine's choice of victim or
+  not, so when the model discards a block, every block older than it that is
+  not surely pending or claimed is no longer strict, nor are their streams.
+  When only such blocks are left, the model discards the oldest of them and
+  the new block's stream is no longer strict, because the engine may wait
+  instead. When two or more streams of a core wait for an entry, the engine
+  serves them in turn, and the streams are no longer strict.
 * The model keeps the blocks of every candidate stream, so its copy of the
   SVB can discard a block that the SVB still holds. A stream paused on such a
   block resumes when the core is answered that line streamed.
@@ -670,6 +683,16 @@ under measured targets, and DR-14 by that test and ``tc_index_drop``.
        the one-line share at most a quarter of the reports is dropped, and
        streams end without a prefetch
      - Passes
+   * - ``tc_retire_queue_full``
+     - top
+     - Core 0 sends 600 retire reports at one a cycle on idle banks, then
+       4,000 while cores 1 to 3 keep both banks of the two-bank build busy
+       with loads and stores of 96 lines. The log writes wait in the low
+       queues, the writer's line buffers fill and reports are dropped.
+       Every report must be counted as logged or dropped, some must be
+       dropped on the busy banks, and the log lines written since reset must
+       equal the logged reports divided by twelve
+     - Passes in the second simulator
    * - ``tc_log_share_to_one_line``
      - top
      - The share of a streaming core moved to one line elsewhere while its
@@ -830,12 +853,12 @@ under measured targets, and DR-14 by that test and ``tc_index_drop``.
      - RV-8. Eight streams leave 32 prefetches from memory pending for 6,000
        cycles, so that a ninth stream finds no free SVB entry and waits. Core
        0 asks for that stream's next line meanwhile, and the line must not be
-       allocated once the entries are filled. The stream model takes an SVB
-       entry as free whenever a stream issues, so the test does not judge
-       the blocks it predicts. The target's lines after its head have core
-       0's L1-I bits cleared as in ``tc_skip_rule``, and the fillers' lines
-       stay out of the L2
-     - Passes in both simulators since the fix of RV-8
+       allocated once the entries are filled. Core 0 then fetches the
+       target's remaining lines, and the stream model, which holds the
+       waiting stream until an entry is valid, judges the blocks it predicts.
+       The target's lines after its head have core 0's L1-I bits cleared as
+       in ``tc_skip_rule``, and the fillers' lines stay out of the L2
+     - Passes in the second simulator with the model judging
    * - ``tc_demand_offer_first``
      - top
      - RV-4. Core 0 streams four sequences in bursts of SVB hits, two of them
