@@ -687,7 +687,7 @@ under measured targets, and DR-14 by that test and ``tc_index_drop``.
      - top
      - Core 0 sends 600 retire reports at one a cycle on idle banks, then
        4,000 while cores 1 to 3 keep both banks of the two-bank build busy
-       with loads and stores of 96 lines. The log writes wait in the low
+       with data requests to 96 lines. The log writes wait in the low
        queues, the writer's line buffers fill and reports are dropped.
        Every report must be counted as logged or dropped, some must be
        dropped on the busy banks, and the log lines written since reset must
