@@ -161,6 +161,7 @@ class pb_top_tests;
   `include "pb_top_rv_tests.svh"
   `include "pb_top_presence_tests.svh"
   `include "pb_top_notice_tests.svh"
+  `include "pb_top_retire_tests.svh"
 
   // Dispatch on the test name
   task run();
@@ -210,6 +211,7 @@ class pb_top_tests;
         else if (rv_test(name)) run_rv_test();
         else if (presence_test(name)) run_presence_test();
         else if (notice_test(name)) run_notice_test();
+        else if (retire_test(name)) run_retire_test();
         else fail($sformatf("no test named %s", name));
       end
     endcase
