@@ -6,7 +6,8 @@ module pb_bank_arb
 #(
     parameter int WAIT_CYCLES = 16,
     parameter int DATA_AGE_LIMIT = 32,
-    parameter int SILENT_AGE_LIMIT = 16
+    parameter int SILENT_AGE_LIMIT = 16,
+    parameter int ANSWER_AGE_LIMIT = 8
 ) (
     input  logic             i_clk,
     input  logic             i_rst_n,
@@ -61,8 +62,9 @@ module pb_bank_arb
   localparam int SRC_MSHR_Q = ARB_SRC_MSHR;
   localparam int SRC_COH_Q = ARB_SRC_COH;
   localparam int SOURCES = ARB_SOURCES;
-  localparam int URGENT_N = 3;
+  localparam int URGENT_N = 3 + NUM_CORES;
   localparam int DEMAND_N = 3 * NUM_CORES + 1;
+  localparam int SECOND_N = NUM_CORES + 2;
   localparam int LOW_N = NUM_CORES + 1;
   localparam int SILENT_N = 2;
   localparam int PASS_W = $clog2(DEMAND_N + 1);
@@ -70,140 +72,153 @@ module pb_bank_arb
   typedef logic [SOURCES-1:0] src_vec_t;
 
   // Queue heads and candidates
-  pb_bk_op_t                         cand_op          [    SOURCES];
-  src_vec_t                          cand_ready;
-  logic                              head_valid       [CORE_QUEUES];
-  logic                              head_aged        [CORE_QUEUES];
-  logic                              head_slot        [CORE_QUEUES];
-  pb_line_t                          head_line        [CORE_QUEUES];
-  logic                              low_hurry        [  NUM_CORES];
-  logic      [        NUM_CORES-1:0] low_slot_wait;
-  logic                              fetch_held;
-  logic                              walk_aged;
-  logic                              mshr_silent;
-  logic                              coh_silent;
-  logic                              mshr_aged;
-  logic                              coh_aged;
-  logic                              index_drop;
-  logic                              notice_drop;
-  logic      [           IDLE_N-1:0] idle_req;
-  logic      [           IDLE_N-1:0] idle_grant;
-  logic                              idle_any;
-  logic                              idle_idx;
+  pb_bk_op_t                        cand_op          [    SOURCES];
+  src_vec_t                         cand_ready;
+  logic                             head_valid       [CORE_QUEUES];
+  logic                             head_aged        [CORE_QUEUES];
+  logic                             head_slot        [CORE_QUEUES];
+  pb_line_t                         head_line        [CORE_QUEUES];
+  logic                             low_hurry        [  NUM_CORES];
+  logic      [       NUM_CORES-1:0] low_slot_wait;
+  logic                             low_promoted     [  NUM_CORES];
+  logic                             fetch_held;
+  logic                             walk_aged;
+  logic                             mshr_silent;
+  logic                             coh_silent;
+  logic                             mshr_aged;
+  logic                             coh_aged;
+  logic                             mshr_answer_aged;
+  logic                             coh_answer_aged;
+  logic                             index_drop;
+  logic                             notice_drop;
+  logic      [          IDLE_N-1:0] idle_req;
+  logic      [          IDLE_N-1:0] idle_grant;
+  logic                             idle_any;
+  logic                             idle_idx;
 
   // Grants
-  src_vec_t                          pick_onehot;
-  src_vec_t                          done_vec;
-  src_vec_t                          retry_vec;
-  logic      [         URGENT_N-1:0] urgent_req;
-  logic      [         URGENT_N-1:0] urgent_grant;
-  logic                              urgent_any;
-  logic      [         DEMAND_N-1:0] demand_req;
-  logic      [         DEMAND_N-1:0] demand_grant;
-  logic                              demand_any;
-  logic      [        NUM_CORES-1:0] data_req;
-  logic      [        NUM_CORES-1:0] data_grant;
-  logic                              data_any;
-  logic                              first_any;
-  logic      [         SILENT_N-1:0] silent_req;
-  logic      [         SILENT_N-1:0] silent_grant;
-  logic                              silent_any;
-  logic      [            LOW_N-1:0] low_req;
-  logic      [            LOW_N-1:0] low_grant;
-  logic                              low_any;
-  logic                              pick;
-  pb_bk_op_t                         pick_op;
-  pb_bk_op_t                         urgent_op;
-  pb_bk_op_t                         demand_op;
-  pb_bk_op_t                         data_op;
-  pb_bk_op_t                         silent_op;
-  pb_bk_op_t                         low_op;
-  logic                              hold;
-  logic                              slot_busy;
-  logic                              prefetch_aged;
+  src_vec_t                         pick_onehot;
+  src_vec_t                         done_vec;
+  src_vec_t                         retry_vec;
+  logic      [        URGENT_N-1:0] urgent_req;
+  logic      [        URGENT_N-1:0] urgent_grant;
+  logic                             urgent_any;
+  logic      [        DEMAND_N-1:0] demand_req;
+  logic      [        DEMAND_N-1:0] demand_grant;
+  logic                             demand_any;
+  logic      [        SECOND_N-1:0] data_req;
+  logic      [        SECOND_N-1:0] data_grant;
+  logic                             data_any;
+  logic                             first_any;
+  logic      [        SILENT_N-1:0] silent_req;
+  logic      [        SILENT_N-1:0] silent_grant;
+  logic                             silent_any;
+  logic      [           LOW_N-1:0] low_req;
+  logic      [           LOW_N-1:0] low_grant;
+  logic                             low_any;
+  logic                             pick;
+  pb_bk_op_t                        pick_op;
+  pb_bk_op_t                        urgent_op;
+  pb_bk_op_t                        demand_op;
+  pb_bk_op_t                        data_op;
+  pb_bk_op_t                        silent_op;
+  pb_bk_op_t                        low_op;
+  logic                             hold;
+  logic                             slot_busy;
+  logic                             prefetch_aged;
 
-  logic      [ $clog2(URGENT_N)-1:0] urgent_idx;
-  logic      [ $clog2(DEMAND_N)-1:0] demand_idx;
-  logic      [$clog2(NUM_CORES)-1:0] data_idx;
-  logic      [ $clog2(SILENT_N)-1:0] silent_idx;
-  logic      [    $clog2(LOW_N)-1:0] low_idx;
+  logic      [$clog2(URGENT_N)-1:0] urgent_idx;
+  logic      [$clog2(DEMAND_N)-1:0] demand_idx;
+  logic      [$clog2(SECOND_N)-1:0] data_idx;
+  logic      [$clog2(SILENT_N)-1:0] silent_idx;
+  logic      [   $clog2(LOW_N)-1:0] low_idx;
 
   // Issue register
-  logic                              issue_valid_r;
-  pb_bk_op_t                         issue_r;
-  src_vec_t                          issue_line_sel_r;
+  logic                             issue_valid_r;
+  pb_bk_op_t                        issue_r;
+  src_vec_t                         issue_line_sel_r;
 
   // Queues and their candidate ops
   pb_bank_sources #(
       .WAIT_CYCLES     (WAIT_CYCLES),
       .DATA_AGE_LIMIT  (DATA_AGE_LIMIT),
-      .SILENT_AGE_LIMIT(SILENT_AGE_LIMIT)
+      .SILENT_AGE_LIMIT(SILENT_AGE_LIMIT),
+      .ANSWER_AGE_LIMIT(ANSWER_AGE_LIMIT)
   ) u_sources (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_fetch_valid    (i_fetch_valid),
-      .o_fetch_ready    (o_fetch_ready),
-      .i_fetch_req      (i_fetch_req),
-      .i_data_valid     (i_data_valid),
-      .o_data_ready     (o_data_ready),
-      .i_data_req       (i_data_req),
-      .i_data_line      (i_data_line),
-      .i_low_valid      (i_low_valid),
-      .o_low_ready      (o_low_ready),
-      .i_low_req        (i_low_req),
-      .i_low_line       (i_low_line),
-      .i_index_valid    (i_index_valid),
-      .i_index_req      (i_index_req),
-      .i_promote_valid  (i_promote_valid),
-      .i_promote        (i_promote),
-      .i_walk_valid     (i_walk_valid),
-      .o_walk_ready     (o_walk_ready),
-      .i_walk           (i_walk),
-      .i_ext_snoop_valid(i_ext_snoop_valid),
-      .o_ext_snoop_ready(o_ext_snoop_ready),
-      .i_ext_snoop      (i_ext_snoop),
-      .i_mshr_req_valid (i_mshr_req_valid),
-      .i_mshr_req       (i_mshr_req),
-      .i_coh_req_valid  (i_coh_req_valid),
-      .i_coh_req        (i_coh_req),
-      .i_lane_room      (i_lane_room),
-      .i_wake           (i_wake),
-      .i_pick           (pick_onehot),
-      .i_done           (done_vec),
-      .i_retry          (retry_vec),
-      .i_slot_busy      (slot_busy),
-      .o_cand_op        (cand_op),
-      .o_cand_ready     (cand_ready),
-      .o_head_valid     (head_valid),
-      .o_head_aged      (head_aged),
-      .o_head_slot      (head_slot),
-      .o_head_line      (head_line),
-      .o_low_hurry      (low_hurry),
-      .o_low_slot_wait  (low_slot_wait),
-      .o_fetch_held     (fetch_held),
-      .o_walk_aged      (walk_aged),
-      .o_mshr_silent    (mshr_silent),
-      .o_coh_silent     (coh_silent),
-      .o_mshr_aged      (mshr_aged),
-      .o_coh_aged       (coh_aged),
-      .o_index_drop     (index_drop),
-      .o_notice_drop    (notice_drop)
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_fetch_valid     (i_fetch_valid),
+      .o_fetch_ready     (o_fetch_ready),
+      .i_fetch_req       (i_fetch_req),
+      .i_data_valid      (i_data_valid),
+      .o_data_ready      (o_data_ready),
+      .i_data_req        (i_data_req),
+      .i_data_line       (i_data_line),
+      .i_low_valid       (i_low_valid),
+      .o_low_ready       (o_low_ready),
+      .i_low_req         (i_low_req),
+      .i_low_line        (i_low_line),
+      .i_index_valid     (i_index_valid),
+      .i_index_req       (i_index_req),
+      .i_promote_valid   (i_promote_valid),
+      .i_promote         (i_promote),
+      .i_walk_valid      (i_walk_valid),
+      .o_walk_ready      (o_walk_ready),
+      .i_walk            (i_walk),
+      .i_ext_snoop_valid (i_ext_snoop_valid),
+      .o_ext_snoop_ready (o_ext_snoop_ready),
+      .i_ext_snoop       (i_ext_snoop),
+      .i_mshr_req_valid  (i_mshr_req_valid),
+      .i_mshr_req        (i_mshr_req),
+      .i_coh_req_valid   (i_coh_req_valid),
+      .i_coh_req         (i_coh_req),
+      .i_lane_room       (i_lane_room),
+      .i_wake            (i_wake),
+      .i_pick            (pick_onehot),
+      .i_done            (done_vec),
+      .i_retry           (retry_vec),
+      .i_slot_busy       (slot_busy),
+      .o_cand_op         (cand_op),
+      .o_cand_ready      (cand_ready),
+      .o_head_valid      (head_valid),
+      .o_head_aged       (head_aged),
+      .o_head_slot       (head_slot),
+      .o_head_line       (head_line),
+      .o_low_hurry       (low_hurry),
+      .o_low_slot_wait   (low_slot_wait),
+      .o_low_promoted    (low_promoted),
+      .o_fetch_held      (fetch_held),
+      .o_walk_aged       (walk_aged),
+      .o_mshr_silent     (mshr_silent),
+      .o_coh_silent      (coh_silent),
+      .o_mshr_aged       (mshr_aged),
+      .o_coh_aged        (coh_aged),
+      .o_mshr_answer_aged(mshr_answer_aged),
+      .o_coh_answer_aged (coh_answer_aged),
+      .o_index_drop      (index_drop),
+      .o_notice_drop     (notice_drop)
   );
 
-  // Sort the candidates into the classes. Offers that answer no core wait
-  // below demand until they age. Fetches, aged heads and promoted low queues
-  // form the first demand tier, and data heads not yet aged the second.
+  // Sort the candidates into the classes. A promoted low queue stands in for
+  // a fetch that has already waited, so it joins the urgent class. Offers
+  // that answer a core share the second demand tier with the young data heads
+  // until they age, and offers that answer no core wait below demand until
+  // they age. Fetches, aged data and low heads form the first demand tier.
   always_comb begin
-    urgent_req[0] = cand_ready[SRC_MSHR_Q] && (!mshr_silent || mshr_aged);
-    urgent_req[1] = cand_ready[SRC_COH_Q] && (!coh_silent || coh_aged);
+    urgent_req[0] = cand_ready[SRC_MSHR_Q] && (mshr_silent ? mshr_aged : mshr_answer_aged);
+    urgent_req[1] = cand_ready[SRC_COH_Q] && (coh_silent ? coh_aged : coh_answer_aged);
     urgent_req[2] = cand_ready[SRC_SNOOP_Q];
     silent_req[0] = cand_ready[SRC_MSHR_Q] && mshr_silent && !mshr_aged;
     silent_req[1] = cand_ready[SRC_COH_Q] && coh_silent && !coh_aged;
+    data_req[NUM_CORES] = cand_ready[SRC_MSHR_Q] && !mshr_silent && !mshr_answer_aged;
+    data_req[NUM_CORES+1] = cand_ready[SRC_COH_Q] && !coh_silent && !coh_answer_aged;
     for (int core = 0; core < NUM_CORES; core++) begin
+      urgent_req[3+core] = cand_ready[2*NUM_CORES+core] && low_promoted[core];
       demand_req[core] = cand_ready[core];
       demand_req[NUM_CORES+core] = cand_ready[NUM_CORES+core] && head_aged[NUM_CORES+core];
       data_req[core] = cand_ready[NUM_CORES+core] && !head_aged[NUM_CORES+core];
-      demand_req[2*NUM_CORES+core] = cand_ready[2*NUM_CORES+core] && low_hurry[core];
+      demand_req[2*NUM_CORES+core] = cand_ready[2*NUM_CORES+core] && low_hurry[core] &&
+          !low_promoted[core];
       low_req[core] = cand_ready[2*NUM_CORES+core] && !low_hurry[core] &&
           !(head_slot[2*NUM_CORES+core] && fetch_held);
     end
@@ -237,7 +252,7 @@ module pb_bank_arb
   );
 
   pb_rr_arb #(
-      .N(NUM_CORES)
+      .N(SECOND_N)
   ) u_data_arb (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
@@ -309,6 +324,9 @@ module pb_bank_arb
       pick_onehot[SRC_MSHR_Q]  = urgent_grant[0];
       pick_onehot[SRC_COH_Q]   = urgent_grant[1];
       pick_onehot[SRC_SNOOP_Q] = urgent_grant[2];
+      for (int core = 0; core < NUM_CORES; core++) begin
+        pick_onehot[2*NUM_CORES+core] = urgent_grant[3+core];
+      end
       if (!urgent_any) begin
         for (int queue = 0; queue < CORE_QUEUES; queue++) begin
           pick_onehot[queue] = demand_grant[queue];
@@ -318,6 +336,8 @@ module pb_bank_arb
           for (int core = 0; core < NUM_CORES; core++) begin
             pick_onehot[NUM_CORES+core] = data_grant[core];
           end
+          pick_onehot[SRC_MSHR_Q] = data_grant[NUM_CORES];
+          pick_onehot[SRC_COH_Q]  = data_grant[NUM_CORES+1];
           if (!data_any) begin
             pick_onehot[SRC_MSHR_Q] = silent_grant[0];
             pick_onehot[SRC_COH_Q]  = silent_grant[1];
@@ -353,6 +373,11 @@ module pb_bank_arb
     if (urgent_grant[2]) begin
       urgent_op = urgent_op | cand_op[SRC_SNOOP_Q];
     end
+    for (int core = 0; core < NUM_CORES; core++) begin
+      if (urgent_grant[3+core]) begin
+        urgent_op = urgent_op | cand_op[2*NUM_CORES+core];
+      end
+    end
 
     demand_op = demand_grant[3*NUM_CORES] ? cand_op[SRC_WALK_Q] : '0;
     for (int queue = 0; queue < CORE_QUEUES; queue++) begin
@@ -362,7 +387,12 @@ module pb_bank_arb
     end
 
     data_op = '0;
-    low_op  = low_grant[NUM_CORES] ? cand_op[SRC_WALK_Q] : '0;
+    for (int offer = 0; offer < SILENT_N; offer++) begin
+      if (data_grant[NUM_CORES+offer]) begin
+        data_op = data_op | cand_op[SRC_MSHR_Q+offer];
+      end
+    end
+    low_op = low_grant[NUM_CORES] ? cand_op[SRC_WALK_Q] : '0;
     for (int core = 0; core < NUM_CORES; core++) begin
       if (data_grant[core]) begin
         data_op = data_op | cand_op[NUM_CORES+core];
@@ -557,6 +587,20 @@ module pb_bank_arb
       !(|cand_ready[NUM_CORES-1:0]))
   else $error("pb_bank_arb: a data request went ahead of a ready fetch");
 
+  // So does an offer that answers a core before it ages
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+      (pick_onehot[SRC_MSHR_Q] && !mshr_silent && !mshr_answer_aged) ||
+      (pick_onehot[SRC_COH_Q] && !coh_silent && !coh_answer_aged) |->
+      !(|cand_ready[NUM_CORES-1:0]))
+  else $error("pb_bank_arb: a young offer that answers a core went ahead of a ready fetch");
+
+  // A ready promoted low queue is never passed by a fetch
+  for (genvar core = 0; core < NUM_CORES; core++) begin : g_promoted_first
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+        cand_ready[2*NUM_CORES+core] && low_promoted[core] |-> !(|pick_onehot[NUM_CORES-1:0]))
+    else $error("pb_bank_arb: a fetch went ahead of the promoted low queue of core %0d", core);
+  end
+
   // A low or walker slot op never takes the slot that a held fetch waits for
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
       pick && pick_op.data_slot && !pick_op.hurry &&
@@ -571,9 +615,9 @@ module pb_bank_arb
 
   // Age bounds: an aged data head, and an aged offer that answers no core,
   // are passed over at most by one round of their class
-  logic [PASS_W-1:0] data_passed_r  [NUM_CORES];
-  logic [       1:0] silent_passed_r[ SILENT_N];
-  logic              silent_waiting [ SILENT_N];
+  logic [            PASS_W-1:0] data_passed_r  [NUM_CORES];
+  logic [$clog2(URGENT_N+1)-1:0] silent_passed_r[ SILENT_N];
+  logic                          silent_waiting [ SILENT_N];
 
   assign silent_waiting[0] = cand_ready[SRC_MSHR_Q] && mshr_silent && mshr_aged;
   assign silent_waiting[1] = cand_ready[SRC_COH_Q] && coh_silent && coh_aged;

@@ -6,21 +6,22 @@ module pb_bank_sources
 #(
     parameter int WAIT_CYCLES = 16,
     parameter int DATA_AGE_LIMIT = 32,
-    parameter int SILENT_AGE_LIMIT = 16
+    parameter int SILENT_AGE_LIMIT = 16,
+    parameter int ANSWER_AGE_LIMIT = 8
 ) (
     input  logic                              i_clk,
     input  logic                              i_rst_n,
-    input  logic                              i_fetch_valid    [      NUM_CORES],
-    output logic                              o_fetch_ready    [      NUM_CORES],
-    input  pb_bank_req_t                      i_fetch_req      [      NUM_CORES],
-    input  logic                              i_data_valid     [      NUM_CORES],
-    output logic                              o_data_ready     [      NUM_CORES],
-    input  pb_bank_req_t                      i_data_req       [      NUM_CORES],
-    input  pb_line_t                          i_data_line      [      NUM_CORES],
-    input  logic                              i_low_valid      [      NUM_CORES],
-    output logic                              o_low_ready      [      NUM_CORES],
-    input  pb_bank_req_t                      i_low_req        [      NUM_CORES],
-    input  pb_line_t                          i_low_line       [      NUM_CORES],
+    input  logic                              i_fetch_valid     [      NUM_CORES],
+    output logic                              o_fetch_ready     [      NUM_CORES],
+    input  pb_bank_req_t                      i_fetch_req       [      NUM_CORES],
+    input  logic                              i_data_valid      [      NUM_CORES],
+    output logic                              o_data_ready      [      NUM_CORES],
+    input  pb_bank_req_t                      i_data_req        [      NUM_CORES],
+    input  pb_line_t                          i_data_line       [      NUM_CORES],
+    input  logic                              i_low_valid       [      NUM_CORES],
+    output logic                              o_low_ready       [      NUM_CORES],
+    input  pb_bank_req_t                      i_low_req         [      NUM_CORES],
+    input  pb_line_t                          i_low_line        [      NUM_CORES],
     input  logic                              i_index_valid,
     input  pb_bank_req_t                      i_index_req,
     input  logic                              i_promote_valid,
@@ -35,26 +36,29 @@ module pb_bank_sources
     input  pb_bk_mshr_req_t                   i_mshr_req,
     input  logic                              i_coh_req_valid,
     input  pb_bk_coh_req_t                    i_coh_req,
-    input  pb_lane_room_t                     i_lane_room      [      NUM_CORES][NUM_LANES],
+    input  pb_lane_room_t                     i_lane_room       [      NUM_CORES][NUM_LANES],
     input  logic                              i_wake,
     input  logic            [ARB_SOURCES-1:0] i_pick,
     input  logic            [ARB_SOURCES-1:0] i_done,
     input  logic            [ARB_SOURCES-1:0] i_retry,
     input  logic                              i_slot_busy,
-    output pb_bk_op_t                         o_cand_op        [    ARB_SOURCES],
+    output pb_bk_op_t                         o_cand_op         [    ARB_SOURCES],
     output logic            [ARB_SOURCES-1:0] o_cand_ready,
-    output logic                              o_head_valid     [ARB_CORE_QUEUES],
-    output logic                              o_head_aged      [ARB_CORE_QUEUES],
-    output logic                              o_head_slot      [ARB_CORE_QUEUES],
-    output pb_line_t                          o_head_line      [ARB_CORE_QUEUES],
-    output logic                              o_low_hurry      [      NUM_CORES],
+    output logic                              o_head_valid      [ARB_CORE_QUEUES],
+    output logic                              o_head_aged       [ARB_CORE_QUEUES],
+    output logic                              o_head_slot       [ARB_CORE_QUEUES],
+    output pb_line_t                          o_head_line       [ARB_CORE_QUEUES],
+    output logic                              o_low_hurry       [      NUM_CORES],
     output logic            [  NUM_CORES-1:0] o_low_slot_wait,
+    output logic                              o_low_promoted    [      NUM_CORES],
     output logic                              o_fetch_held,
     output logic                              o_walk_aged,
     output logic                              o_mshr_silent,
     output logic                              o_coh_silent,
     output logic                              o_mshr_aged,
     output logic                              o_coh_aged,
+    output logic                              o_mshr_answer_aged,
+    output logic                              o_coh_answer_aged,
     output logic                              o_index_drop,
     output logic                              o_notice_drop
 );
@@ -68,7 +72,9 @@ module pb_bank_sources
   localparam int SRC_NOTICE_Q = ARB_SRC_NOTICE;
   localparam int SOURCES = ARB_SOURCES;
   localparam int WALK_AGE_W = $clog2(AGING_LIMIT + 1);
-  localparam int SILENT_AGE_W = $clog2(SILENT_AGE_LIMIT + 1);
+  localparam int OFFER_AGE_LIMIT = (SILENT_AGE_LIMIT > ANSWER_AGE_LIMIT) ? SILENT_AGE_LIMIT :
+      ANSWER_AGE_LIMIT;
+  localparam int SILENT_AGE_W = $clog2(OFFER_AGE_LIMIT + 1);
 
   typedef logic [SOURCES-1:0] src_vec_t;
 
@@ -90,6 +96,7 @@ module pb_bank_sources
   logic head_aged[CORE_QUEUES];
   logic head_promoted[CORE_QUEUES];
   logic low_hurry[NUM_CORES];
+  logic low_promoted[NUM_CORES];
   logic [NUM_CORES-1:0] low_slot_wait;
   logic [NUM_CORES-1:0] fetch_blocked;
   logic fetch_held;
@@ -163,6 +170,8 @@ module pb_bank_sources
   logic [SILENT_AGE_W-1:0] coh_wait_r;
   logic mshr_aged;
   logic coh_aged;
+  logic mshr_answer_aged;
+  logic coh_answer_aged;
 
   // Take the pick and outcomes of the class pick
   assign pick_onehot = i_pick;
@@ -333,7 +342,8 @@ module pb_bank_sources
 
   // Let an aged or promoted low queue join the demand class
   for (genvar core = 0; core < NUM_CORES; core++) begin : g_hurry
-    assign low_hurry[core] = head_aged[2*NUM_CORES+core] || head_promoted[2*NUM_CORES+core];
+    assign low_promoted[core] = head_promoted[2*NUM_CORES+core];
+    assign low_hurry[core] = head_aged[2*NUM_CORES+core] || low_promoted[core];
   end
 
   // Index updates drop when their queue is full
@@ -642,16 +652,18 @@ module pb_bank_sources
 
   assign fetch_held = fetch_held_r;
 
-  // Time the offers that answer no core
+  // Time the waiting offers
   assign mshr_silent = (i_mshr_req.kind == MREQ_FILL) && !i_mshr_req.answer;
   assign coh_silent = (i_coh_req.kind != TK_REQUEST);
   assign mshr_aged = (int'(mshr_wait_r) >= SILENT_AGE_LIMIT);
   assign coh_aged = (int'(coh_wait_r) >= SILENT_AGE_LIMIT);
+  assign mshr_answer_aged = (int'(mshr_wait_r) >= ANSWER_AGE_LIMIT);
+  assign coh_answer_aged = (int'(coh_wait_r) >= ANSWER_AGE_LIMIT);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_mshr_req_valid || pick_onehot[SRC_MSHR_Q]) begin
       mshr_wait_r <= '0;
-    end else if (!mshr_aged) begin
+    end else if (int'(mshr_wait_r) < OFFER_AGE_LIMIT) begin
       mshr_wait_r <= mshr_wait_r + 1'b1;
     end
   end
@@ -659,7 +671,7 @@ module pb_bank_sources
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_coh_req_valid || pick_onehot[SRC_COH_Q]) begin
       coh_wait_r <= '0;
-    end else if (!coh_aged) begin
+    end else if (int'(coh_wait_r) < OFFER_AGE_LIMIT) begin
       coh_wait_r <= coh_wait_r + 1'b1;
     end
   end
@@ -669,7 +681,7 @@ module pb_bank_sources
   // slot from winning the round, whose pointer would otherwise pass the head.
   always_comb begin
     for (int core = 0; core < NUM_CORES; core++) begin
-      low_slot_wait[core] = head_valid[2*NUM_CORES+core] && low_hurry[core] &&
+      low_slot_wait[core] = head_valid[2*NUM_CORES+core] && low_hurry[core] && !low_promoted[core] &&
           head_slot[2*NUM_CORES+core] && head_room_ok[2*NUM_CORES+core];
     end
   end
@@ -684,12 +696,15 @@ module pb_bank_sources
   assign o_head_line = head_line;
   assign o_low_hurry = low_hurry;
   assign o_low_slot_wait = low_slot_wait;
+  assign o_low_promoted = low_promoted;
   assign o_fetch_held = fetch_held;
   assign o_walk_aged = walk_aged;
   assign o_mshr_silent = mshr_silent;
   assign o_coh_silent = coh_silent;
   assign o_mshr_aged = mshr_aged;
   assign o_coh_aged = coh_aged;
+  assign o_mshr_answer_aged = mshr_answer_aged;
+  assign o_coh_answer_aged = coh_answer_aged;
   assign o_index_drop = index_drop;
   assign o_notice_drop = notice_drop;
 

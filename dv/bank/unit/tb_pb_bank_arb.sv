@@ -19,6 +19,7 @@ module tb_pb_bank_arb;
   localparam int WAIT_CYCLES = 16;
   localparam int DATA_AGE_LIMIT = 32;
   localparam int SILENT_AGE_LIMIT = 16;
+  localparam int ANSWER_AGE_LIMIT = 8;
   localparam int SHARED_LINES = 6;
   localparam int AGE_BOUND = 2 * AGING_LIMIT;
   localparam int MAX_REPORTS = 20;
@@ -157,7 +158,8 @@ module tb_pb_bank_arb;
   pb_bank_arb #(
       .WAIT_CYCLES     (WAIT_CYCLES),
       .DATA_AGE_LIMIT  (DATA_AGE_LIMIT),
-      .SILENT_AGE_LIMIT(SILENT_AGE_LIMIT)
+      .SILENT_AGE_LIMIT(SILENT_AGE_LIMIT),
+      .ANSWER_AGE_LIMIT(ANSWER_AGE_LIMIT)
   ) dut (
       .i_clk            (clk),
       .i_rst_n          (rst_n),
@@ -273,6 +275,15 @@ module tb_pb_bank_arb;
     return coh_req.kind != TK_REQUEST;
   endfunction
 
+  function automatic bit low_promoted(int source);
+    bit promoted;
+    promoted = 1'b0;
+    foreach (model_promoted[source][entry]) begin
+      promoted |= model_promoted[source][entry];
+    end
+    return promoted;
+  endfunction
+
   function automatic bit low_hurry(int source);
     bit hurry;
     hurry = head_age[source] >= AGING_LIMIT;
@@ -284,15 +295,21 @@ module tb_pb_bank_arb;
 
   function automatic int class_of(int source);
     if (source == SRC_MSHR_Q) begin
-      return (mshr_silent() && mshr_wait < SILENT_AGE_LIMIT) ? CLASS_SILENT : CLASS_URGENT;
+      if (mshr_silent()) return (mshr_wait < SILENT_AGE_LIMIT) ? CLASS_SILENT : CLASS_URGENT;
+      return (mshr_wait < ANSWER_AGE_LIMIT) ? CLASS_DATA : CLASS_URGENT;
     end
     if (source == SRC_COH_Q) begin
-      return (coh_silent() && coh_wait < SILENT_AGE_LIMIT) ? CLASS_SILENT : CLASS_URGENT;
+      if (coh_silent()) return (coh_wait < SILENT_AGE_LIMIT) ? CLASS_SILENT : CLASS_URGENT;
+      return (coh_wait < ANSWER_AGE_LIMIT) ? CLASS_DATA : CLASS_URGENT;
     end
     if (source == SRC_SNOOP_Q) return CLASS_URGENT;
     if (source < NUM_CORES) return CLASS_FIRST;
-    if (source < 2 * NUM_CORES) return (head_age[source] >= DATA_AGE_LIMIT) ? CLASS_FIRST : CLASS_DATA;
-    if (source < CORE_QUEUES) return low_hurry(source) ? CLASS_FIRST : CLASS_LOW;
+    if (source < 2 * NUM_CORES)
+      return (head_age[source] >= DATA_AGE_LIMIT) ? CLASS_FIRST : CLASS_DATA;
+    if (source < CORE_QUEUES) begin
+      if (low_promoted(source)) return CLASS_URGENT;
+      return low_hurry(source) ? CLASS_FIRST : CLASS_LOW;
+    end
     if (source == SRC_WALK_Q) return (walk_age >= AGING_LIMIT) ? CLASS_FIRST : CLASS_LOW;
     return CLASS_INDEX;
   endfunction
@@ -387,8 +404,9 @@ module tb_pb_bank_arb;
     if (beats > int'(lane_room[core][lane])) return 1'b0;
     if (slot && !slot_free) return 1'b0;
     if (slot && class_of(source) == CLASS_LOW && held_r) return 1'b0;
-    if (source == SRC_WALK_Q && class_of(source) == CLASS_FIRST && !slot_free &&
-        low_waits_slot()) begin
+    if (source == SRC_WALK_Q && class_of(
+            source
+        ) == CLASS_FIRST && !slot_free && low_waits_slot()) begin
       return 1'b0;
     end
     return 1'b1;
@@ -656,9 +674,7 @@ module tb_pb_bank_arb;
       snoop.id = pb_fab_id_t'($urandom);
       snoop.op = pb_fab_snoop_op_e'($urandom_range(0, 1));
       snoop.addr = pb_line_addr_t'({$urandom, $urandom});
-      if (!mshr_pending && !in_flight[SRC_MSHR_Q] && busy && $urandom_range(
-              0, 99
-          ) < 5) begin
+      if (!mshr_pending && !in_flight[SRC_MSHR_Q] && busy && $urandom_range(0, 99) < 5) begin
         mshr_pending = 1'b1;
         mshr_req = '0;
         mshr_req.kind = ($urandom_range(0, 99) < 40) ? MREQ_FILL : MREQ_REPLAY;
@@ -669,9 +685,7 @@ module tb_pb_bank_arb;
         mshr_req.waiter.id = REQ_ID_W'($urandom);
       end
       mshr_req_valid = mshr_pending;
-      if (!coh_pending && !in_flight[SRC_COH_Q] && busy && $urandom_range(
-              0, 99
-          ) < 5) begin
+      if (!coh_pending && !in_flight[SRC_COH_Q] && busy && $urandom_range(0, 99) < 5) begin
         coh_pending = 1'b1;
         coh_req = '0;
         coh_req.kind = ($urandom_range(0, 99) < 40) ? TK_EVICT : TK_REQUEST;
@@ -709,7 +723,7 @@ module tb_pb_bank_arb;
       if (pick && pick_op.src.kind == SRC_FETCH) second_offer_next[int'(pick_op.src.core)] = 1'b0;
       check_line();
       issue_moves = issue_valid && !stall;
-      issue_seen  = issue;
+      issue_seen = issue;
       mshr_seen = mshr_req_valid;
       mshr_take_seen = mshr_req_take;
       coh_seen = coh_req_valid;
@@ -719,7 +733,9 @@ module tb_pb_bank_arb;
       end
       if (model_walk.size() > 0 && !in_flight[SRC_WALK_Q] && !waiting[SRC_WALK_Q] &&
           (model_walk[0].op == WALK_INIT || model_walk[0].op == WALK_CLEAR_WAY) &&
-          class_of(SRC_WALK_Q) == CLASS_FIRST && !slot_free && low_waits_slot()) begin
+          class_of(
+              SRC_WALK_Q
+          ) == CLASS_FIRST && !slot_free && low_waits_slot()) begin
         walk_holds++;
       end
       held_next = fetch_held(slot_free);
@@ -841,8 +857,9 @@ module tb_pb_bank_arb;
         reserved[stage_t2.core][stage_t2.lane] -= int'(stage_t2.resv_beats);
       end
       for (int source = 0; source < SOURCES; source++) begin
-        if (waiting[source] && !(fb_valid && fb.retry && source_of(fb.src) == source &&
-                                 !second_retry_seen)) begin
+        if (waiting[source] && !(fb_valid && fb.retry && source_of(
+                fb.src
+            ) == source && !second_retry_seen)) begin
           if (wake || wait_age[source] == WAIT_CYCLES - 1) begin
             waiting[source] = 1'b0;
           end
@@ -917,10 +934,10 @@ module tb_pb_bank_arb;
              max_low_wait, mshr_served, coh_served);
     $display("tb_pb_bank_arb: %0d second fetch heads issued, %0d decided while the head waited",
              second_issues, second_early);
-    $display("tb_pb_bank_arb: %0d no-answer offers taken, %0d cycles of a fetch held by its data line, %0d with a held fetch",
-             silent_taken, blocked_fetches, held_slots);
-    $display("tb_pb_bank_arb: %0d cycles of an aged walker step held for a low head",
-             walk_holds);
+    $display(
+        "tb_pb_bank_arb: %0d no-answer offers taken, %0d cycles of a fetch held by its data line, %0d with a held fetch",
+        silent_taken, blocked_fetches, held_slots);
+    $display("tb_pb_bank_arb: %0d cycles of an aged walker step held for a low head", walk_holds);
     if (second_issues == 0 || second_early == 0 || silent_taken == 0 || blocked_fetches == 0 ||
         walk_holds == 0) begin
       fail("a new arbitration case was never exercised");
