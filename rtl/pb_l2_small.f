@@ -27,6 +27,7 @@ rtl/bank/pb_bank_queue.sv
 rtl/bank/pb_bank_req_queue.sv
 rtl/bank/pb_bank_notice_queue.sv
 rtl/bank/pb_bank_low_order.sv
+rtl/bank/pb_bank_candidates.sv
 rtl/bank/pb_bank_sources.sv
 rtl/bank/pb_bank_arb.sv
 rtl/bank/pb_tag_ram.sv

@@ -9,4 +9,4 @@ lint_off -rule UNUSEDSIGNAL -file "rtl/pb_pkg.sv" -match "*function variable*"
 
 // The bank builds its candidate ops from whole requests, whose L1-I victim and stream start
 // fields the queues use before the op is built.
-lint_off -rule UNUSEDSIGNAL -file "rtl/bank/pb_bank_sources.sv" -match "*function variable*'req'*"
+lint_off -rule UNUSEDSIGNAL -file "rtl/bank/pb_bank_candidates.sv" -match "*function variable*'req'*"

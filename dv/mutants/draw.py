@@ -50,6 +50,7 @@ UNITS = [
     ("pb_xbar", ["rtl/top/pb_xbar.sv", "rtl/top/pb_xbar_lane.sv", "rtl/top/pb_xbar_pick.sv"],
      "tb_pb_xbar"),
     ("pb_bank_arb", ["rtl/bank/pb_bank_arb.sv", "rtl/bank/pb_bank_sources.sv",
+                     "rtl/bank/pb_bank_candidates.sv",
                      "rtl/bank/pb_bank_park.sv", "rtl/bank/pb_bank_queue.sv",
                      "rtl/bank/pb_bank_req_queue.sv", "rtl/bank/pb_bank_notice_queue.sv",
                      "rtl/bank/pb_bank_low_order.sv"],

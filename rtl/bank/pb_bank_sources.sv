@@ -154,10 +154,8 @@ module pb_bank_sources
   // Candidates
   pb_bk_op_t cand_op[SOURCES];
   src_vec_t cand_ready;
-  logic [FETCH_QUEUE_DEPTH-1:0] entry_room_ok[2*NUM_CORES];
-  logic [FETCH_QUEUE_DEPTH-1:0] entry_slot[2*NUM_CORES];
-  logic [INDEX_QUEUE_DEPTH-1:0] index_room_ok;
-  logic [INDEX_QUEUE_DEPTH-1:0] index_slot;
+  pb_bank_req_t demand_entries[2*NUM_CORES][FETCH_QUEUE_DEPTH];
+  logic [FETCH_QUEUE_DEPTH-1:0] demand_offer[2*NUM_CORES];
   logic head_room_ok[CORE_QUEUES];
   logic head_slot[CORE_QUEUES];
   src_vec_t pick_onehot;
@@ -178,51 +176,6 @@ module pb_bank_sources
   assign done_vec = i_done;
   assign retry_vec = i_retry;
   assign slot_busy = i_slot_busy;
-
-  // Room of one lane of a core, none for a lane code past the array
-  function automatic pb_lane_room_t lane_room(pb_core_t core, pb_lane_e lane);
-    pb_lane_room_t room;
-    room = '0;
-    for (int index = 0; index < NUM_LANES; index++) begin
-      if (lane == pb_lane_e'(index)) begin
-        room = i_lane_room[core][index];
-      end
-    end
-    return room;
-  endfunction
-
-  // Room for an op's reserved beats in its lane
-  function automatic logic has_room(pb_core_t core, pb_lane_e lane, int beats);
-    return int'(lane_room(core, lane)) >= beats;
-  endfunction
-
-  // Build an op from a core request
-  function automatic pb_bk_op_t req_op(pb_bank_req_t req, pb_bk_src_e kind, pb_core_t core,
-                                       logic hurry, logic promoted);
-    pb_bk_op_t op;
-    op = '0;
-    op.op = pb_bk_op_e'({1'b0, req.op});
-    op.src.kind = kind;
-    op.src.core = core;
-    op.core = (kind == SRC_INDEX) ? req.core : core;
-    op.id = req.id;
-    op.addr = req.addr;
-    op.demand = req.demand || promoted;
-    op.hurry = hurry;
-    op.svb_hit = req.svb_hit;
-    op.log_line = req.log_line;
-    op.idx_ptr = req.idx_ptr;
-    if (req.op inside {RQ_LOG_READ, RQ_LOG_WRITE}) begin
-      op.set = pb_log_set(req.log_line);
-      op.way = pb_log_way(req.log_line);
-    end else begin
-      op.set = pb_addr_set(req.addr);
-    end
-    op.lane = pb_bk_resp_lane(op.op);
-    op.resv_beats = pb_bk_resp_beats(op.op);
-    op.data_slot = pb_bk_needs_slot(op.op);
-    return op;
-  endfunction
 
   // Instantiate the core queues
   for (genvar queue = 0; queue < CORE_QUEUES; queue++) begin : g_queue
@@ -451,159 +404,46 @@ module pb_bank_sources
       .i_wake      (i_wake)
   );
 
-  // Build every candidate op
-  always_comb begin
-    for (int queue = 0; queue < CORE_QUEUES; queue++) begin
-      cand_op[queue] = req_op(
-        head_req[queue],
-        pb_bk_src_e'(queue / NUM_CORES),
-        pb_core_t'(queue % NUM_CORES),
-        (queue >= 2 * NUM_CORES) && low_hurry[queue%NUM_CORES],
-        head_self_promoted[queue]
-      );
-    end
-
-    cand_op[SRC_INDEX_Q] = req_op(index_head, SRC_INDEX, '0, 1'b0, 1'b0);
-
-    cand_op[SRC_NOTICE_Q] = '0;
-    cand_op[SRC_NOTICE_Q].op = BOP_NOTICE;
-    cand_op[SRC_NOTICE_Q].src.kind = SRC_NOTICE;
-    cand_op[SRC_NOTICE_Q].src.core = notice_core;
-    cand_op[SRC_NOTICE_Q].core = notice_core;
-    cand_op[SRC_NOTICE_Q].addr = notice_addr;
-    cand_op[SRC_NOTICE_Q].set = pb_addr_set(notice_addr);
-
-    cand_op[SRC_WALK_Q] = '0;
-    cand_op[SRC_WALK_Q].src.kind = SRC_WALK;
-    cand_op[SRC_WALK_Q].set = walk_head.set;
-    cand_op[SRC_WALK_Q].way = walk_head.way;
-    if (walk_head.op == WALK_INIT) begin
-      cand_op[SRC_WALK_Q].op = BOP_WALK_INIT;
-    end else if (walk_head.op == WALK_CLEAR_WAY) begin
-      cand_op[SRC_WALK_Q].op = BOP_WALK_CLEAR;
-    end else begin
-      cand_op[SRC_WALK_Q].op = BOP_WALK_FLUSH;
-    end
-    cand_op[SRC_WALK_Q].data_slot = pb_bk_needs_slot(cand_op[SRC_WALK_Q].op);
-
-    cand_op[SRC_SNOOP_Q] = '0;
-    cand_op[SRC_SNOOP_Q].op = (snoop_head.op == FSNP_UNIQUE) ? BOP_SNOOP_UNIQUE : BOP_SNOOP_SHARED;
-    cand_op[SRC_SNOOP_Q].src.kind = SRC_SNOOP;
-    cand_op[SRC_SNOOP_Q].id = REQ_ID_W'(snoop_head.id);
-    cand_op[SRC_SNOOP_Q].addr = snoop_head.addr;
-    cand_op[SRC_SNOOP_Q].set = pb_addr_set(snoop_head.addr);
-    cand_op[SRC_SNOOP_Q].data_slot = 1'b1;
-
-    cand_op[SRC_MSHR_Q] = '0;
-    cand_op[SRC_MSHR_Q].src.kind = SRC_MSHR;
-    cand_op[SRC_MSHR_Q].src.core = i_mshr_req.waiter.core;
-    cand_op[SRC_MSHR_Q].core = i_mshr_req.waiter.core;
-    cand_op[SRC_MSHR_Q].id = i_mshr_req.waiter.id;
-    cand_op[SRC_MSHR_Q].addr = i_mshr_req.addr;
-    cand_op[SRC_MSHR_Q].set = i_mshr_req.set;
-    cand_op[SRC_MSHR_Q].way = i_mshr_req.way;
-    cand_op[SRC_MSHR_Q].demand = i_mshr_req.waiter.demand;
-    cand_op[SRC_MSHR_Q].hurry = i_mshr_req.waiter.hurry;
-    cand_op[SRC_MSHR_Q].req_op = i_mshr_req.waiter.op;
-    cand_op[SRC_MSHR_Q].fab_state = i_mshr_req.fab_state;
-    cand_op[SRC_MSHR_Q].answer = i_mshr_req.answer;
-    cand_op[SRC_MSHR_Q].mshr = i_mshr_req.mshr;
-    cand_op[SRC_MSHR_Q].lane = pb_bk_resp_lane(i_mshr_req.waiter.op);
-    if (i_mshr_req.kind == MREQ_FILL) begin
-      cand_op[SRC_MSHR_Q].op = BOP_FILL;
-      cand_op[SRC_MSHR_Q].resv_beats = i_mshr_req.answer ? pb_bk_resp_beats(i_mshr_req.waiter.op) :
-          '0;
-    end else if (i_mshr_req.kind == MREQ_REPLAY) begin
-      cand_op[SRC_MSHR_Q].op = i_mshr_req.waiter.op;
-      cand_op[SRC_MSHR_Q].replay = 1'b1;
-      cand_op[SRC_MSHR_Q].resv_beats = pb_bk_resp_beats(i_mshr_req.waiter.op);
-    end else begin
-      cand_op[SRC_MSHR_Q].op = BOP_CMO_DONE;
-      cand_op[SRC_MSHR_Q].lane = LANE_DATA;
-      cand_op[SRC_MSHR_Q].resv_beats = pb_bk_resp_beats(BOP_CMO_DONE);
-    end
-    cand_op[SRC_MSHR_Q].data_slot = pb_bk_needs_slot(cand_op[SRC_MSHR_Q].op);
-
-    cand_op[SRC_COH_Q] = '0;
-    cand_op[SRC_COH_Q].op = BOP_COH_DONE;
-    cand_op[SRC_COH_Q].src.kind = SRC_COH;
-    cand_op[SRC_COH_Q].src.core = i_coh_req.op.core;
-    cand_op[SRC_COH_Q].core = i_coh_req.op.core;
-    cand_op[SRC_COH_Q].id = i_coh_req.op.id;
-    cand_op[SRC_COH_Q].addr = i_coh_req.addr;
-    cand_op[SRC_COH_Q].set = i_coh_req.set;
-    cand_op[SRC_COH_Q].way = i_coh_req.way;
-    cand_op[SRC_COH_Q].demand = i_coh_req.op.demand;
-    cand_op[SRC_COH_Q].req_op = i_coh_req.op.op;
-    cand_op[SRC_COH_Q].tracker = i_coh_req.tracker;
-    cand_op[SRC_COH_Q].mshr = i_coh_req.op.mshr;
-    cand_op[SRC_COH_Q].lane = pb_bk_resp_lane(i_coh_req.op.op);
-    cand_op[SRC_COH_Q].resv_beats = (i_coh_req.kind == TK_REQUEST) ?
-        pb_bk_resp_beats(i_coh_req.op.op) : '0;
-    cand_op[SRC_COH_Q].data_slot = i_coh_req.data_slot;
+  // Build the candidate ops and judge their readiness
+  for (genvar queue = 0; queue < 2 * NUM_CORES; queue++) begin : g_demand_entries
+    assign demand_entries[queue] = queue_entries[queue];
+    assign demand_offer[queue]   = queue_offer[queue];
   end
 
-  // Judge the lane room and slot need of every queued entry, not only of the
-  // head. The inputs are all registers, so the head's result is then a one-hot
-  // select by the queue's offer pointer, which keeps the head mux, the op decode
-  // and the room compare off the pick.
-  always_comb begin
-    for (int queue = 0; queue < 2 * NUM_CORES; queue++) begin
-      for (int entry = 0; entry < FETCH_QUEUE_DEPTH; entry++) begin
-        pb_bk_op_e op;
-        op = pb_bk_op_e'({1'b0, queue_entries[queue][entry].op});
-        entry_room_ok[queue][entry] = has_room(pb_core_t'(queue % NUM_CORES), pb_bk_resp_lane(op),
-                                               int'(pb_bk_resp_beats(op)));
-        entry_slot[queue][entry] = pb_bk_needs_slot(op);
-      end
-      head_room_ok[queue] = |(queue_offer[queue] & entry_room_ok[queue]);
-      head_slot[queue] = |(queue_offer[queue] & entry_slot[queue]);
-    end
-
-    // Take the low heads from their order blocks
-    for (int core = 0; core < NUM_CORES; core++) begin
-      head_room_ok[2*NUM_CORES+core] = low_room_ok[core];
-      head_slot[2*NUM_CORES+core] = low_slot[core];
-    end
-    for (int entry = 0; entry < INDEX_QUEUE_DEPTH; entry++) begin
-      pb_bk_op_e op;
-      op = pb_bk_op_e'({1'b0, index_entries[entry].op});
-      index_room_ok[entry] =
-          has_room(index_entries[entry].core, pb_bk_resp_lane(op), int'(pb_bk_resp_beats(op)));
-      index_slot[entry] = pb_bk_needs_slot(op);
-    end
-  end
-
-  // Check lane room and the data slot of every candidate
-  always_comb begin
-    src_vec_t present;
-    src_vec_t room_ok;
-    src_vec_t slot;
-    for (int queue = 0; queue < CORE_QUEUES; queue++) begin
-      present[queue] = head_valid[queue];
-      room_ok[queue] = head_room_ok[queue];
-      slot[queue] = head_slot[queue];
-    end
-    present[SRC_INDEX_Q] = index_valid;
-    present[SRC_WALK_Q] = walk_valid;
-    present[SRC_SNOOP_Q] = snoop_valid;
-    present[SRC_MSHR_Q] = i_mshr_req_valid;
-    present[SRC_COH_Q] = i_coh_req_valid;
-    present[SRC_NOTICE_Q] = notice_valid;
-    room_ok[SRC_INDEX_Q] = |(index_offer & index_room_ok);
-    slot[SRC_INDEX_Q] = |(index_offer & index_slot);
-    for (int source = SRC_WALK_Q; source < SOURCES; source++) begin
-      room_ok[source] =
-          has_room(cand_op[source].core, cand_op[source].lane, int'(cand_op[source].resv_beats));
-      slot[source] = cand_op[source].data_slot;
-    end
-    for (int source = 0; source < SOURCES; source++) begin
-      cand_ready[source] = present[source] && room_ok[source] && !(slot[source] && slot_busy);
-    end
-    for (int core = 0; core < NUM_CORES; core++) begin
-      cand_ready[core] = cand_ready[core] && !fetch_blocked[core];
-    end
-  end
+  pb_bank_candidates u_candidates (
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_lane_room         (i_lane_room),
+      .i_head_valid        (head_valid),
+      .i_head_req          (head_req),
+      .i_head_self_promoted(head_self_promoted),
+      .i_low_hurry         (low_hurry),
+      .i_entries           (demand_entries),
+      .i_offer             (demand_offer),
+      .i_low_room_ok       (low_room_ok),
+      .i_low_slot          (low_slot),
+      .i_fetch_blocked     (fetch_blocked),
+      .i_index_valid       (index_valid),
+      .i_index_head        (index_head),
+      .i_index_entries     (index_entries),
+      .i_index_offer       (index_offer),
+      .i_notice_valid      (notice_valid),
+      .i_notice_core       (notice_core),
+      .i_notice_addr       (notice_addr),
+      .i_walk_valid        (walk_valid),
+      .i_walk_head         (walk_head),
+      .i_snoop_valid       (snoop_valid),
+      .i_snoop_head        (snoop_head),
+      .i_mshr_req_valid    (i_mshr_req_valid),
+      .i_mshr_req          (i_mshr_req),
+      .i_coh_req_valid     (i_coh_req_valid),
+      .i_coh_req           (i_coh_req),
+      .i_slot_busy         (slot_busy),
+      .o_cand_op           (cand_op),
+      .o_cand_ready        (cand_ready),
+      .o_head_room_ok      (head_room_ok),
+      .o_head_slot         (head_slot)
+  );
 
   // Hold a fetch behind any data request of its own core for the same line.
   // Each fetch entry is compared a cycle ahead with every data entry live or
@@ -729,33 +569,6 @@ module pb_bank_sources
   logic check_en_r;
 
   always_ff @(posedge i_clk) check_en_r <= i_rst_n;
-
-  // The entry-wise room and slot of each queue head equal those of its op.
-  // The room is found as a signal, because a function in the check would read
-  // the lane room after the edge.
-  logic head_room_ref[CORE_QUEUES];
-  logic index_ready_ref;
-
-  always_comb begin
-    for (int queue = 0; queue < CORE_QUEUES; queue++) begin
-      head_room_ref[queue] =
-          has_room(cand_op[queue].core, cand_op[queue].lane, int'(cand_op[queue].resv_beats));
-    end
-    index_ready_ref = has_room(cand_op[SRC_INDEX_Q].core, cand_op[SRC_INDEX_Q].lane,
-                               int'(cand_op[SRC_INDEX_Q].resv_beats)) &&
-        !(cand_op[SRC_INDEX_Q].data_slot && slot_busy);
-  end
-
-  for (genvar queue = 0; queue < CORE_QUEUES; queue++) begin : g_head_check
-    assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
-        head_valid[queue] |-> head_slot[queue] == cand_op[queue].data_slot &&
-        head_room_ok[queue] == head_room_ref[queue])
-    else $error("pb_bank_sources: room or slot of queue %0d differs from its head", queue);
-  end
-
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
-      index_valid |-> cand_ready[SRC_INDEX_Q] == index_ready_ref)
-  else $error("pb_bank_sources: readiness of the index head differs from its op");
 
   // A fetch never overtakes a data request of its own core for the same line
   logic [NUM_CORES-1:0] data_line_queued;
