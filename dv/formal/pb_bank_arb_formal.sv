@@ -487,8 +487,8 @@ module pb_bank_arb_formal
     end
   end
 
-  // The harness pushes no stream's first entries and no notice, so the start queues and the
-  // notice queue stay empty
+  // The harness pushes no stream's first entries, no notice and no promoted prefetch, so the
+  // start queues and the notice queue stay empty and no low queue is promoted
   for (genvar core = 0; core < NUM_CORES; core++) begin : g_start_idle
     always_comb begin
       if (i_rst_n && started_r) begin
@@ -497,6 +497,8 @@ module pb_bank_arb_formal
         a_start_idle :
         assert (!u_arb.u_sources.g_queue[LOW_POSITION+core].g_start.u_low_order.u_start_queue.u_park.in_flight_r &&
             !u_arb.u_sources.g_queue[LOW_POSITION+core].g_start.u_low_order.u_start_queue.u_park.waiting_r);
+        a_never_promoted :
+        assert (u_arb.u_sources.g_queue[LOW_POSITION+core].u_queue.promoted_r == '0);
       end
     end
   end
