@@ -96,9 +96,11 @@ its candidates from ``pb_bank_sources``, whose input queues are
 ``pb_bank_queue`` and ``pb_bank_req_queue`` instances with their heads held by
 ``pb_bank_park``. The L1-I victim notices wait in ``pb_bank_notice_queue``,
 and each core's start queue and its order against the low queue are placed in
-a ``pb_bank_low_order``. The tag pipeline keeps its RAM in ``pb_tag_ram``, chooses
-the victim in ``pb_tag_victim`` and places its decision in ``pb_tag_decide``,
-which takes core requests and external snoops from ``pb_tag_core_op`` and
+a ``pb_bank_low_order``. ``pb_bank_candidates`` builds the candidate op of
+every queue head and offer and judges its lane room and data slot. The tag
+pipeline keeps its RAM in ``pb_tag_ram``, chooses the victim in
+``pb_tag_victim`` and places its decision in ``pb_tag_decide``, which takes
+core requests and external snoops from ``pb_tag_core_op`` and
 completions, fills and walker steps from ``pb_tag_complete``. The data
 pipeline keeps each half of the line in a ``pb_data_ram``. ``pb_mshr`` holds eight ``pb_mshr_entry`` instances and
 ``pb_bank_lanes`` one ``pb_bank_lane`` per core and lane. The core port is
@@ -516,16 +518,19 @@ is a round robin, and the demand class has two tiers with a pointer each.
    * - Class
      - Members
    * - Urgent
-     - Fills, replays and coherence completions that answer a core (they
-       reserve lane room), external snoops, and an offer that answers no core
-       once it has waited ``SILENT_AGE_LIMIT`` = 16 cycles
+     - A low queue that holds a promoted prefetch, external snoops, fills,
+       replays and coherence completions that answer a core (they reserve
+       lane room) once they have waited ``ANSWER_AGE_LIMIT`` = 8 cycles, and
+       an offer that answers no core once it has waited ``SILENT_AGE_LIMIT``
+       = 16 cycles
    * - Demand, first tier
      - The fetch queues, a data queue whose head has waited
        ``DATA_AGE_LIMIT`` = 32 cycles, a low queue whose head has waited
-       ``AGING_LIMIT`` = 64 cycles or that holds a promoted prefetch, and the
-       walker queue once its head has waited ``AGING_LIMIT`` cycles
+       ``AGING_LIMIT`` = 64 cycles, and the walker queue once its head has
+       waited ``AGING_LIMIT`` cycles
    * - Demand, second tier
-     - The data queues whose heads have not yet aged
+     - The data queues whose heads have not yet aged, and the fills, replays
+       and coherence completions that answer a core before they age
    * - No answer
      - Fills and coherence completions that answer no core (they reserve no
        lane room), before they age
@@ -534,9 +539,14 @@ is a round robin, and the demand class has two tiers with a pointer each.
    * - Idle
      - Index updates and L1-I victim notices, round robin between the two
 
-A demand fetch therefore goes ahead of a demand data request, and a data head
-that has waited 32 cycles competes with the fetches as an equal, so data is
-delayed by at most the first tier's round robin beyond that. An aged low head
+A demand fetch therefore goes ahead of a demand data request and of a fill or
+completion that has waited less than 8 cycles, and a data head that has
+waited 32 cycles competes with the fetches as an equal, so data is delayed by
+at most the first tier's round robin beyond that. A fill or completion that
+answers a core waits behind the fetches, and shares a round robin with the
+young data heads, for at most 8 cycles, and then takes its turn in the urgent
+round robin. A miss or a write therefore pays at most that bound plus one
+urgent round for the fetch hits it lets pass. An aged low head
 stays in the first tier until it is served, so it is passed over at most
 twelve times by other demand picks and issues within ``AGING_LIMIT`` plus the
 pipeline depth. An offer that answers no core waits below demand, and after 16
@@ -544,7 +554,10 @@ cycles it goes back among the urgent operations, so no MSHR or tracker
 starves, and the MSHR offer behind it is delayed by at most that bound.
 
 A promotion (``pb_promote_t``) for a prefetch still in a low queue marks it,
-and the queue joins the first tier until that prefetch issues. For a prefetch
+and the queue joins the urgent class until that prefetch issues. A core has
+already looked up that line and waits for it in the SVB, and its wait began
+before the promotion reached the bank, so the queue is served ahead of the
+fetches. For a prefetch
 already in an MSHR, the MSHR is promoted instead. A prefetch pushed with
 ``demand`` set, or marked by a promotion, issues with ``demand`` set, and the
 tag decision never answers it with a skip.
@@ -647,62 +660,70 @@ cycle after the last such data request leaves its queue.
 Measured load
 ~~~~~~~~~~~~~
 
-These figures come from ``tc_loaded_latency`` with seed 1, run by ``make
-test TESTS=tc_loaded_latency`` in the second simulator only, with the
-arbitration described above and data traffic through the whole 25000-cycle
-window. Each bank uses 62 to 75 % of its data slots. Per 100 cycles it issues
-7 to 14 demand fetches, about 15 demand data requests, about 7 completions
-(0.5 to 0.7 of them answer no core), 1 to 1.4 fills, up to 2.6 prefetches,
-0.7 log reads and writes and up to 6.5 index updates.
+These figures come from ``tc_loaded_latency`` with seed 1 on commit
+``e98cf95``, run by ``make test TESTS=tc_loaded_latency`` in the second
+simulator, with data traffic through the whole 25000-cycle window. Each bank
+uses 64 to 80 % of its data slots. Per 100 cycles it issues 8 to 15 demand
+fetches, about 16 demand data requests, about 7.4 completions (0.5 to 0.6 of
+them answer no core), 1.1 to 1.6 fills, up to 2.7 prefetches, 0.6 log reads
+and writes, up to 6.6 index updates and 7.5 to 15 victim notices.
 
-The 99th percentile of the demand fetch hits is 20 cycles, against 26 cycles
-with the earlier single round robin of demand under the same load, and 21
-cycles with a data age bound of 16 cycles. The 29 hits at or above it that
-went through a bank spent a mean of 2 cycles in the crossbar, 9.9 in the bank
-fetch queue, 5.1 from A to T3 and 4.0 in the data read, the lane and the
-port. The queue time runs to the pick in A. Twenty-three more hits at that
-percentile never entered a bank fetch queue (mean 22.7 cycles).
+The 99th percentile of the demand fetch hits is 19 cycles and the 99.9th
+percentile 26 cycles. With fetches behind every fill and completion that
+answers a core, and promoted prefetches in the first tier, the same test gave
+21 and 30 cycles. The 31 hits at or above the 99th percentile that went
+through a bank spent a mean of 2.1 cycles in the crossbar, 7.1 in the bank
+fetch queue, 5.3 from A to T3 and 5.2 in the data read, the lane and the
+port. The queue time runs to the pick in A.
 
-.. list-table:: Mean queue wait of the hits at or above the 99th percentile
+The other 31 hits at that percentile never entered a bank fetch queue (mean
+21.0 cycles). They claimed a pending SVB entry whose prefetch had only just
+reached its bank, so they wait for the promoted prefetch. Such a hit reaches
+the core pins 13 cycles after the prefetch is picked in A, and the promotion
+reaches the bank 3 cycles after the fetch's request. A promoted prefetch that
+waited in the first tier lost the data slot to the urgent operations and to
+the fetches of the round robin, which put 38 such hits at 20 cycles or more.
+In the urgent class it waits only for the data slot and the few other urgent
+operations.
+
+.. list-table:: Mean queue wait of the bank hits at or above the 99th percentile
    :header-rows: 1
    :widths: 60 20 20
 
    * - Cause
      - Cycles
-     - Earlier arbitration
-   * - Data slot taken by the op in I (urgent 1.6, another fetch 1.3, demand
-       data 0.7, prefetch or log 0.03)
-     - 3.6
-     - 5.0
-   * - Lost to an urgent op that answers a core
-     - 1.4
-     - 2.0
-   * - Lost to another core's fetch
-     - 1.3
-     - 1.0
-   * - Behind its own queue's head while that head waits
-     - 1.1
-     - 4.4
-   * - Lost to a demand data request
-     - 0.5
-     - 1.9
-   * - Behind its own queue's head while that head is in the pipeline
-     - 0.5
+     - Before
+   * - Data slot taken by the op in I (another fetch 1.0, demand data 0.7,
+       urgent 0.5, prefetch or log 0.06)
+     - 2.3
      - 4.3
+   * - Lost to another core's fetch
+     - 0.9
+     - 1.7
+   * - Behind its own queue's head while that head is in the pipeline
+     - 0.7
+     - 0.5
+   * - Lost to a demand data request
+     - 0.6
+     - 0.3
+   * - Lost to an urgent op that answers a core
+     - 0.4
+     - 1.9
    * - The head itself waiting for its busy line
      - 0.4
-     - 0.7
-   * - Set hold in T1, aged prefetch or log access, no-answer op
-     - 0.1
+     - 0.5
+   * - Behind its own queue's head while that head waits
      - 0.4
+     - 1.9
+   * - Set hold in T1
+     - 0.3
+     - 0.5
 
-The test also recomputes the percentile with the waits that a change would
-remove taken out of every hit. This is a bound, because the work that a
-change pushes back is not charged to anyone. With the remaining waits of all
-four changes removed it gives 19, and with those of any one of them 20. The
-rest of the time is spent by hits that never reach a bank queue and by the
-urgent operations that answer a core, which the arbitration keeps above
-demand.
+The columns are means over different sets of hits, those at or above 19
+cycles now and those at or above 21 cycles before. The test also recomputes
+the percentile with the waits that a change would remove taken out of every
+hit. This is a bound, because the work that a change pushes back is not
+charged to anyone, and no single cause moves the percentile now.
 
 Flow control and deadlock avoidance
 -----------------------------------
@@ -759,8 +780,11 @@ maintenance request and ``{bank, MSHR, 1}`` for the writeback or evict.
 An MSHR holds the line address, the set and the way reserved for the fill, the
 victim's line address and whether it is modified, the fabric state granted,
 the fill buffer, and up to four waiters. The first requester and the waiters
-are answered in order when the fill is written, and the waiters replay at
-class 1 priority. A read to a line with an MSHR in flight joins its waiter
+are answered in order when the fill is written, and the waiters replay
+through the MSHR offer. An offer that answers a core waits behind the fetch
+queues for up to ``ANSWER_AGE_LIMIT`` = 8 cycles and then joins the urgent
+class (see *Priority*), and the offer register holds it until it is taken.
+A fill that answers no core waits below demand for up to 16 cycles. A read to a line with an MSHR in flight joins its waiter
 list. A demand request that joins a prefetch MSHR, or a promotion that names
 it, makes it a demand MSHR. If its request has not been sent, it goes out with
 ``prefetch`` clear, and its demand waiters replay first.
@@ -804,7 +828,8 @@ Coherence engine
 
 The tags are the directory. A tracker holds one operation while it sends
 snoops to the cores, collects their answers and any modified data, and then
-completes the operation through the tag pipeline at class 1. Trackers serve
+completes the operation through the tag pipeline with the priority of an
+MSHR offer. Trackers serve
 writes (ReadUnique and Upgrade with other copies), downgrades (a fetch or
 ReadShared that meets an L1-D owner), victim back-invalidations, the local
 step of Cbo operations, walker flushes and, in the reserved tracker, external

@@ -1184,7 +1184,10 @@ slots used and the operations issued per 100 cycles of each kind in every
 bank. It then splits the demand fetch hits at or above the 99th percentile
 into crossbar, bank queue, pipeline (A to T3) and lane and port time, gives
 the mean wait of each cause in the queue, and bounds the percentile that each
-arbitration change could reach by removing the waits it addresses. These
+arbitration change could reach by removing the waits it addresses. The hits at
+that percentile that never entered a bank fetch queue are counted apart with
+their mean latency. They are fetches that claimed a pending SVB entry and
+waited for its promoted prefetch. These
 lines are diagnostics and are not checked. The test passes or fails on the
 99th percentile alone. It also prints the 99.9th percentile
 (``loaded_p999_first_beat``).
