@@ -1177,9 +1177,11 @@ The unloaded latency target is met, and ``tc_unloaded_latency`` and
 is met, and ``tc_stream_coverage_callgraph`` passes in both simulators, with
 81.6 % of opportunity misses served and discards at 26.6 % of fetch misses in
 the second simulator, and 81.1 % and 25.6 % in Verilator. The loaded latency
-target and the coverage target on the RISC-V traces are missed, and *Known
-issues* gives the figures measured. Their tests stay marked ``known-issue``
-in ``dv/top/tests.txt``.
+target is met, and ``tc_loaded_latency`` passes in both simulators on commit
+``e98cf95`` with a 99th percentile of 19 cycles (99.9th percentile 26 cycles
+in the second simulator and 24 in Verilator). The coverage target on the
+RISC-V traces is missed, and *Known issues* gives the figures measured. Its
+test stays marked ``known-issue`` in ``dv/top/tests.txt``.
 ``tc_log_traffic`` meets the log traffic target and passes.
 
 .. list-table::
@@ -1247,7 +1249,10 @@ slots used and the operations issued per 100 cycles of each kind in every
 bank. It then splits the demand fetch hits at or above the 99th percentile
 into crossbar, bank queue, pipeline (A to T3) and lane and port time, gives
 the mean wait of each cause in the queue, and bounds the percentile that each
-arbitration change could reach by removing the waits it addresses. These
+arbitration change could reach by removing the waits it addresses. The hits at
+that percentile that never entered a bank fetch queue are counted apart with
+their mean latency. They are fetches that claimed a pending SVB entry and
+waited for its promoted prefetch. These
 lines are diagnostics and are not checked. The test passes or fails on the
 99th percentile alone. It also prints the 99.9th percentile
 (``loaded_p999_first_beat``).

@@ -6,21 +6,22 @@ module pb_bank_sources
 #(
     parameter int WAIT_CYCLES = 16,
     parameter int DATA_AGE_LIMIT = 32,
-    parameter int SILENT_AGE_LIMIT = 16
+    parameter int SILENT_AGE_LIMIT = 16,
+    parameter int ANSWER_AGE_LIMIT = 8
 ) (
     input  logic                              i_clk,
     input  logic                              i_rst_n,
-    input  logic                              i_fetch_valid    [      NUM_CORES],
-    output logic                              o_fetch_ready    [      NUM_CORES],
-    input  pb_bank_req_t                      i_fetch_req      [      NUM_CORES],
-    input  logic                              i_data_valid     [      NUM_CORES],
-    output logic                              o_data_ready     [      NUM_CORES],
-    input  pb_bank_req_t                      i_data_req       [      NUM_CORES],
-    input  pb_line_t                          i_data_line      [      NUM_CORES],
-    input  logic                              i_low_valid      [      NUM_CORES],
-    output logic                              o_low_ready      [      NUM_CORES],
-    input  pb_bank_req_t                      i_low_req        [      NUM_CORES],
-    input  pb_line_t                          i_low_line       [      NUM_CORES],
+    input  logic                              i_fetch_valid     [      NUM_CORES],
+    output logic                              o_fetch_ready     [      NUM_CORES],
+    input  pb_bank_req_t                      i_fetch_req       [      NUM_CORES],
+    input  logic                              i_data_valid      [      NUM_CORES],
+    output logic                              o_data_ready      [      NUM_CORES],
+    input  pb_bank_req_t                      i_data_req        [      NUM_CORES],
+    input  pb_line_t                          i_data_line       [      NUM_CORES],
+    input  logic                              i_low_valid       [      NUM_CORES],
+    output logic                              o_low_ready       [      NUM_CORES],
+    input  pb_bank_req_t                      i_low_req         [      NUM_CORES],
+    input  pb_line_t                          i_low_line        [      NUM_CORES],
     input  logic                              i_index_valid,
     input  pb_bank_req_t                      i_index_req,
     input  logic                              i_promote_valid,
@@ -35,26 +36,29 @@ module pb_bank_sources
     input  pb_bk_mshr_req_t                   i_mshr_req,
     input  logic                              i_coh_req_valid,
     input  pb_bk_coh_req_t                    i_coh_req,
-    input  pb_lane_room_t                     i_lane_room      [      NUM_CORES][NUM_LANES],
+    input  pb_lane_room_t                     i_lane_room       [      NUM_CORES][NUM_LANES],
     input  logic                              i_wake,
     input  logic            [ARB_SOURCES-1:0] i_pick,
     input  logic            [ARB_SOURCES-1:0] i_done,
     input  logic            [ARB_SOURCES-1:0] i_retry,
     input  logic                              i_slot_busy,
-    output pb_bk_op_t                         o_cand_op        [    ARB_SOURCES],
+    output pb_bk_op_t                         o_cand_op         [    ARB_SOURCES],
     output logic            [ARB_SOURCES-1:0] o_cand_ready,
-    output logic                              o_head_valid     [ARB_CORE_QUEUES],
-    output logic                              o_head_aged      [ARB_CORE_QUEUES],
-    output logic                              o_head_slot      [ARB_CORE_QUEUES],
-    output pb_line_t                          o_head_line      [ARB_CORE_QUEUES],
-    output logic                              o_low_hurry      [      NUM_CORES],
+    output logic                              o_head_valid      [ARB_CORE_QUEUES],
+    output logic                              o_head_aged       [ARB_CORE_QUEUES],
+    output logic                              o_head_slot       [ARB_CORE_QUEUES],
+    output pb_line_t                          o_head_line       [ARB_CORE_QUEUES],
+    output logic                              o_low_hurry       [      NUM_CORES],
     output logic            [  NUM_CORES-1:0] o_low_slot_wait,
+    output logic                              o_low_promoted    [      NUM_CORES],
     output logic                              o_fetch_held,
     output logic                              o_walk_aged,
     output logic                              o_mshr_silent,
     output logic                              o_coh_silent,
     output logic                              o_mshr_aged,
     output logic                              o_coh_aged,
+    output logic                              o_mshr_answer_aged,
+    output logic                              o_coh_answer_aged,
     output logic                              o_index_drop,
     output logic                              o_notice_drop
 );
@@ -68,7 +72,9 @@ module pb_bank_sources
   localparam int SRC_NOTICE_Q = ARB_SRC_NOTICE;
   localparam int SOURCES = ARB_SOURCES;
   localparam int WALK_AGE_W = $clog2(AGING_LIMIT + 1);
-  localparam int SILENT_AGE_W = $clog2(SILENT_AGE_LIMIT + 1);
+  localparam int OFFER_AGE_LIMIT = (SILENT_AGE_LIMIT > ANSWER_AGE_LIMIT) ? SILENT_AGE_LIMIT :
+      ANSWER_AGE_LIMIT;
+  localparam int SILENT_AGE_W = $clog2(OFFER_AGE_LIMIT + 1);
 
   typedef logic [SOURCES-1:0] src_vec_t;
 
@@ -90,6 +96,7 @@ module pb_bank_sources
   logic head_aged[CORE_QUEUES];
   logic head_promoted[CORE_QUEUES];
   logic low_hurry[NUM_CORES];
+  logic low_promoted[NUM_CORES];
   logic [NUM_CORES-1:0] low_slot_wait;
   logic [NUM_CORES-1:0] fetch_blocked;
   logic fetch_held;
@@ -147,10 +154,8 @@ module pb_bank_sources
   // Candidates
   pb_bk_op_t cand_op[SOURCES];
   src_vec_t cand_ready;
-  logic [FETCH_QUEUE_DEPTH-1:0] entry_room_ok[2*NUM_CORES];
-  logic [FETCH_QUEUE_DEPTH-1:0] entry_slot[2*NUM_CORES];
-  logic [INDEX_QUEUE_DEPTH-1:0] index_room_ok;
-  logic [INDEX_QUEUE_DEPTH-1:0] index_slot;
+  pb_bank_req_t demand_entries[2*NUM_CORES][FETCH_QUEUE_DEPTH];
+  logic [FETCH_QUEUE_DEPTH-1:0] demand_offer[2*NUM_CORES];
   logic head_room_ok[CORE_QUEUES];
   logic head_slot[CORE_QUEUES];
   src_vec_t pick_onehot;
@@ -163,57 +168,14 @@ module pb_bank_sources
   logic [SILENT_AGE_W-1:0] coh_wait_r;
   logic mshr_aged;
   logic coh_aged;
+  logic mshr_answer_aged;
+  logic coh_answer_aged;
 
   // Take the pick and outcomes of the class pick
   assign pick_onehot = i_pick;
   assign done_vec = i_done;
   assign retry_vec = i_retry;
   assign slot_busy = i_slot_busy;
-
-  // Room of one lane of a core, none for a lane code past the array
-  function automatic pb_lane_room_t lane_room(pb_core_t core, pb_lane_e lane);
-    pb_lane_room_t room;
-    room = '0;
-    for (int index = 0; index < NUM_LANES; index++) begin
-      if (lane == pb_lane_e'(index)) begin
-        room = i_lane_room[core][index];
-      end
-    end
-    return room;
-  endfunction
-
-  // Room for an op's reserved beats in its lane
-  function automatic logic has_room(pb_core_t core, pb_lane_e lane, int beats);
-    return int'(lane_room(core, lane)) >= beats;
-  endfunction
-
-  // Build an op from a core request
-  function automatic pb_bk_op_t req_op(pb_bank_req_t req, pb_bk_src_e kind, pb_core_t core,
-                                       logic hurry, logic promoted);
-    pb_bk_op_t op;
-    op = '0;
-    op.op = pb_bk_op_e'({1'b0, req.op});
-    op.src.kind = kind;
-    op.src.core = core;
-    op.core = (kind == SRC_INDEX) ? req.core : core;
-    op.id = req.id;
-    op.addr = req.addr;
-    op.demand = req.demand || promoted;
-    op.hurry = hurry;
-    op.svb_hit = req.svb_hit;
-    op.log_line = req.log_line;
-    op.idx_ptr = req.idx_ptr;
-    if (req.op inside {RQ_LOG_READ, RQ_LOG_WRITE}) begin
-      op.set = pb_log_set(req.log_line);
-      op.way = pb_log_way(req.log_line);
-    end else begin
-      op.set = pb_addr_set(req.addr);
-    end
-    op.lane = pb_bk_resp_lane(op.op);
-    op.resv_beats = pb_bk_resp_beats(op.op);
-    op.data_slot = pb_bk_needs_slot(op.op);
-    return op;
-  endfunction
 
   // Instantiate the core queues
   for (genvar queue = 0; queue < CORE_QUEUES; queue++) begin : g_queue
@@ -333,7 +295,8 @@ module pb_bank_sources
 
   // Let an aged or promoted low queue join the demand class
   for (genvar core = 0; core < NUM_CORES; core++) begin : g_hurry
-    assign low_hurry[core] = head_aged[2*NUM_CORES+core] || head_promoted[2*NUM_CORES+core];
+    assign low_promoted[core] = head_promoted[2*NUM_CORES+core];
+    assign low_hurry[core] = head_aged[2*NUM_CORES+core] || low_promoted[core];
   end
 
   // Index updates drop when their queue is full
@@ -441,159 +404,46 @@ module pb_bank_sources
       .i_wake      (i_wake)
   );
 
-  // Build every candidate op
-  always_comb begin
-    for (int queue = 0; queue < CORE_QUEUES; queue++) begin
-      cand_op[queue] = req_op(
-        head_req[queue],
-        pb_bk_src_e'(queue / NUM_CORES),
-        pb_core_t'(queue % NUM_CORES),
-        (queue >= 2 * NUM_CORES) && low_hurry[queue%NUM_CORES],
-        head_self_promoted[queue]
-      );
-    end
-
-    cand_op[SRC_INDEX_Q] = req_op(index_head, SRC_INDEX, '0, 1'b0, 1'b0);
-
-    cand_op[SRC_NOTICE_Q] = '0;
-    cand_op[SRC_NOTICE_Q].op = BOP_NOTICE;
-    cand_op[SRC_NOTICE_Q].src.kind = SRC_NOTICE;
-    cand_op[SRC_NOTICE_Q].src.core = notice_core;
-    cand_op[SRC_NOTICE_Q].core = notice_core;
-    cand_op[SRC_NOTICE_Q].addr = notice_addr;
-    cand_op[SRC_NOTICE_Q].set = pb_addr_set(notice_addr);
-
-    cand_op[SRC_WALK_Q] = '0;
-    cand_op[SRC_WALK_Q].src.kind = SRC_WALK;
-    cand_op[SRC_WALK_Q].set = walk_head.set;
-    cand_op[SRC_WALK_Q].way = walk_head.way;
-    if (walk_head.op == WALK_INIT) begin
-      cand_op[SRC_WALK_Q].op = BOP_WALK_INIT;
-    end else if (walk_head.op == WALK_CLEAR_WAY) begin
-      cand_op[SRC_WALK_Q].op = BOP_WALK_CLEAR;
-    end else begin
-      cand_op[SRC_WALK_Q].op = BOP_WALK_FLUSH;
-    end
-    cand_op[SRC_WALK_Q].data_slot = pb_bk_needs_slot(cand_op[SRC_WALK_Q].op);
-
-    cand_op[SRC_SNOOP_Q] = '0;
-    cand_op[SRC_SNOOP_Q].op = (snoop_head.op == FSNP_UNIQUE) ? BOP_SNOOP_UNIQUE : BOP_SNOOP_SHARED;
-    cand_op[SRC_SNOOP_Q].src.kind = SRC_SNOOP;
-    cand_op[SRC_SNOOP_Q].id = REQ_ID_W'(snoop_head.id);
-    cand_op[SRC_SNOOP_Q].addr = snoop_head.addr;
-    cand_op[SRC_SNOOP_Q].set = pb_addr_set(snoop_head.addr);
-    cand_op[SRC_SNOOP_Q].data_slot = 1'b1;
-
-    cand_op[SRC_MSHR_Q] = '0;
-    cand_op[SRC_MSHR_Q].src.kind = SRC_MSHR;
-    cand_op[SRC_MSHR_Q].src.core = i_mshr_req.waiter.core;
-    cand_op[SRC_MSHR_Q].core = i_mshr_req.waiter.core;
-    cand_op[SRC_MSHR_Q].id = i_mshr_req.waiter.id;
-    cand_op[SRC_MSHR_Q].addr = i_mshr_req.addr;
-    cand_op[SRC_MSHR_Q].set = i_mshr_req.set;
-    cand_op[SRC_MSHR_Q].way = i_mshr_req.way;
-    cand_op[SRC_MSHR_Q].demand = i_mshr_req.waiter.demand;
-    cand_op[SRC_MSHR_Q].hurry = i_mshr_req.waiter.hurry;
-    cand_op[SRC_MSHR_Q].req_op = i_mshr_req.waiter.op;
-    cand_op[SRC_MSHR_Q].fab_state = i_mshr_req.fab_state;
-    cand_op[SRC_MSHR_Q].answer = i_mshr_req.answer;
-    cand_op[SRC_MSHR_Q].mshr = i_mshr_req.mshr;
-    cand_op[SRC_MSHR_Q].lane = pb_bk_resp_lane(i_mshr_req.waiter.op);
-    if (i_mshr_req.kind == MREQ_FILL) begin
-      cand_op[SRC_MSHR_Q].op = BOP_FILL;
-      cand_op[SRC_MSHR_Q].resv_beats = i_mshr_req.answer ? pb_bk_resp_beats(i_mshr_req.waiter.op) :
-          '0;
-    end else if (i_mshr_req.kind == MREQ_REPLAY) begin
-      cand_op[SRC_MSHR_Q].op = i_mshr_req.waiter.op;
-      cand_op[SRC_MSHR_Q].replay = 1'b1;
-      cand_op[SRC_MSHR_Q].resv_beats = pb_bk_resp_beats(i_mshr_req.waiter.op);
-    end else begin
-      cand_op[SRC_MSHR_Q].op = BOP_CMO_DONE;
-      cand_op[SRC_MSHR_Q].lane = LANE_DATA;
-      cand_op[SRC_MSHR_Q].resv_beats = pb_bk_resp_beats(BOP_CMO_DONE);
-    end
-    cand_op[SRC_MSHR_Q].data_slot = pb_bk_needs_slot(cand_op[SRC_MSHR_Q].op);
-
-    cand_op[SRC_COH_Q] = '0;
-    cand_op[SRC_COH_Q].op = BOP_COH_DONE;
-    cand_op[SRC_COH_Q].src.kind = SRC_COH;
-    cand_op[SRC_COH_Q].src.core = i_coh_req.op.core;
-    cand_op[SRC_COH_Q].core = i_coh_req.op.core;
-    cand_op[SRC_COH_Q].id = i_coh_req.op.id;
-    cand_op[SRC_COH_Q].addr = i_coh_req.addr;
-    cand_op[SRC_COH_Q].set = i_coh_req.set;
-    cand_op[SRC_COH_Q].way = i_coh_req.way;
-    cand_op[SRC_COH_Q].demand = i_coh_req.op.demand;
-    cand_op[SRC_COH_Q].req_op = i_coh_req.op.op;
-    cand_op[SRC_COH_Q].tracker = i_coh_req.tracker;
-    cand_op[SRC_COH_Q].mshr = i_coh_req.op.mshr;
-    cand_op[SRC_COH_Q].lane = pb_bk_resp_lane(i_coh_req.op.op);
-    cand_op[SRC_COH_Q].resv_beats = (i_coh_req.kind == TK_REQUEST) ?
-        pb_bk_resp_beats(i_coh_req.op.op) : '0;
-    cand_op[SRC_COH_Q].data_slot = i_coh_req.data_slot;
+  // Build the candidate ops and judge their readiness
+  for (genvar queue = 0; queue < 2 * NUM_CORES; queue++) begin : g_demand_entries
+    assign demand_entries[queue] = queue_entries[queue];
+    assign demand_offer[queue]   = queue_offer[queue];
   end
 
-  // Judge the lane room and slot need of every queued entry, not only of the
-  // head. The inputs are all registers, so the head's result is then a one-hot
-  // select by the queue's offer pointer, which keeps the head mux, the op decode
-  // and the room compare off the pick.
-  always_comb begin
-    for (int queue = 0; queue < 2 * NUM_CORES; queue++) begin
-      for (int entry = 0; entry < FETCH_QUEUE_DEPTH; entry++) begin
-        pb_bk_op_e op;
-        op = pb_bk_op_e'({1'b0, queue_entries[queue][entry].op});
-        entry_room_ok[queue][entry] = has_room(pb_core_t'(queue % NUM_CORES), pb_bk_resp_lane(op),
-                                               int'(pb_bk_resp_beats(op)));
-        entry_slot[queue][entry] = pb_bk_needs_slot(op);
-      end
-      head_room_ok[queue] = |(queue_offer[queue] & entry_room_ok[queue]);
-      head_slot[queue] = |(queue_offer[queue] & entry_slot[queue]);
-    end
-
-    // Take the low heads from their order blocks
-    for (int core = 0; core < NUM_CORES; core++) begin
-      head_room_ok[2*NUM_CORES+core] = low_room_ok[core];
-      head_slot[2*NUM_CORES+core] = low_slot[core];
-    end
-    for (int entry = 0; entry < INDEX_QUEUE_DEPTH; entry++) begin
-      pb_bk_op_e op;
-      op = pb_bk_op_e'({1'b0, index_entries[entry].op});
-      index_room_ok[entry] =
-          has_room(index_entries[entry].core, pb_bk_resp_lane(op), int'(pb_bk_resp_beats(op)));
-      index_slot[entry] = pb_bk_needs_slot(op);
-    end
-  end
-
-  // Check lane room and the data slot of every candidate
-  always_comb begin
-    src_vec_t present;
-    src_vec_t room_ok;
-    src_vec_t slot;
-    for (int queue = 0; queue < CORE_QUEUES; queue++) begin
-      present[queue] = head_valid[queue];
-      room_ok[queue] = head_room_ok[queue];
-      slot[queue] = head_slot[queue];
-    end
-    present[SRC_INDEX_Q] = index_valid;
-    present[SRC_WALK_Q] = walk_valid;
-    present[SRC_SNOOP_Q] = snoop_valid;
-    present[SRC_MSHR_Q] = i_mshr_req_valid;
-    present[SRC_COH_Q] = i_coh_req_valid;
-    present[SRC_NOTICE_Q] = notice_valid;
-    room_ok[SRC_INDEX_Q] = |(index_offer & index_room_ok);
-    slot[SRC_INDEX_Q] = |(index_offer & index_slot);
-    for (int source = SRC_WALK_Q; source < SOURCES; source++) begin
-      room_ok[source] =
-          has_room(cand_op[source].core, cand_op[source].lane, int'(cand_op[source].resv_beats));
-      slot[source] = cand_op[source].data_slot;
-    end
-    for (int source = 0; source < SOURCES; source++) begin
-      cand_ready[source] = present[source] && room_ok[source] && !(slot[source] && slot_busy);
-    end
-    for (int core = 0; core < NUM_CORES; core++) begin
-      cand_ready[core] = cand_ready[core] && !fetch_blocked[core];
-    end
-  end
+  pb_bank_candidates u_candidates (
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_lane_room         (i_lane_room),
+      .i_head_valid        (head_valid),
+      .i_head_req          (head_req),
+      .i_head_self_promoted(head_self_promoted),
+      .i_low_hurry         (low_hurry),
+      .i_entries           (demand_entries),
+      .i_offer             (demand_offer),
+      .i_low_room_ok       (low_room_ok),
+      .i_low_slot          (low_slot),
+      .i_fetch_blocked     (fetch_blocked),
+      .i_index_valid       (index_valid),
+      .i_index_head        (index_head),
+      .i_index_entries     (index_entries),
+      .i_index_offer       (index_offer),
+      .i_notice_valid      (notice_valid),
+      .i_notice_core       (notice_core),
+      .i_notice_addr       (notice_addr),
+      .i_walk_valid        (walk_valid),
+      .i_walk_head         (walk_head),
+      .i_snoop_valid       (snoop_valid),
+      .i_snoop_head        (snoop_head),
+      .i_mshr_req_valid    (i_mshr_req_valid),
+      .i_mshr_req          (i_mshr_req),
+      .i_coh_req_valid     (i_coh_req_valid),
+      .i_coh_req           (i_coh_req),
+      .i_slot_busy         (slot_busy),
+      .o_cand_op           (cand_op),
+      .o_cand_ready        (cand_ready),
+      .o_head_room_ok      (head_room_ok),
+      .o_head_slot         (head_slot)
+  );
 
   // Hold a fetch behind any data request of its own core for the same line.
   // Each fetch entry is compared a cycle ahead with every data entry live or
@@ -642,16 +492,18 @@ module pb_bank_sources
 
   assign fetch_held = fetch_held_r;
 
-  // Time the offers that answer no core
+  // Time the waiting offers
   assign mshr_silent = (i_mshr_req.kind == MREQ_FILL) && !i_mshr_req.answer;
   assign coh_silent = (i_coh_req.kind != TK_REQUEST);
   assign mshr_aged = (int'(mshr_wait_r) >= SILENT_AGE_LIMIT);
   assign coh_aged = (int'(coh_wait_r) >= SILENT_AGE_LIMIT);
+  assign mshr_answer_aged = (int'(mshr_wait_r) >= ANSWER_AGE_LIMIT);
+  assign coh_answer_aged = (int'(coh_wait_r) >= ANSWER_AGE_LIMIT);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_mshr_req_valid || pick_onehot[SRC_MSHR_Q]) begin
       mshr_wait_r <= '0;
-    end else if (!mshr_aged) begin
+    end else if (int'(mshr_wait_r) < OFFER_AGE_LIMIT) begin
       mshr_wait_r <= mshr_wait_r + 1'b1;
     end
   end
@@ -659,7 +511,7 @@ module pb_bank_sources
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_coh_req_valid || pick_onehot[SRC_COH_Q]) begin
       coh_wait_r <= '0;
-    end else if (!coh_aged) begin
+    end else if (int'(coh_wait_r) < OFFER_AGE_LIMIT) begin
       coh_wait_r <= coh_wait_r + 1'b1;
     end
   end
@@ -669,7 +521,7 @@ module pb_bank_sources
   // slot from winning the round, whose pointer would otherwise pass the head.
   always_comb begin
     for (int core = 0; core < NUM_CORES; core++) begin
-      low_slot_wait[core] = head_valid[2*NUM_CORES+core] && low_hurry[core] &&
+      low_slot_wait[core] = head_valid[2*NUM_CORES+core] && low_hurry[core] && !low_promoted[core] &&
           head_slot[2*NUM_CORES+core] && head_room_ok[2*NUM_CORES+core];
     end
   end
@@ -684,12 +536,15 @@ module pb_bank_sources
   assign o_head_line = head_line;
   assign o_low_hurry = low_hurry;
   assign o_low_slot_wait = low_slot_wait;
+  assign o_low_promoted = low_promoted;
   assign o_fetch_held = fetch_held;
   assign o_walk_aged = walk_aged;
   assign o_mshr_silent = mshr_silent;
   assign o_coh_silent = coh_silent;
   assign o_mshr_aged = mshr_aged;
   assign o_coh_aged = coh_aged;
+  assign o_mshr_answer_aged = mshr_answer_aged;
+  assign o_coh_answer_aged = coh_answer_aged;
   assign o_index_drop = index_drop;
   assign o_notice_drop = notice_drop;
 
@@ -714,33 +569,6 @@ module pb_bank_sources
   logic check_en_r;
 
   always_ff @(posedge i_clk) check_en_r <= i_rst_n;
-
-  // The entry-wise room and slot of each queue head equal those of its op.
-  // The room is found as a signal, because a function in the check would read
-  // the lane room after the edge.
-  logic head_room_ref[CORE_QUEUES];
-  logic index_ready_ref;
-
-  always_comb begin
-    for (int queue = 0; queue < CORE_QUEUES; queue++) begin
-      head_room_ref[queue] =
-          has_room(cand_op[queue].core, cand_op[queue].lane, int'(cand_op[queue].resv_beats));
-    end
-    index_ready_ref = has_room(cand_op[SRC_INDEX_Q].core, cand_op[SRC_INDEX_Q].lane,
-                               int'(cand_op[SRC_INDEX_Q].resv_beats)) &&
-        !(cand_op[SRC_INDEX_Q].data_slot && slot_busy);
-  end
-
-  for (genvar queue = 0; queue < CORE_QUEUES; queue++) begin : g_head_check
-    assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
-        head_valid[queue] |-> head_slot[queue] == cand_op[queue].data_slot &&
-        head_room_ok[queue] == head_room_ref[queue])
-    else $error("pb_bank_sources: room or slot of queue %0d differs from its head", queue);
-  end
-
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
-      index_valid |-> cand_ready[SRC_INDEX_Q] == index_ready_ref)
-  else $error("pb_bank_sources: readiness of the index head differs from its op");
 
   // A fetch never overtakes a data request of its own core for the same line
   logic [NUM_CORES-1:0] data_line_queued;
