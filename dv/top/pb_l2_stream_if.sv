@@ -22,6 +22,10 @@ interface pb_l2_stream_if (
   pb_lane_beat_t pf_beat[NUM_CORES];
   pb_svb_end_t block_end[NUM_CORES][SVB_END_KINDS];
 
+  // Entries skipped or withdrawn because the core looked their line up
+  logic looked_up_skip[NUM_CORES];
+  pb_line_addr_t looked_up_addr[NUM_CORES];
+
   // State and generation of each stream
   logic [2:0] stream_state[NUM_CORES][STREAMS];
   logic [STREAM_GEN_W-1:0] stream_gen[NUM_CORES][STREAMS];

@@ -8,7 +8,13 @@ class pb_top_stream_probe;
   // Ages of the core's last fetch of a line when a block of it arrived, in cycles
   localparam int AGES = 6;
   localparam longint AGE_LIMITS[AGES-1] = '{32, 64, 128, 512, 2048};
+  localparam logic [2:0] STATE_IDLE = 3'd0;
+  localparam logic [2:0] STATE_CHECK = 3'd1;
   localparam logic [2:0] STATE_PAUSED = 3'd3;
+  localparam logic [2:0] STATE_WAITING = 3'd4;
+  localparam logic [2:0] STATE_ENDED = 3'd5;
+  // Cycles after a missed fetch in which a block of its line counts as late
+  localparam longint LATE_WINDOW = 256;
 
   typedef enum {
     CAUSE_FETCHED,
@@ -19,6 +25,22 @@ class pb_top_stream_probe;
   } cause_e;
 
   localparam int CAUSES = 5;
+
+  typedef enum {
+    LOST_LATE,
+    LOST_DISCARDED,
+    LOST_STARTING,
+    LOST_PAUSED,
+    LOST_ENDED,
+    LOST_OTHER_LINES
+  } lost_e;
+
+  localparam int LOSSES = 6;
+
+  typedef struct {
+    longint at;
+    logic [2:0] state;
+  } state_change_t;
 
   typedef struct {
     pb_line_addr_t addr;
@@ -56,6 +78,7 @@ class pb_top_stream_probe;
   int entry_blocks[NUM_CORES][SVB_BLOCKS][$];
   logic [2:0] last_state[NUM_CORES][STREAMS];
   logic [STREAM_GEN_W-1:0] last_gen[NUM_CORES][STREAMS];
+  state_change_t changes[NUM_CORES][STREAMS][$];
   longint pointer_time[NUM_CORES];
   pb_line_addr_t pointer_addr[NUM_CORES];
 
@@ -67,6 +90,9 @@ class pb_top_stream_probe;
   int ages[AGES];
   int ages_next_line[AGES];
   int fetched_in_stream;
+  longint looked_up[NUM_CORES][pb_line_addr_t][$];
+  int losses[LOSSES];
+  int lost_total;
 
   function new(pb_top_env env);
     this.env = env;
@@ -81,6 +107,17 @@ class pb_top_stream_probe;
       CAUSE_PAUSED: return "stream replaced while paused";
       CAUSE_PAST_END: return "stream ran past the end of the recurring sequence";
       default: return "other (line fetched again after the discard)";
+    endcase
+  endfunction
+
+  static function string lost_name(lost_e lost);
+    case (lost)
+      LOST_LATE: return "stream reached the line after the fetch (block or skip)";
+      LOST_DISCARDED: return "block of the line discarded before the fetch";
+      LOST_STARTING: return "no block, a stream still in its start";
+      LOST_PAUSED: return "no block, the core's other streams paused";
+      LOST_ENDED: return "no block, every stream ended or idle";
+      default: return "no block, streams following other lines";
     endcase
   endfunction
 
@@ -103,8 +140,12 @@ class pb_top_stream_probe;
   endfunction
 
   function void sample(int core, longint now);
-    // Pointers of demand fetches
-    if (vif.ptr_valid[core] && vif.stream_en[core]) begin
+    // Take pointers from the prefetch lane ahead of those with the fetch data
+    if (vif.stream_en[core] && vif.pf_valid[core] && vif.pf_beat[core].kind == LB_POINTER &&
+        vif.pf_beat[core].idx_ptr.valid) begin
+      pointer_time[core] = now;
+      pointer_addr[core] = vif.pf_beat[core].addr;
+    end else if (vif.ptr_valid[core] && vif.stream_en[core]) begin
       pointer_time[core] = now;
       pointer_addr[core] = vif.ptr_addr[core];
     end
@@ -129,9 +170,18 @@ class pb_top_stream_probe;
         runs[core].push_back(fresh);
         current[core][stream] = runs[core].size() - 1;
       end
+      if (vif.stream_state[core][stream] != last_state[core][stream]) begin
+        state_change_t change;
+        change.at = now;
+        change.state = vif.stream_state[core][stream];
+        changes[core][stream].push_back(change);
+      end
       last_gen[core][stream] = vif.stream_gen[core][stream];
       last_state[core][stream] = vif.stream_state[core][stream];
     end
+
+    // Entries the stream reached only after the core's lookup of their line
+    if (vif.looked_up_skip[core]) looked_up[core][vif.looked_up_addr[core]].push_back(now);
 
     // Blocks given an SVB entry
     if (vif.alloc_fire[core]) begin
@@ -231,6 +281,102 @@ class pb_top_stream_probe;
       return CAUSE_PAUSED;
     if (!fetched_between(times, block.addr, block.ended, block.ended + REFETCH_WINDOW)) return CAUSE_PAST_END;
     return CAUSE_OTHER;
+  endfunction
+
+  // State of a stream at a cycle, from its changes
+  function logic [2:0] state_at(int core, int stream, longint at);
+    int low;
+    int high;
+    low = 0;
+    high = changes[core][stream].size();
+    while (low < high) begin
+      int middle;
+      middle = (low + high) / 2;
+      if (changes[core][stream][middle].at <= at) low = middle + 1;
+      else high = middle;
+    end
+    return low == 0 ? STATE_IDLE : changes[core][stream][low-1].state;
+  endfunction
+
+  // Class a missed fetch that the SVB did not serve by where its block was lost
+  function lost_e lost_cause(int core, pb_line_addr_t addr, longint t0,
+                             ref int line_blocks[pb_line_addr_t][$]);
+    int starting;
+    int paused;
+    int quiet;
+    if (line_blocks.exists(addr)) begin
+      foreach (line_blocks[addr][i]) begin
+        block_t block;
+        block = blocks[core][line_blocks[addr][i]];
+        if (block.allocated >= t0 && block.allocated <= t0 + LATE_WINDOW) return LOST_LATE;
+      end
+    end
+    if (looked_up[core].exists(addr)) begin
+      foreach (looked_up[core][addr][i]) begin
+        if (looked_up[core][addr][i] >= t0 && looked_up[core][addr][i] <= t0 + LATE_WINDOW)
+          return LOST_LATE;
+      end
+    end
+    if (line_blocks.exists(addr)) begin
+      foreach (line_blocks[addr][i]) begin
+        block_t block;
+        block = blocks[core][line_blocks[addr][i]];
+        if (block.kind == int'(END_DISCARDED) && block.ended < t0 && block.ended + REFETCH_WINDOW >= t0)
+          return LOST_DISCARDED;
+      end
+    end
+    starting = 0;
+    paused = 0;
+    quiet = 0;
+    for (int stream = 0; stream < STREAMS; stream++) begin
+      logic [2:0] state;
+      state = state_at(core, stream, t0);
+      starting += state == STATE_CHECK || state == STATE_WAITING;
+      paused += state == STATE_PAUSED;
+      quiet += state == STATE_ENDED || state == STATE_IDLE;
+    end
+    if (starting > 0) return LOST_STARTING;
+    if (quiet == STREAMS) return LOST_ENDED;
+    if (paused + quiet == STREAMS) return LOST_PAUSED;
+    return LOST_OTHER_LINES;
+  endfunction
+
+  // Find where the opportunity misses that the SVB did not serve were lost. The retired misses
+  // follow the order of the fetches that the trace waited on, so each is matched with the next
+  // demand fetch of its line.
+  function void report_losses(int core, ref int miss_class[$], input int opportunity);
+    int line_blocks[pb_line_addr_t][$];
+    int fetch_index;
+    foreach (blocks[core][i]) line_blocks[blocks[core][i].addr].push_back(i);
+    fetch_index = 0;
+    foreach (env.ref_model.misses[core][m]) begin
+      pb_line_addr_t addr;
+      int found;
+      addr = env.ref_model.misses[core][m];
+      found = -1;
+      for (int i = fetch_index; i < env.cores[core].latencies.size(); i++) begin
+        if (!env.cores[core].latencies[i].next_line && env.cores[core].latencies[i].addr == addr) begin
+          found = i;
+          break;
+        end
+      end
+      if (found < 0) continue;
+      fetch_index = found + 1;
+      if (m >= miss_class.size() || miss_class[m] != opportunity || env.ref_model.miss_hit[core][m])
+        continue;
+      losses[lost_cause(core, addr, env.cores[core].latencies[found].t0, line_blocks)]++;
+      lost_total++;
+    end
+  endfunction
+
+  // Print the losses over all cores against the opportunity misses
+  function void print_losses(longint opportunity);
+    $display("[probe] %0d opportunity misses not served, %0.1f %% of %0d:", lost_total,
+             percent(longint'(lost_total), opportunity), opportunity);
+    for (int l = 0; l < LOSSES; l++) begin
+      $display("FIGURE lost_by_cause %0.1f %% of opportunity misses (%0d misses): %s",
+               percent(longint'(losses[l]), opportunity), losses[l], lost_name(lost_e'(l)));
+    end
   endfunction
 
   static function longint percentile(longint values[$], int share);

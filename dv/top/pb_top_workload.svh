@@ -37,6 +37,7 @@ class pb_top_workload;
   int classes[NUM_CORES][pb_top_classify::CLASSES];
   int streamed[NUM_CORES][pb_top_classify::CLASSES];
   int stream_lengths[NUM_CORES][$];
+  int miss_classes[NUM_CORES][$];
   longint notices;
   longint notice_drops;
   longint skips;
@@ -209,6 +210,8 @@ class pb_top_workload;
         if (env.ref_model.miss_hit[core][i]) streamed[core][grammar.classes[i]]++;
       end
       stream_lengths[core] = grammar.repeat_lengths;
+      miss_classes[core].delete();
+      foreach (grammar.classes[i]) miss_classes[core].push_back(int'(grammar.classes[i]));
       $display(
           "[workload] core %0d: %0d misses, %0d rules: non-repetitive %0d, new %0d, head %0d, opportunity %0d (%0d streamed)",
           core, grammar.classes.size(), grammar.rules_used(),
@@ -380,6 +383,10 @@ class pb_top_workload;
     discards = percent(discarded, misses);
     traffic  = percent(log_lines, fetches);
     probe.report(misses);
+    foreach (env.cores[core]) begin
+      probe.report_losses(core, miss_classes[core], int'(pb_top_classify::CLASS_OPPORTUNITY));
+    end
+    probe.print_losses(opportunity);
     $display("FIGURE coverage_opportunity %0.1f %% target >= %0.0f", coverage, COVERAGE_TARGET);
     $display("FIGURE discards %0.1f %% target < %0.0f", discards, DISCARD_LIMIT);
     $display("FIGURE log_traffic %0.1f %% target < %0.0f", traffic, TRAFFIC_LIMIT);

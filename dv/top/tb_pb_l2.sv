@@ -88,6 +88,13 @@ module tb_pb_l2;
     assign stream_if.alloc_entry[core] = u_dut.g_core[core].alloc_entry;
     assign stream_if.pf_valid[core] = u_dut.g_core[core].pf_valid;
     assign stream_if.pf_beat[core] = u_dut.g_core[core].pf_beat;
+    assign stream_if.looked_up_skip[core] =
+        (u_dut.g_core[core].u_stream_engine.probe_skip &&
+         u_dut.g_core[core].u_stream_engine.probe_looked_up) ||
+        u_dut.g_core[core].u_stream_engine.alloc_withdraw;
+    assign stream_if.looked_up_addr[core] = u_dut.g_core[core].u_stream_engine.alloc_withdraw ?
+        u_dut.g_core[core].u_stream_engine.alloc_addr_r :
+        u_dut.g_core[core].u_stream_engine.probe_entry_r.addr;
     for (genvar kind = 0; kind < SVB_END_KINDS; kind++) begin : g_kind
       assign stream_if.block_end[core][kind] = u_dut.g_core[core].svb_end[kind];
     end
