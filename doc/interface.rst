@@ -1362,7 +1362,9 @@ found that the bank has acknowledged the line's write (see *Requests that
 meet*). An index update leaves the log writer with each entry, while the line
 is written only when it is full, so a pointer can name a line that is still
 being packed or has never been written since reset. Such a line holds random
-check bits, and a read of it would report a spurious ``ERR_LOG_DOUBLE``.
+check bits, and a read of it would report a spurious ``ERR_LOG_DOUBLE``. The
+check is made in the cycle the pointer arrives, and on an idle low channel the
+first log read leaves one cycle after the pointer.
 
 A new stream's first log read, and the prefetches of the entries read from
 that first log line (at most four), go ahead of the older prefetches, log

@@ -1003,10 +1003,10 @@ its count of blocks ahead and a ``STREAM_GEN_W``-bit generation number.
    * - Idle
      - Nothing to do. The state after reset
    * - Check
-     - The share lookup runs, then the log line at the pointer is read if the
-       lookup found it readable. The stream goes on only if the entry at the
-       slot equals the miss address and ``log_bad`` is clear. The line's lap
-       bit becomes the expected lap
+     - The log line at the pointer is read if the share lookup finds it
+       readable. The stream goes on only if the entry at the slot equals the
+       miss address and ``log_bad`` is clear. The line's lap bit becomes the
+       expected lap
    * - Streaming
      - Issues the FIFO head while fewer than ``BLOCKS_AHEAD`` = 4 blocks are
        issued and not yet ended. Reads the next log line of the share once
@@ -1074,23 +1074,39 @@ in a hold register, and a second fetch pointer that finds the register taken
 replaces it, so one pointer is lost in that case. A pointer replaces its
 stream in the cycle it arrives, and a block consumed in that cycle already
 counts. When two streams become active in one cycle, the lower-numbered one
-counts as older. A stream whose share lookup is still running (the three
-cycles after its pointer) is never replaced, and a pointer that finds all four
-streams so is dropped. The shares, windows and log capacity are sampled when
-the pointer arrives.
+counts as older. A stream whose share lookup is still running (the cycle after
+its pointer) is never replaced, and a pointer that finds all four streams so
+is dropped. With one pointer taken a cycle, at most one stream is in its
+lookup, so only the hold register loses pointers in practice. Both losses are
+counted as ``POINTER_LOST``.
 
-The share lookup ends three cycles after the pointer. Only a lookup that finds
-the pointer's line readable lets the stream ask for it, and the read then takes
-its turn on the low channel like any other. When the channel is free, the
-first log read leaves the engine five cycles after the pointer: the three
-lookup stages, the stream's request register and the low channel register
-(``tc_stream_lane_pointer``). The read must not go earlier, because an index
-pointer can name a line that the log writer is still packing or has never
-written. A read sent with the pointer reached such lines in nine top-level
-tests, and the bank reported their random check bits as ``ERR_LOG_DOUBLE``.
-The path from the log data to the first prefetch is the check register, the
-issue and probe stage, the allocation stage and the prefetch queue, then the
-low channel register.
+The share lookup judges the pointer's line in the cycle the pointer arrives,
+with the shares, windows and log capacity of that cycle, and hands the stream
+its setup one cycle later. The line must be readable before it is read,
+because an index pointer can name a line that the log writer is still packing
+or has never written. A read sent to such a line, unchecked, reached it in
+nine top-level tests, and the bank reported its random check bits as
+``ERR_LOG_DOUBLE``. The lookup is a compare of the pointer's line against the
+four share bounds, a pick of the lowest-numbered share and the window
+compares of that share, which fit in one cycle at 450 MHz.
+
+A readable line is read in the pointer's own cycle. The engine loads the read
+into the low channel register ahead of the streams' turns, so it leaves the
+engine one cycle after the pointer (``tc_stream_lane_pointer``). This needs a
+free channel register, or one whose request the channel takes in that cycle,
+and no earlier read of the stream number still out. Otherwise the stream asks
+for the line when its setup arrives, and the read takes its turn on the low
+channel like any other.
+
+A log line is checked in the cycle its second beat arrives from the
+crossbar's lane register, and the stream takes it in that cycle. A stream
+replaced in that cycle takes nothing from the line. The path from the log
+data to the first prefetch is then the stream's FIFO register, the issue and
+probe stage, the allocation stage, the prefetch queue and the low channel
+register. The probe and the allocation stay in separate cycles, because the
+SVB answers the probe from a compare of all 32 entries and the allocation
+from its replacement choice, and both would then run through the SVB in one
+cycle.
 
 The first log read of a new stream and its first prefetches carry
 ``stream_start``. The first prefetches are the first four SVB allocations of

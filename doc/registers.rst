@@ -127,6 +127,12 @@ writeback buffer lines in use (0 to 32) every cycle, so its difference between t
 the cycles between them is the mean occupancy of the buffer. It can wrap after about 0.3 seconds,
 so read it at least that often.
 
+``CORE_COUNT`` event ``POINTER_LOST`` counts index pointers of demand fetches that started no
+stream. A pointer is lost when a second fetch pointer finds the stream engine's hold register
+taken, or when every stream of the core is still in its share lookup. Two losses in one cycle are
+counted in consecutive cycles. A stream that the lookup ends at once is not a loss, and
+``STREAM_END_RANGE`` counts it.
+
 Writing 1 to ``CTRL.COUNT_CLEAR`` clears every event counter and ``ERR_COUNT`` at the end of the
 second access cycle of that write. Events signalled from that cycle on are counted, and earlier
 ones are cleared. An event signalled in one cycle shows in a read whose first access cycle is two

@@ -1017,9 +1017,9 @@ under measured targets, and DR-14 by that test and ``tc_index_drop``.
      - Streams started from ``LB_POINTER`` beats, in consecutive cycles and
        beside a fetch pointer of the same cycle. A pointer to the line the
        writer is packing ends its stream with no log read, and on an idle
-       channel the first log read must leave five cycles after its pointer.
-       The reference model flags every first log read that leaves within
-       three cycles of its pointer, before the share lookup's verdict
+       channel the first log read must leave one cycle after its pointer.
+       The reference model flags every first log read that leaves in the
+       pointer's own cycle
      - Passes
 
 Random tests

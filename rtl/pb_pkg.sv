@@ -586,6 +586,7 @@ package pb_pkg;
     logic log_bad;
     logic index_issued;
     logic index_drop;
+    logic pointer_lost;
   } pb_core_events_t;
 
   // Readable part of one core's log share, published by its log writer to

@@ -185,7 +185,7 @@
 /* CORE_COUNT: one block of counters per core */
 #define PB_L2_CORE_COUNT_OFFSET(n, event) (0x200u + 0x80u * (n) + 0x4u * (event))
 #define PB_L2_CORE_COUNT_INSTANCES 4u
-#define PB_L2_CORE_COUNT_EVENTS 21u
+#define PB_L2_CORE_COUNT_EVENTS 22u
 #define PB_L2_CORE_COUNT_FETCH 0u
 #define PB_L2_CORE_COUNT_SVB_HIT 1u
 #define PB_L2_CORE_COUNT_SVB_CLAIM_HIT 2u
@@ -207,6 +207,7 @@
 #define PB_L2_CORE_COUNT_LOG_BAD 18u
 #define PB_L2_CORE_COUNT_INDEX_ISSUED 19u
 #define PB_L2_CORE_COUNT_INDEX_DROP 20u
+#define PB_L2_CORE_COUNT_POINTER_LOST 21u
 
 /* BANK_COUNT: one block of counters per bank */
 #define PB_L2_BANK_COUNT_OFFSET(n, event) (0x400u + 0x80u * (n) + 0x4u * (event))

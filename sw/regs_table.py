@@ -167,6 +167,7 @@ COUNTERS = [
         ("LOG_BAD", "Log lines with an uncorrectable error"),
         ("INDEX_ISSUED", "Index updates sent toward the banks"),
         ("INDEX_DROP", "Index updates dropped by the core's full queue"),
+        ("POINTER_LOST", "Index pointers of demand fetches lost before they started a stream"),
     ], "pb_core_events_t"),
     Counters("BANK_COUNT", 0x400, 0x80, MAX_BANKS, "bank", [
         ("ACCESS", "Tag pipeline accesses"),

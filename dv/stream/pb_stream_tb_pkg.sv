@@ -17,9 +17,9 @@ package pb_stream_tb_pkg;
   // Cycles after a stream pauses, resumes or ends in which the engine may still see it as before
   localparam int QUIET_SLACK = 6;
   // Cycles from a pointer to the end of its share lookup
-  localparam int SETUP_CYCLES = 3;
+  localparam int SETUP_CYCLES = 1;
   // Cycles from a pointer to its first log read on a free channel
-  localparam int FIRST_READ_CYCLES = 5;
+  localparam int FIRST_READ_CYCLES = 1;
   localparam int LOOKUP_MISS = 0;
   localparam int LOOKUP_HIT = 1;
   localparam int LOOKUP_CLAIM = 2;
@@ -1382,7 +1382,7 @@ package pb_stream_tb_pkg;
       end
     endfunction
 
-    // A stream is not replaced in the three cycles of its share lookup
+    // A stream is not replaced in the cycle of its share lookup
     function bit stream_fresh(pb_stream_occ occ);
       longint age;
       if (occ == null) return 0;
@@ -1877,7 +1877,7 @@ package pb_stream_tb_pkg;
       return 0;
     endfunction
 
-    // The first log read waits for the share lookup's verdict, three cycles after the pointer
+    // The first log read leaves with the share lookup's verdict, a cycle after the pointer
     function void first_read(pb_stream_occ occ, pb_bank_req_t req);
       longint delay;
       n_start_read++;
@@ -1886,7 +1886,7 @@ package pb_stream_tb_pkg;
       occ.first_read_cycle = low_valid_since;
       if (first_read_min < 0 || delay < first_read_min) first_read_min = delay;
       if (delay > first_read_max) first_read_max = delay;
-      if (delay <= SETUP_CYCLES) begin
+      if (delay < SETUP_CYCLES) begin
         pb_stream_report::error($sformatf(
             "%s: first log read of line %0d %0d cycles after its pointer, before the share lookup's verdict",
             occ.name(), req.log_line, delay));

@@ -387,6 +387,10 @@ class pb_top_workload;
       probe.report_losses(core, miss_classes[core], int'(pb_top_classify::CLASS_OPPORTUNITY));
     end
     probe.print_losses(opportunity);
+    foreach (env.cores[core]) begin
+      $display("FIGURE pointers_lost core %0d: %0d pointers lost before they started a stream", core,
+               counts[core][pb_regs_map_pkg::CORE_COUNT_POINTER_LOST]);
+    end
     $display("FIGURE coverage_opportunity %0.1f %% target >= %0.0f", coverage, COVERAGE_TARGET);
     $display("FIGURE discards %0.1f %% target < %0.0f", discards, DISCARD_LIMIT);
     $display("FIGURE log_traffic %0.1f %% target < %0.0f", traffic, TRAFFIC_LIMIT);

@@ -10,8 +10,9 @@ module pb_stream
     input logic i_rst_n,
     input logic i_stream_en,
 
-    // Replacement, and the share lookup that follows it
+    // Replacement with any log read sent with it, and the share lookup
     input logic             i_replace,
+    input logic             i_read_start,
     input logic             i_setup_valid,
     input pb_stream_setup_t i_setup,
 
@@ -323,15 +324,16 @@ module pb_stream
           STREAM_STREAMING;
     end
 
-    // Replace the stream, then read the pointer's line once the share lookup
-    // finds it readable. The pointer can name a line that the log writer is
-    // still packing or has never written, whose read would overtake its write.
+    // Replace the stream. The engine reads the pointer's line in the same
+    // cycle if it is readable, or else the stream asks for it once the lookup
+    // ends. The pointer can name a line that the log writer is still packing
+    // or has never written, whose read would overtake its write.
     if (i_replace) begin
       state_nxt = STREAM_CHECK;
       gen_nxt = gen_r + 1'b1;
       ahead_nxt = '0;
       read_req_nxt = 1'b0;
-      read_wait_nxt = 1'b0;
+      read_wait_nxt = i_read_start;
       pause_known_nxt = 1'b0;
       pause_line_on_nxt = 1'b0;
       setup_wait_nxt = 1'b1;
@@ -344,7 +346,7 @@ module pb_stream
     end
     if (i_setup_valid) begin
       state_nxt = i_setup.ok ? STREAM_CHECK : STREAM_ENDED;
-      read_req_nxt = i_setup.ok;
+      read_req_nxt = i_setup.ok && !read_wait_r;
       setup_wait_nxt = 1'b0;
       drain_nxt = 1'b0;
       read_line_nxt = i_setup.line;
@@ -361,7 +363,7 @@ module pb_stream
     if (i_line_back) begin
       read_out_nxt = 1'b0;
     end
-    if (i_read_grant) begin
+    if (i_read_grant || i_read_start) begin
       read_out_nxt = 1'b1;
     end
   end
@@ -467,6 +469,7 @@ module pb_stream
     o_view.live = (state_r == STREAM_STREAMING) || (state_r == STREAM_WAITING);
     o_view.ended = (state_r == STREAM_ENDED);
     o_view.reading = read_wait_r;
+    o_view.read_out = read_out_r;
     o_view.setup_wait = setup_wait_r;
     o_view.first = (state_r == STREAM_CHECK);
     o_view.quiet     = (state_r == STREAM_IDLE) || (state_r == STREAM_PAUSED) ||
@@ -557,11 +560,22 @@ module pb_stream
     i_read_grant |-> o_read_req)
   else $error("pb_stream %0d: log read granted without a request", STREAM_ID);
 
-  // No log read is asked for or awaited before the share lookup's verdict
+  // Only the read sent with the replacement goes before the share lookup's verdict
   a_read_after_lookup :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
-    setup_wait_r |-> !read_req_r && !read_wait_r && !i_read_grant)
+    setup_wait_r |-> !read_req_r && !i_read_grant && !i_line_valid)
   else $error("pb_stream %0d: log read before the share lookup ended", STREAM_ID);
+
+  a_read_start_replace :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+    i_read_start |-> i_replace && !read_out_r)
+  else $error("pb_stream %0d: first log read sent without a replacement", STREAM_ID);
+
+  // The lookup agrees with the readability judged when the read was sent
+  a_read_start_readable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+    i_setup_valid && read_wait_r |-> i_setup.ok)
+  else $error("pb_stream %0d: first log read sent to a line the lookup ends on", STREAM_ID);
 
   // A stream that the lookup ends has no read asked for or awaited
   a_setup_end_quiet :

@@ -11,8 +11,9 @@ module pb_stream_check
     input logic          i_pf_valid,
     input pb_lane_beat_t i_pf_beat,
 
-    // Streams waiting for their lines
-    input pb_stream_view_t i_views[STREAMS],
+    // Streams waiting for their lines, and those replaced this cycle
+    input pb_stream_view_t               i_views  [STREAMS],
+    input logic            [STREAMS-1:0] i_replace,
 
     // Line handed to its stream, and any line back for each stream number
     output logic            [          STREAMS-1:0] o_line_valid,
@@ -36,10 +37,8 @@ module pb_stream_check
   logic             [         BEAT_W-1:0] beat0_data_r;
   logic                                   beat0_bad_r;
   logic             [       REQ_ID_W-1:0] beat0_id_r;
-  logic                                   line_valid_r;
-  logic             [   BEAT1_USED_W-1:0] beat1_data_r;
-  logic                                   line_bad_r;
-  logic             [       REQ_ID_W-1:0] line_id_r;
+  logic                                   line_valid;
+  logic                                   line_bad;
 
   // Fields of the whole line
   logic             [LOG_LINE_USED_W-1:0] line;
@@ -52,39 +51,32 @@ module pb_stream_check
   logic                                   slot_hit;
   pb_line_verdict_e                       verdict;
 
-  // Collect beat 0, then complete the line with beat 1
+  // Collect beat 0, then check the line as beat 1 arrives. The lane beat
+  // comes from the crossbar's output register.
   assign take = i_pf_valid && (i_pf_beat.kind == LB_LOG_DATA);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       beat0_valid_r <= 1'b0;
-      line_valid_r  <= 1'b0;
-    end else begin
-      if (take) begin
-        beat0_valid_r <= !i_pf_beat.beat;
-      end
-      line_valid_r <= take && i_pf_beat.beat;
+    end else if (take) begin
+      beat0_valid_r <= !i_pf_beat.beat;
     end
   end
 
-  // Beat 0 stays in place through the cycle in which the line is checked,
-  // because the next line's beat 0 can arrive no earlier than that cycle.
   always_ff @(posedge i_clk) begin
     if (take && !i_pf_beat.beat) begin
       beat0_data_r <= i_pf_beat.data;
       beat0_bad_r  <= i_pf_beat.log_bad;
       beat0_id_r   <= i_pf_beat.id;
     end
-    if (take && i_pf_beat.beat) begin
-      beat1_data_r <= i_pf_beat.data[BEAT1_USED_W-1:0];
-      line_bad_r <= beat0_bad_r || i_pf_beat.log_bad;
-      line_id_r <= i_pf_beat.id;
-    end
   end
 
+  assign line_valid = take && i_pf_beat.beat;
+  assign line_bad = beat0_bad_r || i_pf_beat.log_bad;
+
   // Split the line into entries and trailer
-  assign line = {beat1_data_r, beat0_data_r};
-  assign line_id = pb_prefetch_id_t'(line_id_r);
+  assign line = {i_pf_beat.data[BEAT1_USED_W-1:0], beat0_data_r};
+  assign line_id = pb_prefetch_id_t'(i_pf_beat.id);
   assign line_core = line[LOG_CORE_LSB+:CORE_W];
   assign line_lap = line[LOG_LAP_BIT];
 
@@ -94,9 +86,10 @@ module pb_stream_check
     end
   end
 
-  // Find the stream that waits for this line
+  // Find the stream that waits for this line. A stream replaced in the
+  // cycle its line arrives takes nothing from it.
   assign view  = i_views[line_id.stream];
-  assign match = view.reading && (view.gen == line_id.gen);
+  assign match = view.reading && (view.gen == line_id.gen) && !i_replace[line_id.stream];
 
   // Compare the entry at the pointer with the miss on the first line
   always_comb begin
@@ -110,7 +103,7 @@ module pb_stream_check
 
   // Judge the line
   always_comb begin
-    if (line_bad_r) begin
+    if (line_bad) begin
       verdict = LINE_END_BAD;
     end else if (view.first) begin
       verdict = slot_hit ? LINE_TAKEN : LINE_END_CHECK;
@@ -123,13 +116,13 @@ module pb_stream_check
 
   always_comb begin
     o_line_valid = '0;
-    o_line_valid[line_id.stream] = line_valid_r && match;
+    o_line_valid[line_id.stream] = line_valid && match;
   end
 
   // Report every line to its stream number, whatever its generation
   always_comb begin
     o_line_back = '0;
-    o_line_back[line_id.stream] = line_valid_r;
+    o_line_back[line_id.stream] = line_valid;
   end
 
   assign o_result.verdict = verdict;
@@ -152,16 +145,16 @@ module pb_stream_check
   end
 
   // Count bad lines of any generation, and endings of live streams
-  assign o_log_bad   = line_valid_r && line_bad_r;
-  assign o_end_check = line_valid_r && match && (verdict == LINE_END_CHECK);
-  assign o_end_bad   = line_valid_r && match && (verdict == LINE_END_BAD);
-  assign o_end_order = line_valid_r && match && (verdict == LINE_END_ORDER);
+  assign o_log_bad   = line_valid && line_bad;
+  assign o_end_check = line_valid && match && (verdict == LINE_END_CHECK);
+  assign o_end_bad   = line_valid && match && (verdict == LINE_END_BAD);
+  assign o_end_order = line_valid && match && (verdict == LINE_END_ORDER);
 
   logic unused_beat;
   assign unused_beat = ^{i_pf_beat.addr, i_pf_beat.tracker, i_pf_beat.grant, i_pf_beat.idx_ptr,
                          i_pf_beat.last, i_pf_beat.poison, i_pf_beat.data[BEAT_W-1:BEAT1_USED_W],
                          line_id.entry, view.live, view.ended, view.quiet, view.start_open,
-                         view.setup_wait};
+                         view.setup_wait, view.read_out};
 
   // Parameter checks
   if (STREAM_FIFO_DEPTH < LOG_ENTRIES_PER_LINE + REFILL_LEVEL) begin : g_bad_depth
@@ -191,7 +184,7 @@ module pb_stream_check
   // The first line lands in an empty FIFO
   a_first_at_zero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
-    line_valid_r && match && view.first |-> view.wr_ptr == '0)
+    line_valid && match && view.first |-> view.wr_ptr == '0)
   else
     $error(
         "pb_stream_check: first line of stream %0d at write pointer %0d",

@@ -72,6 +72,9 @@ module pb_stream_engine
   pb_share_end_t                                            capacity;
   logic                                                     fetch_ptr_valid;
   logic                                                     setup_valid;
+  logic                                                     lookup_now_ok;
+  logic                                                     start_read;
+  logic                [                       STREAMS-1:0] read_start;
   pb_stream_setup_t                                         setup;
   logic                [                       STREAMS-1:0] replace;
   logic                [                       STREAMS-1:0] setup_here;
@@ -179,6 +182,11 @@ module pb_stream_engine
   logic                [                  RANGE_OWED_W-1:0] skip_owed_r;
   logic                [                  RANGE_OWED_W-1:0] skip_owed_nxt;
   logic                [                  RANGE_OWED_W-1:0] skip_sum;
+  logic                                                     ptr_replaced;
+  logic                                                     ptr_dropped;
+  logic                [                  RANGE_OWED_W-1:0] lost_owed_r;
+  logic                [                  RANGE_OWED_W-1:0] lost_owed_nxt;
+  logic                [                  RANGE_OWED_W-1:0] lost_sum;
   pb_core_events_t                                          events_nxt;
   pb_core_events_t                                          events_r;
 
@@ -233,6 +241,7 @@ module pb_stream_engine
       .i_shares         (i_shares),
       .i_windows        (i_windows),
       .i_capacity       (capacity),
+      .o_now_ok         (lookup_now_ok),
       .o_setup_valid    (setup_valid),
       .o_setup          (setup)
   );
@@ -328,6 +337,7 @@ module pb_stream_engine
         .i_rst_n            (i_rst_n),
         .i_stream_en        (i_stream_en),
         .i_replace          (replace[stream]),
+        .i_read_start       (read_start[stream]),
         .i_setup_valid      (setup_here[stream]),
         .i_setup            (setup),
         .i_windows          (i_windows),
@@ -373,6 +383,7 @@ module pb_stream_engine
       .i_pf_valid  (i_pf_valid),
       .i_pf_beat   (i_pf_beat),
       .i_views     (views),
+      .i_replace   (replace),
       .o_line_valid(line_valid),
       .o_line_back (line_back),
       .o_result    (line_result),
@@ -524,7 +535,14 @@ module pb_stream_engine
   // Share the low channel between log reads and prefetches, taking turns. No
   // read starts in a cycle that replaces a stream, because it could be the
   // replaced stream's.
-  assign low_request   = {!prefetch_empty, read_req & ~{STREAMS{ptr_take}}};
+  assign low_request = {!prefetch_empty, read_req & ~{STREAMS{ptr_take}}};
+
+  // Read the pointer's line in the cycle the pointer arrives, ahead of the
+  // turns, when the lookup finds it readable, the channel register is free
+  // and no earlier read of that stream number is out
+  assign start_read = ptr_take && lookup_now_ok && !views[victim_idx].read_out &&
+      (!low_valid_r || i_low_ready);
+  assign read_start = start_read ? replace : '0;
 
   pb_rr_arb #(
       .N(LOW_SOURCES)
@@ -532,15 +550,15 @@ module pb_stream_engine
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_req      (low_request),
-      .i_advance  (low_load),
+      .i_advance  (low_load && !start_read),
       .o_grant    (low_grant),
       .o_grant_idx(low_idx),
       .o_any      (low_any)
   );
 
-  assign low_load = low_any && (!low_valid_r || i_low_ready);
-  assign read_grant = low_load ? low_grant[STREAMS-1:0] : '0;
-  assign low_prefetch = low_grant[PREFETCH_SOURCE];
+  assign low_load = (low_any || start_read) && (!low_valid_r || i_low_ready);
+  assign read_grant = (low_load && !start_read) ? low_grant[STREAMS-1:0] : '0;
+  assign low_prefetch = low_grant[PREFETCH_SOURCE] && !start_read;
   assign prefetch_pop = low_load && low_prefetch;
 
   // Build the request of the winner
@@ -551,7 +569,14 @@ module pb_stream_engine
 
     low_req_nxt = '0;
     low_req_nxt.core = pb_core_t'(CORE_ID);
-    if (low_prefetch) begin
+    if (start_read) begin
+      read_id.stream = victim_idx;
+      read_id.gen = views[victim_idx].gen + 1'b1;
+      low_req_nxt.op = RQ_LOG_READ;
+      low_req_nxt.id = REQ_ID_W'(read_id);
+      low_req_nxt.stream_start = 1'b1;
+      low_req_nxt.log_line = fetch_ptr.line;
+    end else if (low_prefetch) begin
       low_req_nxt.op = RQ_PREFETCH;
       low_req_nxt.id = REQ_ID_W'(prefetch_head.id);
       low_req_nxt.addr = prefetch_head.addr;
@@ -588,6 +613,16 @@ module pb_stream_engine
     range_owed_nxt = range_sum - RANGE_OWED_W'(range_sum != '0);
   end
 
+  // Count a held pointer that a fetch pointer overwrites, and a pointer that
+  // finds every stream in its share lookup
+  assign ptr_replaced = data_ptr_valid && hold_ptr_valid_r && lane_ptr_valid;
+  assign ptr_dropped  = fetch_ptr_valid && (settled == '0);
+
+  always_comb begin
+    lost_sum = lost_owed_r + RANGE_OWED_W'(ptr_replaced) + RANGE_OWED_W'(ptr_dropped);
+    lost_owed_nxt = lost_sum - RANGE_OWED_W'(lost_sum != '0);
+  end
+
   // Owe a skip counted in the same cycle as another, and pulse one a cycle
   always_comb begin
     skip_sum = skip_owed_r + RANGE_OWED_W'(probe_skip) + RANGE_OWED_W'(alloc_withdraw);
@@ -606,16 +641,19 @@ module pb_stream_engine
     events_nxt.prefetch_skipped = (skip_sum != '0);
     events_nxt.log_read         = low_valid_r && i_low_ready && (low_req_r.op == RQ_LOG_READ);
     events_nxt.log_bad          = check_log_bad;
+    events_nxt.pointer_lost     = (lost_sum != '0);
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       range_owed_r <= '0;
       skip_owed_r  <= '0;
+      lost_owed_r  <= '0;
       events_r     <= '0;
     end else begin
       range_owed_r <= range_owed_nxt;
       skip_owed_r  <= skip_owed_nxt;
+      lost_owed_r  <= lost_owed_nxt;
       events_r     <= events_nxt;
     end
   end
@@ -648,7 +686,8 @@ module pb_stream_engine
   // its first line's entries, is marked as a stream start
   a_start_read_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
-    low_load && !low_prefetch |-> low_req_nxt.stream_start == views[pb_stream_t'(low_idx)].first)
+    low_load && !start_read && !low_prefetch |->
+      low_req_nxt.stream_start == views[pb_stream_t'(low_idx)].first)
   else $error("pb_stream_engine %0d: log read start mark %0b", CORE_ID, low_req_nxt.stream_start);
 
   a_start_prefetch_first :
@@ -659,7 +698,7 @@ module pb_stream_engine
   // A log read goes only to a stream past its share lookup
   a_read_after_lookup :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
-    low_load && !low_prefetch |-> !views[pb_stream_t'(low_idx)].setup_wait)
+    low_load && !start_read && !low_prefetch |-> !views[pb_stream_t'(low_idx)].setup_wait)
   else $error("pb_stream_engine %0d: log read of stream %0d in its share lookup", CORE_ID, low_idx);
 
   // The two pointer sources never name one fetch, and the hold register keeps one
@@ -698,6 +737,19 @@ module pb_stream_engine
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
     int'(skip_owed_r) + 2 < 2 ** RANGE_OWED_W)
   else $error("pb_stream_engine %0d: %0d skips owed", CORE_ID, skip_owed_r);
+
+  a_lost_owed_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+    int'(lost_owed_r) + 2 < 2 ** RANGE_OWED_W)
+  else $error("pb_stream_engine %0d: %0d lost pointers owed", CORE_ID, lost_owed_r);
+
+  // The first log read sent with its pointer goes to a readable line
+  a_start_read_readable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+    start_read |-> ptr_take && lookup_now_ok && low_load && $onehot(
+      read_start
+  ))
+  else $error("pb_stream_engine %0d: first log read sent without a readable pointer", CORE_ID);
 
   a_range_owed_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)

@@ -53,6 +53,7 @@ package pb_stream_pkg;
     logic live;
     logic ended;
     logic reading;
+    logic read_out;
     logic setup_wait;
     logic first;
     logic quiet;

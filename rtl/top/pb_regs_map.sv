@@ -217,7 +217,7 @@ package pb_regs_map_pkg;
   localparam logic [11:0] CORE_COUNT_BASE = 12'h200;
   localparam int CORE_COUNT_STRIDE = 128;
   localparam int CORE_COUNT_INSTANCES = 4;
-  localparam int CORE_COUNT_EVENTS = 21;
+  localparam int CORE_COUNT_EVENTS = 22;
   localparam int CORE_COUNT_FETCH = 0;
   localparam int CORE_COUNT_SVB_HIT = 1;
   localparam int CORE_COUNT_SVB_CLAIM_HIT = 2;
@@ -239,6 +239,7 @@ package pb_regs_map_pkg;
   localparam int CORE_COUNT_LOG_BAD = 18;
   localparam int CORE_COUNT_INDEX_ISSUED = 19;
   localparam int CORE_COUNT_INDEX_DROP = 20;
+  localparam int CORE_COUNT_POINTER_LOST = 21;
 
   // BANK_COUNT, one block per bank
   localparam logic [11:0] BANK_COUNT_BASE = 12'h400;
