@@ -7,19 +7,19 @@ module pb_stream_check_cover
 (
     input logic             i_clk,
     input logic             i_rst_n,
-    input logic             line_valid_r,
+    input logic             line_valid,
     input logic             match,
     input pb_line_verdict_e verdict,
     input pb_stream_view_t  view,
     input pb_core_t         line_core,
     input logic             line_lap,
-    input logic             line_bad_r,
+    input logic             line_bad,
     input pb_prefetch_id_t  line_id
 );
 
   logic judged;
 
-  assign judged = line_valid_r && match;
+  assign judged = line_valid && match;
 
   // Reasons a log line ends its stream
   c_end_entry_mismatch :
@@ -36,9 +36,9 @@ module pb_stream_check_cover
   // Log data of an old generation, and a log line error
   c_old_generation_line :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      line_valid_r && view.reading && view.gen != line_id.gen);
+      line_valid && view.reading && view.gen != line_id.gen);
   c_log_line_error :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) line_valid_r && line_bad_r);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) line_valid && line_bad);
 
 endmodule
 
