@@ -817,7 +817,9 @@ under measured targets, and DR-14 by that test and ``tc_index_drop``.
        must count every victim named as one notice applied or dropped, and
        core 1's write of X must send core 0 an InvalidateI. The rounds in
        which a notice was dropped are printed
-     - PASS_NOTICE
+     - Passes. In both simulators the notice of X was applied before the
+       fetch of X arrived in every round, so no round reached a notice still
+       waiting (``NOTICE_DROP`` did not move)
    * - ``tc_skip_claimed``
      - top
      - A retry of a claimed fetch names no victim. Core 0 trains a loop of 24
@@ -831,7 +833,9 @@ under measured targets, and DR-14 by that test and ``tc_index_drop``.
        fetch-channel victim, and without one it must reach it once. Core 1's
        write of X must send core 0 an InvalidateI, and at least one skip must
        meet a claimed entry
-     - PASS_CLAIMED
+     - Passes. In both simulators the skip met the claimed entry in 12
+       rounds, the fetch came after the skip in the other 12, and no prefetch
+       of Y was promoted
    * - ``tc_stream_all_in_l1i``
      - top
      - One pass logs 24 lines three apart with clear hit bits and leaves them
@@ -841,11 +845,14 @@ under measured targets, and DR-14 by that test and ``tc_index_drop``.
        lie within the model's prediction, at least 23 prefetches must be
        issued, and no block may be consumed or dropped and no prefetch read
        the fabric. A skipped line that is given up and fetched again must
-       miss the SVB. Then 16 lines of separate L1-I sets are logged, written
-       out of core 0's L1-I by core 1 and served from the SVB to fetches that
-       never retire, so no index update is sent. Core 2 writes each of them,
-       and core 0 must receive an InvalidateI for every one
-     - PASS_ALL
+       miss the SVB. Then 16 lines of separate L1-I sets are logged and
+       written out of core 0's L1-I by core 1, and the 15 after the head are
+       served from the SVB to fetches that never retire, so no index update
+       is sent. Core 2 writes each of them, and core 0 must receive an
+       InvalidateI for every one
+     - Passes. The 23 lines and 11 of the fillers after them were skipped,
+       as the stream model predicted. The index queue is not filled, so an
+       update dropped by a full queue is not tested
    * - ``tc_stream_start_storm``
      - top
      - TR-3. Cores 1 and 2 fill the data slots of one bank with loads while
