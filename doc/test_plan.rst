@@ -691,8 +691,9 @@ under measured targets, and DR-14 by that test and ``tc_index_drop``.
        queues, the writer's line buffers fill and reports are dropped.
        Every report must be counted as logged or dropped, some must be
        dropped on the busy banks, and the log lines written since reset must
-       equal the logged reports divided by twelve
-     - Passes in the second simulator
+       equal the logged reports divided by twelve. The Verilator run hits
+       ``c_retire_dropped``
+     - Passes in both simulators
    * - ``tc_log_share_to_one_line``
      - top
      - The share of a streaming core moved to one line elsewhere while its
@@ -858,7 +859,7 @@ under measured targets, and DR-14 by that test and ``tc_index_drop``.
        waiting stream until an entry is valid, judges the blocks it predicts.
        The target's lines after its head have core 0's L1-I bits cleared as
        in ``tc_skip_rule``, and the fillers' lines stay out of the L2
-     - Passes in the second simulator with the model judging
+     - Passes in both simulators with the model judging
    * - ``tc_demand_offer_first``
      - top
      - RV-4. Core 0 streams four sequences in bursts of SVB hits, two of them
@@ -1392,7 +1393,10 @@ lines. Points inside ```ifndef SYNTHESIS`` blocks are left out, and
 With the full-top tests counted, the runner and report of ``make coverage``
 measured 99.4 % of lines, 98.6 % of branches and 126 of 131 cover points hit. Three of the other five
 are known gaps with the tests that tried them, and two cannot happen in this
-design (see ``dv/coverage/README.rst`` for the tests that ran).
+design (see ``dv/coverage/README.rst`` for the tests that ran). Of those gaps,
+``c_retire_dropped`` is now hit by ``tc_retire_queue_full`` in its own
+Verilator run, which was added after that measurement and has not been through
+``make coverage``.
 
 Formal proofs
 -------------
