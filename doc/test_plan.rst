@@ -1394,9 +1394,9 @@ With the full-top tests counted, the runner and report of ``make coverage``
 measured 99.4 % of lines, 98.6 % of branches and 126 of 131 cover points hit. Three of the other five
 are known gaps with the tests that tried them, and two cannot happen in this
 design (see ``dv/coverage/README.rst`` for the tests that ran). Of those gaps,
-``c_retire_dropped`` is now hit by ``tc_retire_queue_full`` in its own
-Verilator run, which was added after that measurement and has not been through
-``make coverage``.
+``c_retire_dropped`` is now hit by the Verilator run of
+``tc_retire_queue_full``. That test was written after the measurement and has
+not been through ``make coverage``.
 
 Formal proofs
 -------------
