@@ -100,8 +100,10 @@ module pb_svb
   // Line matches
   entry_mask_t                        live;
   entry_mask_t                        lookup_match;
+  entry_mask_t                        kill_line_match;
   entry_mask_t                        kill_match;
   entry_mask_t                        probe_match;
+  logic                               lookup_killed;
 
   // Allocation
   entry_mask_t                        free;
@@ -114,6 +116,9 @@ module pb_svb
   entry_mask_t                        alloc_vec;
 
   // Lookup verdicts
+  entry_mask_t                        hit_line;
+  entry_mask_t                        claim_line;
+  logic                               lookup_go;
   entry_mask_t                        hit_vec;
   entry_mask_t                        claim_vec;
   entry_t                             hit_idx;
@@ -123,6 +128,8 @@ module pb_svb
   entry_mask_t                        deliver_pick;
   entry_t                             deliver_idx;
   logic                               deliver_any;
+  pb_line_addr_t                      deliver_line;
+  logic                               deliver_killed;
   logic                               deliver_fire;
   entry_mask_t                        deliver_vec;
 
@@ -143,6 +150,8 @@ module pb_svb
   logic                               reserve_valid;
   entry_t                             reserve_entry;
   logic            [  FETCH_ID_W-1:0] reserve_id;
+  logic            [    STREAM_W-1:0] reserve_stream;
+  logic            [STREAM_GEN_W-1:0] reserve_gen;
 
   // Fetches to resend, by fetch id
   id_mask_t                           resend_r;
@@ -181,11 +190,13 @@ module pb_svb
 
   always_comb begin
     for (int e = 0; e < SVB_BLOCKS; e++) begin
-      lookup_match[e] = live[e] && (line_r[e] == i_lookup_addr);
-      kill_match[e]   = i_kill_valid && live[e] && (line_r[e] == i_kill_addr);
-      probe_match[e]  = live[e] && (line_r[e] == i_probe_addr);
+      lookup_match[e]    = live[e] && (line_r[e] == i_lookup_addr);
+      kill_line_match[e] = live[e] && (line_r[e] == i_kill_addr);
+      probe_match[e]     = live[e] && (line_r[e] == i_probe_addr);
     end
   end
+
+  assign kill_match = i_kill_valid ? kill_line_match : '0;
 
   // Offer an invalid entry first, else the least recently allocated valid
   // one. A consumed entry is free at once, although its line is read in the
@@ -217,13 +228,20 @@ module pb_svb
   // Skip a line held in any live state or allocated this cycle
   assign o_probe_hit = (probe_match != '0) || (alloc_fire && (i_alloc_addr == i_probe_addr));
 
-  // Judge the lookup after this cycle's kill
-  assign hit_vec = i_lookup_valid ? (lookup_match & valid_r & ~kill_match) : '0;
-  assign claim_vec = i_lookup_valid ? (lookup_match & pending_r & ~kill_match) : '0;
-  assign hit_idx = entry_encode(hit_vec);
+  // Judge the lookup after this cycle's kill. The lookup and kill valids
+  // arrive late from the core port's queue, so the matches are found without
+  // them and the valids join last. An entry that matches the lookup holds the
+  // lookup's line, so it is killed exactly when the kill names that line.
+  assign lookup_killed = i_kill_valid && (i_kill_addr == i_lookup_addr);
+  assign lookup_go = i_lookup_valid && !lookup_killed;
+  assign hit_line = lookup_match & valid_r;
+  assign claim_line = lookup_match & pending_r;
+  assign hit_vec = lookup_go ? hit_line : '0;
+  assign claim_vec = lookup_go ? claim_line : '0;
+  assign hit_idx = entry_encode(hit_line);
 
-  assign o_hit = (hit_vec != '0);
-  assign o_claim = (claim_vec != '0);
+  assign o_hit = lookup_go && (hit_line != '0);
+  assign o_claim = lookup_go && (claim_line != '0);
 
   // Offer claimed entries with data round robin, unless this cycle's kill
   // takes the one offered
@@ -241,7 +259,19 @@ module pb_svb
       .o_any      (deliver_any)
   );
 
-  assign o_deliver_valid = deliver_any && ((deliver_pick & kill_match) == '0);
+  // Compare the kill with the offered line alone, which is selected from
+  // registers before the kill arrives
+  always_comb begin
+    deliver_line = '0;
+    for (int e = 0; e < SVB_BLOCKS; e++) begin
+      if (deliver_pick[e]) begin
+        deliver_line = deliver_line | line_r[e];
+      end
+    end
+  end
+
+  assign deliver_killed = i_kill_valid && (i_kill_addr == deliver_line);
+  assign o_deliver_valid = deliver_any && !deliver_killed;
   assign deliver_fire = o_deliver_valid && i_deliver_ready;
   assign deliver_vec = deliver_fire ? deliver_pick : '0;
 
@@ -266,13 +296,18 @@ module pb_svb
   // Reserve a hit or a claimed line in the data store, at most one a cycle
   assign reserve_valid = o_hit || deliver_fire;
 
+  // Read both entries' fields first, so the late hit only picks between them
   always_comb begin
     if (o_hit) begin
-      reserve_entry = hit_idx;
-      reserve_id    = i_lookup_id;
+      reserve_entry  = hit_idx;
+      reserve_id     = i_lookup_id;
+      reserve_stream = stream_r[hit_idx];
+      reserve_gen    = gen_r[hit_idx];
     end else begin
-      reserve_entry = deliver_idx;
-      reserve_id    = claim_id_r[deliver_idx];
+      reserve_entry  = deliver_idx;
+      reserve_id     = claim_id_r[deliver_idx];
+      reserve_stream = stream_r[deliver_idx];
+      reserve_gen    = gen_r[deliver_idx];
     end
   end
 
@@ -383,14 +418,14 @@ module pb_svb
 
   // Resend the fetch of a claimed entry that is killed or dropped. Fetch ids
   // are unique among the core's outstanding fetches, so each has one slot.
-  assign kill_resend = ((kill_match & claimed_r) != '0);
+  assign kill_resend = i_kill_valid && ((kill_line_match & claimed_r) != '0);
 
   // Select the killed claim with the match vector itself, ahead of its encoding
   always_comb begin
     kill_retry      = '0;
     kill_retry.addr = i_kill_addr;
     for (int e = 0; e < SVB_BLOCKS; e++) begin
-      if (kill_match[e]) begin
+      if (kill_line_match[e]) begin
         kill_retry.id        = kill_retry.id | claim_id_r[e];
         kill_retry.next_line = kill_retry.next_line | claim_next_r[e];
       end
@@ -503,7 +538,7 @@ module pb_svb
   // replacement of the same entry in the same cycle, and a kill over a drop
   // or a skip. A killed entry has ended already, so its skip reports nothing.
   assign discard_idx = victim_idx;
-  assign kill_idx = entry_encode(kill_match);
+  assign kill_idx = entry_encode(kill_line_match);
 
   always_comb begin
     for (int kind = 0; kind < SVB_END_KINDS; kind++) begin
@@ -512,15 +547,15 @@ module pb_svb
 
     end_nxt[END_CONSUMED].valid = reserve_valid;
     end_nxt[END_CONSUMED].entry = reserve_entry;
-    end_nxt[END_CONSUMED].stream = stream_r[reserve_entry];
-    end_nxt[END_CONSUMED].gen = gen_r[reserve_entry];
+    end_nxt[END_CONSUMED].stream = reserve_stream;
+    end_nxt[END_CONSUMED].gen = reserve_gen;
 
     end_nxt[END_DISCARDED].valid = alloc_fire && ((victim & valid_r & ~kill_match & ~hit_vec) != '0);
     end_nxt[END_DISCARDED].entry = discard_idx;
     end_nxt[END_DISCARDED].stream = stream_r[discard_idx];
     end_nxt[END_DISCARDED].gen = gen_r[discard_idx];
 
-    end_nxt[END_INVALIDATED].valid = (kill_match != '0);
+    end_nxt[END_INVALIDATED].valid = i_kill_valid && (kill_line_match != '0);
     end_nxt[END_INVALIDATED].entry = kill_idx;
     end_nxt[END_INVALIDATED].stream = stream_r[kill_idx];
     end_nxt[END_INVALIDATED].gen = gen_r[kill_idx];
@@ -680,6 +715,14 @@ module pb_svb
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
     o_deliver_valid |-> !(i_kill_valid && i_kill_addr == line_r[deliver_idx]))
   else $error("pb_svb %0d: claimed line %0h offered as it is killed", CORE_ID, i_kill_addr);
+
+  // The late-combined verdicts equal those judged entry by entry
+  a_verdict_per_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+    hit_vec == (i_lookup_valid ? (lookup_match & valid_r & ~kill_match) : '0) &&
+      claim_vec == (i_lookup_valid ? (lookup_match & pending_r & ~kill_match) : '0) &&
+      o_deliver_valid == (deliver_any && ((deliver_pick & kill_match) == '0)))
+  else $error("pb_svb %0d: lookup or delivery verdict differs from the entry match", CORE_ID);
 
   // One line reserved a cycle
   a_one_reserve :

@@ -68,9 +68,11 @@ module pb_port_fetch
     return bank_req;
   endfunction
 
-  // Input register
+  // Input register, holding a fetch that arrived behind older ones
   logic                                in_valid_r;
+  logic                                in_valid_nxt;
   pb_fetch_req_t                       in_req_r;
+  logic                                accepted_r;
 
   // Input buffer
   logic                                buffer_push;
@@ -83,6 +85,11 @@ module pb_port_fetch
   // Lookup stage
   logic                                cand_valid;
   pb_fetch_req_t                       cand;
+  logic                                cand_valid_r;
+  logic                                cand_valid_nxt;
+  pb_fetch_req_t                       cand_r;
+  pb_fetch_req_t                       cand_nxt;
+  logic                                cand_hold;
   logic                                out_free;
   logic                                lookup_go;
   logic                                retry_go;
@@ -107,12 +114,16 @@ module pb_port_fetch
   logic                                lookup_guard;
   logic                                retry_guard;
 
-  // Capture the pins
+  // Capture the pins, straight into the candidate when nothing older waits
+  assign in_valid_nxt = i_open && i_fetch_valid && (cand_hold || !buffer_empty || in_valid_r);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       in_valid_r <= 1'b0;
+      accepted_r <= 1'b0;
     end else begin
-      in_valid_r <= i_open && i_fetch_valid;
+      in_valid_r <= in_valid_nxt;
+      accepted_r <= i_open && i_fetch_valid;
     end
   end
 
@@ -138,9 +149,40 @@ module pb_port_fetch
       .o_count(buffer_count)
   );
 
-  // Pick the oldest fetch
-  assign cand_valid = !buffer_empty || in_valid_r;
-  assign cand = buffer_empty ? in_req_r : pb_fetch_req_t'(buffer_head);
+  // Keep the oldest fetch in a register of its own. The lookup address fans
+  // out to every SVB entry and stream, so it must not wait for the buffer's
+  // read select. The next candidate is the oldest of the buffer, the input
+  // register and the pins, and the late lookup enables the load only.
+  assign cand_hold = cand_valid_r && !lookup_go;
+
+  always_comb begin
+    if (!buffer_empty) begin
+      cand_nxt = pb_fetch_req_t'(buffer_head);
+    end else if (in_valid_r) begin
+      cand_nxt = in_req_r;
+    end else begin
+      cand_nxt = i_fetch_req;
+    end
+  end
+
+  assign cand_valid_nxt = cand_hold || !buffer_empty || in_valid_r || (i_open && i_fetch_valid);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cand_valid_r <= 1'b0;
+    end else begin
+      cand_valid_r <= cand_valid_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!cand_hold) begin
+      cand_r <= cand_nxt;
+    end
+  end
+
+  assign cand_valid = cand_valid_r;
+  assign cand = cand_r;
 
   // Hold a fetch or a retry of a line that a waiting promotion names as its
   // victim until the promotion has left. The crossbar delivers a promotion a
@@ -172,8 +214,8 @@ module pb_port_fetch
   assign claim = lookup_go && i_svb_claim;
   assign notice = lookup_go && i_svb_hit && cand.victim_valid;
 
-  assign buffer_pop = lookup_go && !buffer_empty;
-  assign buffer_push = in_valid_r && !(lookup_go && buffer_empty);
+  assign buffer_pop = !cand_hold && !buffer_empty;
+  assign buffer_push = in_valid_r && (cand_hold || !buffer_empty);
 
   assign o_lookup_valid = lookup_go;
   assign o_lookup = cand;
@@ -261,7 +303,7 @@ module pb_port_fetch
       .o_credit(o_fetch_credit)
   );
 
-  assign o_accepted = in_valid_r;
+  assign o_accepted = accepted_r;
 
   logic unused_counts;
   assign unused_counts = ^{buffer_count, promote_count};

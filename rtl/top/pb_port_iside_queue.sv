@@ -40,6 +40,7 @@ module pb_port_iside_queue
   typedef logic [PTR_W-1:0] ptr_t;
   typedef logic [COUNT_W-1:0] count_t;
   typedef logic [LINE_PTR_W-1:0] line_ptr_t;
+  typedef logic [DEPTH-1:0] entry_mask_t;
 
   function automatic ptr_t ptr_add(ptr_t ptr, int step);
     int sum;
@@ -53,15 +54,21 @@ module pb_port_iside_queue
   endfunction
 
   // Entries
-  pb_fetch_rsp_t                    rsp_r         [    DEPTH];
-  pb_snoop_tag_t                    tag_r         [    DEPTH];
-  pb_line_addr_t                    addr_r        [    DEPTH];
+  pb_fetch_rsp_t                    rsp_r           [    DEPTH];
+  pb_snoop_tag_t                    tag_r           [    DEPTH];
+  pb_line_addr_t                    addr_r          [    DEPTH];
   logic          [       DEPTH-1:0] filled_r;
   logic          [       DEPTH-1:0] filled_nxt;
   logic          [       DEPTH-1:0] inval_r;
   logic          [       DEPTH-1:0] inval_nxt;
   ptr_t                             head_r;
   ptr_t                             head_nxt;
+  entry_mask_t                      head_onehot_r;
+  entry_mask_t                      head_onehot_nxt;
+  logic                             head_fetch_r;
+  logic                             head_fetch_nxt;
+  logic                             head_inval_r;
+  logic                             head_inval_nxt;
   ptr_t                             tail_r;
   ptr_t                             tail_nxt;
   count_t                           count_r;
@@ -74,7 +81,7 @@ module pb_port_iside_queue
   ptr_t                             lane_slot_nxt;
 
   // First entry of each SVB line still waiting for data
-  ptr_t                             svb_start_r   [SVB_LINES];
+  ptr_t                             svb_start_r     [SVB_LINES];
   line_ptr_t                        svb_wr_r;
   line_ptr_t                        svb_wr_nxt;
   line_ptr_t                        svb_rd_r;
@@ -106,6 +113,9 @@ module pb_port_iside_queue
   logic                             bypass_slot;
   logic                             pop;
   count_t                           free;
+  pb_fetch_rsp_t                    head_rsp;
+  pb_snoop_tag_t                    head_tag;
+  pb_line_addr_t                    head_addr;
 
   // Classify the lane beat
   assign lane_inval = (i_lane_beat.kind == LB_INVALIDATE_I);
@@ -123,10 +133,11 @@ module pb_port_iside_queue
     lane_rsp.streamed = 1'b0;
   end
 
-  // Look at the head
+  // Look at the head. What it presents is registered, because the room of
+  // every lookup and lane beat depends on it.
   assign queue_empty = (count_r == '0);
-  assign head_fetch  = !queue_empty && filled_r[head_r] && !inval_r[head_r];
-  assign head_inval  = !queue_empty && filled_r[head_r] && inval_r[head_r];
+  assign head_fetch  = head_fetch_r;
+  assign head_inval  = head_inval_r;
   assign head_slot   = lane_open_r && !queue_empty && (head_r == lane_slot_r);
 
   // Count the entries a new lane message takes. A fetch beat that finds the
@@ -161,15 +172,29 @@ module pb_port_iside_queue
   assign o_kill_addr = i_lane_beat.addr;
 
   // Drive the pins from the head, or from the lane when nothing is ahead
+  // Select the head's contents by the one-hot copy of its pointer
+  always_comb begin
+    head_rsp  = '0;
+    head_tag  = '0;
+    head_addr = '0;
+    for (int entry = 0; entry < DEPTH; entry++) begin
+      if (head_onehot_r[entry]) begin
+        head_rsp  = head_rsp | rsp_r[entry];
+        head_tag  = head_tag | tag_r[entry];
+        head_addr = head_addr | addr_r[entry];
+      end
+    end
+  end
+
   assign o_rsp_valid = head_fetch || bypass_new || bypass_slot;
-  assign o_rsp = (bypass_new || bypass_slot) ? lane_rsp : rsp_r[head_r];
+  assign o_rsp = (bypass_new || bypass_slot) ? lane_rsp : head_rsp;
   assign o_inval_valid = head_inval;
 
   always_comb begin
     o_inval      = '0;
     o_inval.kind = SNP_INVALIDATE_I;
-    o_inval.tag  = tag_r[head_r];
-    o_inval.addr = addr_r[head_r];
+    o_inval.tag  = head_tag;
+    o_inval.addr = head_addr;
   end
 
   assign pop = head_fetch || bypass_slot || (head_inval && i_inval_take);
@@ -234,8 +259,9 @@ module pb_port_iside_queue
 
   // Advance pointers
   always_comb begin
-    head_nxt  = pop ? ptr_add(head_r, 1) : head_r;
-    tail_nxt  = ptr_add(tail_r, int'(lane_alloc) + (i_svb_reserve ? BEATS_PER_LINE : 0));
+    head_nxt = pop ? ptr_add(head_r, 1) : head_r;
+    head_onehot_nxt = pop ? {head_onehot_r[DEPTH-2:0], head_onehot_r[DEPTH-1]} : head_onehot_r;
+    tail_nxt = ptr_add(tail_r, int'(lane_alloc) + (i_svb_reserve ? BEATS_PER_LINE : 0));
     count_nxt = count_r + lane_alloc - count_t'(pop);
     if (i_svb_reserve) begin
       count_nxt = count_nxt + count_t'(BEATS_PER_LINE);
@@ -248,31 +274,41 @@ module pb_port_iside_queue
         LINE_COUNT_W'(i_svb_beat_valid && svb_beat_r);
   end
 
+  // Find what the head will present next cycle
+  assign head_fetch_nxt = (count_nxt != '0) && filled_nxt[head_nxt] && !inval_nxt[head_nxt];
+  assign head_inval_nxt = (count_nxt != '0) && filled_nxt[head_nxt] && inval_nxt[head_nxt];
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      filled_r    <= '0;
-      inval_r     <= '0;
-      head_r      <= '0;
-      tail_r      <= '0;
-      count_r     <= '0;
-      lane_open_r <= 1'b0;
-      lane_slot_r <= '0;
-      svb_wr_r    <= '0;
-      svb_rd_r    <= '0;
-      svb_lines_r <= '0;
-      svb_beat_r  <= 1'b0;
+      filled_r      <= '0;
+      inval_r       <= '0;
+      head_r        <= '0;
+      head_onehot_r <= entry_mask_t'(1);
+      head_fetch_r  <= 1'b0;
+      head_inval_r  <= 1'b0;
+      tail_r        <= '0;
+      count_r       <= '0;
+      lane_open_r   <= 1'b0;
+      lane_slot_r   <= '0;
+      svb_wr_r      <= '0;
+      svb_rd_r      <= '0;
+      svb_lines_r   <= '0;
+      svb_beat_r    <= 1'b0;
     end else begin
-      filled_r    <= filled_nxt;
-      inval_r     <= inval_nxt;
-      head_r      <= head_nxt;
-      tail_r      <= tail_nxt;
-      count_r     <= count_nxt;
-      lane_open_r <= lane_open_nxt;
-      lane_slot_r <= lane_slot_nxt;
-      svb_wr_r    <= svb_wr_nxt;
-      svb_rd_r    <= svb_rd_nxt;
-      svb_lines_r <= svb_lines_nxt;
-      svb_beat_r  <= svb_beat_nxt;
+      filled_r      <= filled_nxt;
+      inval_r       <= inval_nxt;
+      head_r        <= head_nxt;
+      head_onehot_r <= head_onehot_nxt;
+      head_fetch_r  <= head_fetch_nxt;
+      head_inval_r  <= head_inval_nxt;
+      tail_r        <= tail_nxt;
+      count_r       <= count_nxt;
+      lane_open_r   <= lane_open_nxt;
+      lane_slot_r   <= lane_slot_nxt;
+      svb_wr_r      <= svb_wr_nxt;
+      svb_rd_r      <= svb_rd_nxt;
+      svb_lines_r   <= svb_lines_nxt;
+      svb_beat_r    <= svb_beat_nxt;
     end
   end
 
@@ -357,6 +393,24 @@ module pb_port_iside_queue
       o_rsp.id
   ))
   else $error("pb_port_iside_queue: fetch beat 1 did not follow beat 0 on the pins");
+
+  // The registered head matches the entry its pointer names
+  a_head_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+    head_onehot_r == entry_mask_t'(1) << head_r)
+  else $error("pb_port_iside_queue: one-hot head %b for head %0d", head_onehot_r, head_r);
+
+  a_head_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+    head_fetch_r == (!queue_empty && filled_r[head_r] && !inval_r[head_r]) &&
+      head_inval_r == (!queue_empty && filled_r[head_r] && inval_r[head_r]))
+  else
+    $error(
+        "pb_port_iside_queue: head presents fetch %0b InvalidateI %0b for entry %0d",
+        head_fetch_r,
+        head_inval_r,
+        head_r
+    );
 
   a_take_needs_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) i_inval_take |-> o_inval_valid)
