@@ -37,10 +37,11 @@ module pb_port_fetch
     output logic o_accepted
 );
 
-  localparam int REQ_W = $bits(pb_fetch_req_t);
   localparam int PROMOTE_W = $bits(pb_promote_t);
   localparam int PROMOTE_DEPTH = 2;
   localparam int BUFFER_COUNT_W = $clog2(FETCH_CREDITS + 1);
+  localparam int BUFFER_PTR_W = $clog2(FETCH_CREDITS);
+  localparam logic [BUFFER_PTR_W-1:0] BUFFER_LAST = BUFFER_PTR_W'(FETCH_CREDITS - 1);
   localparam int PROMOTE_COUNT_W = $clog2(PROMOTE_DEPTH + 1);
 
   // Bank request of a fetch
@@ -79,8 +80,12 @@ module pb_port_fetch
   logic                                buffer_pop;
   logic                                buffer_full;
   logic                                buffer_empty;
-  logic          [          REQ_W-1:0] buffer_head;
-  logic          [ BUFFER_COUNT_W-1:0] buffer_count;
+  pb_fetch_req_t                       buffer_head;
+  pb_fetch_req_t                       buffer_r              [FETCH_CREDITS];
+  logic          [   BUFFER_PTR_W-1:0] buffer_wr_r;
+  logic          [   BUFFER_PTR_W-1:0] buffer_rd_r;
+  logic          [ BUFFER_COUNT_W-1:0] buffer_count_r;
+  logic          [ BUFFER_COUNT_W-1:0] buffer_count_nxt;
 
   // Lookup stage
   logic                                cand_valid;
@@ -133,21 +138,45 @@ module pb_port_fetch
     end
   end
 
-  // Hold what the lookup stage cannot take yet
-  pb_fifo #(
-      .WIDTH(REQ_W),
-      .DEPTH(FETCH_CREDITS)
-  ) u_buffer (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (buffer_push),
-      .i_wdata(in_req_r),
-      .o_full (buffer_full),
-      .i_pop  (buffer_pop),
-      .o_rdata(buffer_head),
-      .o_empty(buffer_empty),
-      .o_count(buffer_count)
-  );
+  // Hold what the lookup stage cannot take yet. The input register's fetch is
+  // written into the next free slot whenever it is valid, and the push only
+  // moves the pointer, because the push waits for the late lookup. The slot is
+  // free, since the credits bound the candidate, the buffer and the input
+  // register together.
+  always_ff @(posedge i_clk) begin
+    if (in_valid_r) begin
+      buffer_r[buffer_wr_r] <= in_req_r;
+    end
+  end
+
+  always_comb begin
+    buffer_count_nxt = buffer_count_r;
+    if (buffer_push && !buffer_pop) begin
+      buffer_count_nxt = buffer_count_r + 1'b1;
+    end else if (buffer_pop && !buffer_push) begin
+      buffer_count_nxt = buffer_count_r - 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      buffer_wr_r    <= '0;
+      buffer_rd_r    <= '0;
+      buffer_count_r <= '0;
+    end else begin
+      if (buffer_push) begin
+        buffer_wr_r <= (buffer_wr_r == BUFFER_LAST) ? '0 : buffer_wr_r + 1'b1;
+      end
+      if (buffer_pop) begin
+        buffer_rd_r <= (buffer_rd_r == BUFFER_LAST) ? '0 : buffer_rd_r + 1'b1;
+      end
+      buffer_count_r <= buffer_count_nxt;
+    end
+  end
+
+  assign buffer_head = buffer_r[buffer_rd_r];
+  assign buffer_empty = (buffer_count_r == '0);
+  assign buffer_full = (buffer_count_r == BUFFER_COUNT_W'(FETCH_CREDITS));
 
   // Keep the oldest fetch in a register of its own. The lookup address fans
   // out to every SVB entry and stream, so it must not wait for the buffer's
@@ -157,7 +186,7 @@ module pb_port_fetch
 
   always_comb begin
     if (!buffer_empty) begin
-      cand_nxt = pb_fetch_req_t'(buffer_head);
+      cand_nxt = buffer_head;
     end else if (in_valid_r) begin
       cand_nxt = in_req_r;
     end else begin
@@ -306,7 +335,7 @@ module pb_port_fetch
   assign o_accepted = accepted_r;
 
   logic unused_counts;
-  assign unused_counts = ^{buffer_count, promote_count};
+  assign unused_counts = ^promote_count;
 
 `ifndef SYNTHESIS
   // Skip the first cycle after a reset, whose past values are those of the reset
@@ -316,8 +345,18 @@ module pb_port_fetch
 
   // Credits keep the buffer from overflowing
   a_buffer_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) buffer_push |-> !buffer_full)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) in_valid_r |-> !buffer_full)
   else $error("pb_port_fetch: fetch %0d arrived with the buffer full", in_req_r.id);
+
+  a_buffer_pop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) buffer_pop |-> !buffer_empty)
+  else $error("pb_port_fetch: buffer popped while empty");
+
+  // A fetch waits in the input register only behind the candidate
+  a_input_behind_candidate :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+    (in_valid_r || !buffer_empty) |-> cand_valid_r)
+  else $error("pb_port_fetch: fetch %0d waits with no candidate ahead", in_req_r.id);
 
   // The SVB answers only a lookup, and with one verdict
   a_svb_answer_with_lookup :

@@ -73,6 +73,9 @@ module pb_port_iside_queue
   ptr_t                             tail_nxt;
   count_t                           count_r;
   count_t                           count_nxt;
+  count_t                           count_kept;
+  logic          [       DEPTH-1:0] filled_kept;
+  logic          [       DEPTH-1:0] inval_kept;
 
   // Slot kept for the second beat of a lane line
   logic                             lane_open_r;
@@ -162,8 +165,10 @@ module pb_port_iside_queue
   assign lane_alloc = lane_take ? lane_need : '0;
   assign o_svb_room = ((free - lane_alloc) >= count_t'(BEATS_PER_LINE));
 
-  assign bypass_new = lane_take && !lane_open_r && !lane_inval && queue_empty;
-  assign bypass_slot = lane_take && lane_open_r && head_slot;
+  // An empty queue and an open slot always take the lane, so the bypass
+  // needs no room
+  assign bypass_new = i_lane_valid && !lane_open_r && !lane_inval && queue_empty;
+  assign bypass_slot = i_lane_valid && lane_open_r && head_slot;
   assign lane_write = lane_take && !lane_inval && !bypass_new && !bypass_slot;
   assign lane_write_at = lane_open_r ? lane_slot_r : tail_r;
 
@@ -203,16 +208,16 @@ module pb_port_iside_queue
   assign svb_at = ptr_add(tail_r, int'(lane_alloc));
   assign svb_fill_at = ptr_add(svb_start_r[svb_rd_r], int'(svb_beat_r));
 
-  // Update entry state
+  // Update entry state, first without this cycle's SVB reservation
   always_comb begin
-    filled_nxt = filled_r;
-    inval_nxt = inval_r;
+    filled_kept = filled_r;
+    inval_kept = inval_r;
     lane_open_nxt = lane_open_r;
     lane_slot_nxt = lane_slot_r;
 
     // Free the head
     if (pop) begin
-      filled_nxt[head_r] = 1'b0;
+      filled_kept[head_r] = 1'b0;
     end
 
     // Place the lane beat, with a slot for the rest of its line
@@ -220,40 +225,45 @@ module pb_port_iside_queue
       if (lane_open_r) begin
         lane_open_nxt = !lane_last;
         if (!bypass_slot) begin
-          filled_nxt[lane_slot_r] = 1'b1;
+          filled_kept[lane_slot_r] = 1'b1;
         end
       end else if (lane_inval) begin
-        filled_nxt[tail_r] = 1'b1;
-        inval_nxt[tail_r]  = 1'b1;
+        filled_kept[tail_r] = 1'b1;
+        inval_kept[tail_r]  = 1'b1;
       end else if (queue_empty) begin
         if (!lane_last) begin
-          filled_nxt[tail_r] = 1'b0;
-          inval_nxt[tail_r] = 1'b0;
+          filled_kept[tail_r] = 1'b0;
+          inval_kept[tail_r] = 1'b0;
           lane_open_nxt = 1'b1;
           lane_slot_nxt = tail_r;
         end
       end else begin
-        filled_nxt[tail_r] = 1'b1;
-        inval_nxt[tail_r]  = 1'b0;
+        filled_kept[tail_r] = 1'b1;
+        inval_kept[tail_r]  = 1'b0;
         if (!lane_last) begin
-          filled_nxt[ptr_add(tail_r, 1)] = 1'b0;
-          inval_nxt[ptr_add(tail_r, 1)] = 1'b0;
+          filled_kept[ptr_add(tail_r, 1)] = 1'b0;
+          inval_kept[ptr_add(tail_r, 1)] = 1'b0;
           lane_open_nxt = 1'b1;
           lane_slot_nxt = ptr_add(tail_r, 1);
         end
       end
     end
 
-    // Reserve an SVB line and fill its beats as they come
+    // Fill the beats of reserved SVB lines as they come
+    if (i_svb_beat_valid) begin
+      filled_kept[svb_fill_at] = 1'b1;
+    end
+  end
+
+  // Reserve an SVB line behind this cycle's lane entries
+  always_comb begin
+    filled_nxt = filled_kept;
+    inval_nxt  = inval_kept;
     if (i_svb_reserve) begin
       for (int beat = 0; beat < BEATS_PER_LINE; beat++) begin
         filled_nxt[ptr_add(svb_at, beat)] = 1'b0;
         inval_nxt[ptr_add(svb_at, beat)]  = 1'b0;
       end
-    end
-
-    if (i_svb_beat_valid) begin
-      filled_nxt[svb_fill_at] = 1'b1;
     end
   end
 
@@ -262,7 +272,8 @@ module pb_port_iside_queue
     head_nxt = pop ? ptr_add(head_r, 1) : head_r;
     head_onehot_nxt = pop ? {head_onehot_r[DEPTH-2:0], head_onehot_r[DEPTH-1]} : head_onehot_r;
     tail_nxt = ptr_add(tail_r, int'(lane_alloc) + (i_svb_reserve ? BEATS_PER_LINE : 0));
-    count_nxt = count_r + lane_alloc - count_t'(pop);
+    count_kept = count_r + lane_alloc - count_t'(pop);
+    count_nxt = count_kept;
     if (i_svb_reserve) begin
       count_nxt = count_nxt + count_t'(BEATS_PER_LINE);
     end
@@ -274,9 +285,12 @@ module pb_port_iside_queue
         LINE_COUNT_W'(i_svb_beat_valid && svb_beat_r);
   end
 
-  // Find what the head will present next cycle
-  assign head_fetch_nxt = (count_nxt != '0) && filled_nxt[head_nxt] && !inval_nxt[head_nxt];
-  assign head_inval_nxt = (count_nxt != '0) && filled_nxt[head_nxt] && inval_nxt[head_nxt];
+  // Find what the head will present next cycle. The reservation is left
+  // out, because it comes late from the SVB and cannot change the answer: a
+  // line is reserved only with room for it, so its entries become the head
+  // only when the queue holds nothing else, and they are not filled.
+  assign head_fetch_nxt = (count_kept != '0) && filled_kept[head_nxt] && !inval_kept[head_nxt];
+  assign head_inval_nxt = (count_kept != '0) && filled_kept[head_nxt] && inval_kept[head_nxt];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -411,6 +425,20 @@ module pb_port_iside_queue
         head_inval_r,
         head_r
     );
+
+  // A reservation never takes the entry that a beat of an older line fills
+  a_fill_outside_reserve :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+    i_svb_reserve && i_svb_beat_valid |-> svb_fill_at != svb_at &&
+      svb_fill_at != ptr_add(
+      svb_at, 1
+  ))
+  else $error("pb_port_iside_queue: SVB beat fills entry %0d as it is reserved", svb_fill_at);
+
+  a_bypass_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+    (bypass_new || bypass_slot) |-> lane_take)
+  else $error("pb_port_iside_queue: lane beat bypassed without being taken");
 
   a_take_needs_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) i_inval_take |-> o_inval_valid)
