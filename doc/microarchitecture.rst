@@ -908,6 +908,34 @@ keep these rules toward it:
 * The two beats of a reserved line are written in consecutive cycles, beat 0
   first, and lines are filled in the order they were reserved.
 
+Lookup timing
+~~~~~~~~~~~~~
+
+The SVB lookup passes from the core port through the SVB and back into the
+port, the SVB's data store and the stream engine in one cycle, without a
+register. Only the synthesis of the whole top times that path, so the port
+keeps everything the lookup starts from in registers:
+
+* The oldest fetch waits in a candidate register of its own, which drives the
+  lookup address, the stream engine's copy of it and the victim guard. The
+  register is loaded from the input buffer, the input register or the pins,
+  whichever holds the oldest fetch, so a fetch is still looked up in the cycle
+  after it arrives. A fetch enters the buffer's next free slot whenever the
+  input register holds it, and the late push only moves the write pointer.
+* The ordered queue registers what its head will present next (a fetch beat
+  or an InvalidateI), and selects the head's contents by a one-hot copy of the
+  head pointer. The room for an SVB line and the lane ready then depend only
+  on registers and the lane beat. The next head state leaves out the cycle's
+  SVB reservation, which cannot change it: a line is reserved only with room,
+  so its entries reach the head only when the queue holds nothing else, and
+  they are not filled yet.
+* A lane beat that finds the queue empty, or the second beat of an open line,
+  bypasses to the pins without the room check, because such a beat is always
+  taken.
+
+Assertions compare the candidate, the one-hot head and the head state with
+the values they stand for.
+
 
 Streamed value buffer
 ---------------------
@@ -986,6 +1014,18 @@ A prefetch that the bank drops or skips never becomes a streamed block, and
 the SVB counts no event for a skip (the bank counts it). A fetch resent to the
 bank after a kill, a drop or a skip carries no victim, because the promotion
 of its claim named the victim already.
+
+The lookup and kill valids arrive late, since the port derives them from its
+queue's room and the fetch lane. The SVB therefore matches every entry against
+both addresses without them and applies the valids last. An entry that matches
+the lookup holds the lookup's line, so a kill takes the lookup's entry exactly
+when the kill address equals the lookup address, and one compare of the two
+addresses stands for the kill's share of the verdict. The stream and generation
+of the hit entry and of the offered claimed entry are both read ahead, and the
+hit picks between them. A claimed line is offered unless the kill names the
+line of the offered entry, which is selected from registers before the kill
+arrives, so the kill passes one compare on its way to ``o_deliver_valid``. An
+assertion checks these verdicts against the entry-by-entry forms.
 
 Stream engine
 -------------
