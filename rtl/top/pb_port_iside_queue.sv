@@ -40,6 +40,7 @@ module pb_port_iside_queue
   typedef logic [PTR_W-1:0] ptr_t;
   typedef logic [COUNT_W-1:0] count_t;
   typedef logic [LINE_PTR_W-1:0] line_ptr_t;
+  typedef logic [DEPTH-1:0] entry_mask_t;
 
   function automatic ptr_t ptr_add(ptr_t ptr, int step);
     int sum;
@@ -53,19 +54,28 @@ module pb_port_iside_queue
   endfunction
 
   // Entries
-  pb_fetch_rsp_t                    rsp_r         [    DEPTH];
-  pb_snoop_tag_t                    tag_r         [    DEPTH];
-  pb_line_addr_t                    addr_r        [    DEPTH];
+  pb_fetch_rsp_t                    rsp_r           [    DEPTH];
+  pb_snoop_tag_t                    tag_r           [    DEPTH];
+  pb_line_addr_t                    addr_r          [    DEPTH];
   logic          [       DEPTH-1:0] filled_r;
   logic          [       DEPTH-1:0] filled_nxt;
   logic          [       DEPTH-1:0] inval_r;
   logic          [       DEPTH-1:0] inval_nxt;
   ptr_t                             head_r;
   ptr_t                             head_nxt;
+  entry_mask_t                      head_onehot_r;
+  entry_mask_t                      head_onehot_nxt;
+  logic                             head_fetch_r;
+  logic                             head_fetch_nxt;
+  logic                             head_inval_r;
+  logic                             head_inval_nxt;
   ptr_t                             tail_r;
   ptr_t                             tail_nxt;
   count_t                           count_r;
   count_t                           count_nxt;
+  count_t                           count_kept;
+  logic          [       DEPTH-1:0] filled_kept;
+  logic          [       DEPTH-1:0] inval_kept;
 
   // Slot kept for the second beat of a lane line
   logic                             lane_open_r;
@@ -74,7 +84,7 @@ module pb_port_iside_queue
   ptr_t                             lane_slot_nxt;
 
   // First entry of each SVB line still waiting for data
-  ptr_t                             svb_start_r   [SVB_LINES];
+  ptr_t                             svb_start_r     [SVB_LINES];
   line_ptr_t                        svb_wr_r;
   line_ptr_t                        svb_wr_nxt;
   line_ptr_t                        svb_rd_r;
@@ -106,6 +116,9 @@ module pb_port_iside_queue
   logic                             bypass_slot;
   logic                             pop;
   count_t                           free;
+  pb_fetch_rsp_t                    head_rsp;
+  pb_snoop_tag_t                    head_tag;
+  pb_line_addr_t                    head_addr;
 
   // Classify the lane beat
   assign lane_inval = (i_lane_beat.kind == LB_INVALIDATE_I);
@@ -123,10 +136,11 @@ module pb_port_iside_queue
     lane_rsp.streamed = 1'b0;
   end
 
-  // Look at the head
+  // Look at the head. What it presents is registered, because the room of
+  // every lookup and lane beat depends on it.
   assign queue_empty = (count_r == '0);
-  assign head_fetch  = !queue_empty && filled_r[head_r] && !inval_r[head_r];
-  assign head_inval  = !queue_empty && filled_r[head_r] && inval_r[head_r];
+  assign head_fetch  = head_fetch_r;
+  assign head_inval  = head_inval_r;
   assign head_slot   = lane_open_r && !queue_empty && (head_r == lane_slot_r);
 
   // Count the entries a new lane message takes. A fetch beat that finds the
@@ -151,8 +165,10 @@ module pb_port_iside_queue
   assign lane_alloc = lane_take ? lane_need : '0;
   assign o_svb_room = ((free - lane_alloc) >= count_t'(BEATS_PER_LINE));
 
-  assign bypass_new = lane_take && !lane_open_r && !lane_inval && queue_empty;
-  assign bypass_slot = lane_take && lane_open_r && head_slot;
+  // An empty queue and an open slot always take the lane, so the bypass
+  // needs no room
+  assign bypass_new = i_lane_valid && !lane_open_r && !lane_inval && queue_empty;
+  assign bypass_slot = i_lane_valid && lane_open_r && head_slot;
   assign lane_write = lane_take && !lane_inval && !bypass_new && !bypass_slot;
   assign lane_write_at = lane_open_r ? lane_slot_r : tail_r;
 
@@ -161,15 +177,29 @@ module pb_port_iside_queue
   assign o_kill_addr = i_lane_beat.addr;
 
   // Drive the pins from the head, or from the lane when nothing is ahead
+  // Select the head's contents by the one-hot copy of its pointer
+  always_comb begin
+    head_rsp  = '0;
+    head_tag  = '0;
+    head_addr = '0;
+    for (int entry = 0; entry < DEPTH; entry++) begin
+      if (head_onehot_r[entry]) begin
+        head_rsp  = head_rsp | rsp_r[entry];
+        head_tag  = head_tag | tag_r[entry];
+        head_addr = head_addr | addr_r[entry];
+      end
+    end
+  end
+
   assign o_rsp_valid = head_fetch || bypass_new || bypass_slot;
-  assign o_rsp = (bypass_new || bypass_slot) ? lane_rsp : rsp_r[head_r];
+  assign o_rsp = (bypass_new || bypass_slot) ? lane_rsp : head_rsp;
   assign o_inval_valid = head_inval;
 
   always_comb begin
     o_inval      = '0;
     o_inval.kind = SNP_INVALIDATE_I;
-    o_inval.tag  = tag_r[head_r];
-    o_inval.addr = addr_r[head_r];
+    o_inval.tag  = head_tag;
+    o_inval.addr = head_addr;
   end
 
   assign pop = head_fetch || bypass_slot || (head_inval && i_inval_take);
@@ -178,16 +208,16 @@ module pb_port_iside_queue
   assign svb_at = ptr_add(tail_r, int'(lane_alloc));
   assign svb_fill_at = ptr_add(svb_start_r[svb_rd_r], int'(svb_beat_r));
 
-  // Update entry state
+  // Update entry state, first without this cycle's SVB reservation
   always_comb begin
-    filled_nxt = filled_r;
-    inval_nxt = inval_r;
+    filled_kept = filled_r;
+    inval_kept = inval_r;
     lane_open_nxt = lane_open_r;
     lane_slot_nxt = lane_slot_r;
 
     // Free the head
     if (pop) begin
-      filled_nxt[head_r] = 1'b0;
+      filled_kept[head_r] = 1'b0;
     end
 
     // Place the lane beat, with a slot for the rest of its line
@@ -195,48 +225,55 @@ module pb_port_iside_queue
       if (lane_open_r) begin
         lane_open_nxt = !lane_last;
         if (!bypass_slot) begin
-          filled_nxt[lane_slot_r] = 1'b1;
+          filled_kept[lane_slot_r] = 1'b1;
         end
       end else if (lane_inval) begin
-        filled_nxt[tail_r] = 1'b1;
-        inval_nxt[tail_r]  = 1'b1;
+        filled_kept[tail_r] = 1'b1;
+        inval_kept[tail_r]  = 1'b1;
       end else if (queue_empty) begin
         if (!lane_last) begin
-          filled_nxt[tail_r] = 1'b0;
-          inval_nxt[tail_r] = 1'b0;
+          filled_kept[tail_r] = 1'b0;
+          inval_kept[tail_r] = 1'b0;
           lane_open_nxt = 1'b1;
           lane_slot_nxt = tail_r;
         end
       end else begin
-        filled_nxt[tail_r] = 1'b1;
-        inval_nxt[tail_r]  = 1'b0;
+        filled_kept[tail_r] = 1'b1;
+        inval_kept[tail_r]  = 1'b0;
         if (!lane_last) begin
-          filled_nxt[ptr_add(tail_r, 1)] = 1'b0;
-          inval_nxt[ptr_add(tail_r, 1)] = 1'b0;
+          filled_kept[ptr_add(tail_r, 1)] = 1'b0;
+          inval_kept[ptr_add(tail_r, 1)] = 1'b0;
           lane_open_nxt = 1'b1;
           lane_slot_nxt = ptr_add(tail_r, 1);
         end
       end
     end
 
-    // Reserve an SVB line and fill its beats as they come
+    // Fill the beats of reserved SVB lines as they come
+    if (i_svb_beat_valid) begin
+      filled_kept[svb_fill_at] = 1'b1;
+    end
+  end
+
+  // Reserve an SVB line behind this cycle's lane entries
+  always_comb begin
+    filled_nxt = filled_kept;
+    inval_nxt  = inval_kept;
     if (i_svb_reserve) begin
       for (int beat = 0; beat < BEATS_PER_LINE; beat++) begin
         filled_nxt[ptr_add(svb_at, beat)] = 1'b0;
         inval_nxt[ptr_add(svb_at, beat)]  = 1'b0;
       end
     end
-
-    if (i_svb_beat_valid) begin
-      filled_nxt[svb_fill_at] = 1'b1;
-    end
   end
 
   // Advance pointers
   always_comb begin
-    head_nxt  = pop ? ptr_add(head_r, 1) : head_r;
-    tail_nxt  = ptr_add(tail_r, int'(lane_alloc) + (i_svb_reserve ? BEATS_PER_LINE : 0));
-    count_nxt = count_r + lane_alloc - count_t'(pop);
+    head_nxt = pop ? ptr_add(head_r, 1) : head_r;
+    head_onehot_nxt = pop ? {head_onehot_r[DEPTH-2:0], head_onehot_r[DEPTH-1]} : head_onehot_r;
+    tail_nxt = ptr_add(tail_r, int'(lane_alloc) + (i_svb_reserve ? BEATS_PER_LINE : 0));
+    count_kept = count_r + lane_alloc - count_t'(pop);
+    count_nxt = count_kept;
     if (i_svb_reserve) begin
       count_nxt = count_nxt + count_t'(BEATS_PER_LINE);
     end
@@ -248,31 +285,44 @@ module pb_port_iside_queue
         LINE_COUNT_W'(i_svb_beat_valid && svb_beat_r);
   end
 
+  // Find what the head will present next cycle. The reservation is left
+  // out, because it comes late from the SVB and cannot change the answer: a
+  // line is reserved only with room for it, so its entries become the head
+  // only when the queue holds nothing else, and they are not filled.
+  assign head_fetch_nxt = (count_kept != '0) && filled_kept[head_nxt] && !inval_kept[head_nxt];
+  assign head_inval_nxt = (count_kept != '0) && filled_kept[head_nxt] && inval_kept[head_nxt];
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      filled_r    <= '0;
-      inval_r     <= '0;
-      head_r      <= '0;
-      tail_r      <= '0;
-      count_r     <= '0;
-      lane_open_r <= 1'b0;
-      lane_slot_r <= '0;
-      svb_wr_r    <= '0;
-      svb_rd_r    <= '0;
-      svb_lines_r <= '0;
-      svb_beat_r  <= 1'b0;
+      filled_r      <= '0;
+      inval_r       <= '0;
+      head_r        <= '0;
+      head_onehot_r <= entry_mask_t'(1);
+      head_fetch_r  <= 1'b0;
+      head_inval_r  <= 1'b0;
+      tail_r        <= '0;
+      count_r       <= '0;
+      lane_open_r   <= 1'b0;
+      lane_slot_r   <= '0;
+      svb_wr_r      <= '0;
+      svb_rd_r      <= '0;
+      svb_lines_r   <= '0;
+      svb_beat_r    <= 1'b0;
     end else begin
-      filled_r    <= filled_nxt;
-      inval_r     <= inval_nxt;
-      head_r      <= head_nxt;
-      tail_r      <= tail_nxt;
-      count_r     <= count_nxt;
-      lane_open_r <= lane_open_nxt;
-      lane_slot_r <= lane_slot_nxt;
-      svb_wr_r    <= svb_wr_nxt;
-      svb_rd_r    <= svb_rd_nxt;
-      svb_lines_r <= svb_lines_nxt;
-      svb_beat_r  <= svb_beat_nxt;
+      filled_r      <= filled_nxt;
+      inval_r       <= inval_nxt;
+      head_r        <= head_nxt;
+      head_onehot_r <= head_onehot_nxt;
+      head_fetch_r  <= head_fetch_nxt;
+      head_inval_r  <= head_inval_nxt;
+      tail_r        <= tail_nxt;
+      count_r       <= count_nxt;
+      lane_open_r   <= lane_open_nxt;
+      lane_slot_r   <= lane_slot_nxt;
+      svb_wr_r      <= svb_wr_nxt;
+      svb_rd_r      <= svb_rd_nxt;
+      svb_lines_r   <= svb_lines_nxt;
+      svb_beat_r    <= svb_beat_nxt;
     end
   end
 
@@ -357,6 +407,38 @@ module pb_port_iside_queue
       o_rsp.id
   ))
   else $error("pb_port_iside_queue: fetch beat 1 did not follow beat 0 on the pins");
+
+  // The registered head matches the entry its pointer names
+  a_head_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+    head_onehot_r == entry_mask_t'(1) << head_r)
+  else $error("pb_port_iside_queue: one-hot head %b for head %0d", head_onehot_r, head_r);
+
+  a_head_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+    head_fetch_r == (!queue_empty && filled_r[head_r] && !inval_r[head_r]) &&
+      head_inval_r == (!queue_empty && filled_r[head_r] && inval_r[head_r]))
+  else
+    $error(
+        "pb_port_iside_queue: head presents fetch %0b InvalidateI %0b for entry %0d",
+        head_fetch_r,
+        head_inval_r,
+        head_r
+    );
+
+  // A reservation never takes the entry that a beat of an older line fills
+  a_fill_outside_reserve :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+    i_svb_reserve && i_svb_beat_valid |-> svb_fill_at != svb_at &&
+      svb_fill_at != ptr_add(
+      svb_at, 1
+  ))
+  else $error("pb_port_iside_queue: SVB beat fills entry %0d as it is reserved", svb_fill_at);
+
+  a_bypass_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+    (bypass_new || bypass_slot) |-> lane_take)
+  else $error("pb_port_iside_queue: lane beat bypassed without being taken");
 
   a_take_needs_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) i_inval_take |-> o_inval_valid)
