@@ -199,8 +199,9 @@ module pb_bank_arb
       .o_notice_drop     (notice_drop)
   );
 
-  // Sort the candidates into the classes. A promoted low queue stands in for
-  // a fetch that has already waited, so it joins the urgent class. Offers
+  // Sort the candidates into the classes. A promoted prefetch at the head of
+  // its low queue stands in for a fetch that has already waited, so it joins
+  // the urgent class. Offers
   // that answer a core share the second demand tier with the young data heads
   // until they age, and offers that answer no core wait below demand until
   // they age. Fetches, aged data and low heads form the first demand tier.
@@ -594,11 +595,11 @@ module pb_bank_arb
       !(|cand_ready[NUM_CORES-1:0]))
   else $error("pb_bank_arb: a young offer that answers a core went ahead of a ready fetch");
 
-  // A ready promoted low queue is never passed by a fetch
+  // A ready promoted low head is never passed by a fetch
   for (genvar core = 0; core < NUM_CORES; core++) begin : g_promoted_first
     assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
         cand_ready[2*NUM_CORES+core] && low_promoted[core] |-> !(|pick_onehot[NUM_CORES-1:0]))
-    else $error("pb_bank_arb: a fetch went ahead of the promoted low queue of core %0d", core);
+    else $error("pb_bank_arb: a fetch went ahead of the promoted low head of core %0d", core);
   end
 
   // A low or walker slot op never takes the slot that a held fetch waits for

@@ -295,8 +295,8 @@ module pb_bank_sources
 
   // Let an aged or promoted low queue join the demand class
   for (genvar core = 0; core < NUM_CORES; core++) begin : g_hurry
-    assign low_promoted[core] = head_promoted[2*NUM_CORES+core];
-    assign low_hurry[core] = head_aged[2*NUM_CORES+core] || low_promoted[core];
+    assign low_promoted[core] = head_self_promoted[2*NUM_CORES+core];
+    assign low_hurry[core] = head_aged[2*NUM_CORES+core] || head_promoted[2*NUM_CORES+core];
   end
 
   // Index updates drop when their queue is full

@@ -276,12 +276,7 @@ module tb_pb_bank_arb;
   endfunction
 
   function automatic bit low_promoted(int source);
-    bit promoted;
-    promoted = 1'b0;
-    foreach (model_promoted[source][entry]) begin
-      promoted |= model_promoted[source][entry];
-    end
-    return promoted;
+    return model_promoted[source].size() != 0 && model_promoted[source][0];
   endfunction
 
   function automatic bit low_hurry(int source);
