@@ -518,16 +518,17 @@ is a round robin, and the demand class has two tiers with a pointer each.
    * - Class
      - Members
    * - Urgent
-     - A low queue that holds a promoted prefetch, external snoops, fills,
-       replays and coherence completions that answer a core (they reserve
-       lane room) once they have waited ``ANSWER_AGE_LIMIT`` = 8 cycles, and
-       an offer that answers no core once it has waited ``SILENT_AGE_LIMIT``
-       = 16 cycles
+     - A low queue whose offered head is a promoted prefetch, external
+       snoops, fills, replays and coherence completions that answer a core
+       (they reserve lane room) once they have waited ``ANSWER_AGE_LIMIT`` = 8
+       cycles, and an offer that answers no core once it has waited
+       ``SILENT_AGE_LIMIT`` = 16 cycles
    * - Demand, first tier
      - The fetch queues, a data queue whose head has waited
        ``DATA_AGE_LIMIT`` = 32 cycles, a low queue whose head has waited
-       ``AGING_LIMIT`` = 64 cycles, and the walker queue once its head has
-       waited ``AGING_LIMIT`` cycles
+       ``AGING_LIMIT`` = 64 cycles or that holds a promoted prefetch behind
+       its head, and the walker queue once its head has waited
+       ``AGING_LIMIT`` cycles
    * - Demand, second tier
      - The data queues whose heads have not yet aged, and the fills, replays
        and coherence completions that answer a core before they age
@@ -554,10 +555,12 @@ cycles it goes back among the urgent operations, so no MSHR or tracker
 starves, and the MSHR offer behind it is delayed by at most that bound.
 
 A promotion (``pb_promote_t``) for a prefetch still in a low queue marks it,
-and the queue joins the urgent class until that prefetch issues. A core has
+and the queue joins the first tier until that prefetch issues. While the
+promoted prefetch is the offered head, it is in the urgent class. A core has
 already looked up that line and waits for it in the SVB, and its wait began
-before the promotion reached the bank, so the queue is served ahead of the
-fetches. For a prefetch
+before the promotion reached the bank, so the prefetch is served ahead of the
+fetches. The older entries ahead of it stay in the first tier, which keeps the
+urgent class to one op for each claimed SVB entry. For a prefetch
 already in an MSHR, the MSHR is promoted instead. A prefetch pushed with
 ``demand`` set, or marked by a promotion, issues with ``demand`` set, and the
 tag decision never answers it with a skip.
@@ -595,6 +598,13 @@ cycle after it arrives, which is the cycle its cancel acts, so a notice of its
 line is either cancelled or picked ahead of it, and the fetch then sets the
 bit after the clear. The drops of one cycle can exceed one, so they are added
 to a backlog that reports one ``notice_drop`` per cycle.
+
+A notice never takes an issue slot, a data slot, lane room or a line from a
+ready fetch. The idle class picks it only in a cycle in which no fetch is
+ready, it reserves no beats, and it neither retries nor holds a line. It does
+read and rewrite its set row, so a fetch of the same set picked right after it
+is held in T1 for one cycle, as behind any operation on its set, and such a
+hold stops A for that cycle.
 
 A low or walker operation that needs the data slot is not picked while a fetch
 queue offers a head that is held back only by its lane room or by a data
@@ -661,24 +671,23 @@ Measured load
 ~~~~~~~~~~~~~
 
 These figures come from ``tc_loaded_latency`` with seed 1 on commit
-``e98cf95``, run by ``make test TESTS=tc_loaded_latency`` in the second
+``5cf2784``, run by ``make test TESTS=tc_loaded_latency`` in the second
 simulator, with data traffic through the whole 25000-cycle window. Each bank
-uses 64 to 80 % of its data slots. Per 100 cycles it issues 8 to 15 demand
+uses 64 to 79 % of its data slots. Per 100 cycles it issues 8 to 15 demand
 fetches, about 16 demand data requests, about 7.4 completions (0.5 to 0.6 of
-them answer no core), 1.1 to 1.6 fills, up to 2.7 prefetches, 0.6 log reads
+them answer no core), 1.1 to 1.4 fills, up to 2.8 prefetches, 0.6 log reads
 and writes, up to 6.6 index updates and 7.5 to 15 victim notices.
 
 The 99th percentile of the demand fetch hits is 19 cycles and the 99.9th
-percentile 26 cycles, and Verilator gives 19 and 24 cycles on the same
-commit. With fetches behind every fill and completion that
+percentile 25 cycles. With fetches behind every fill and completion that
 answers a core, and promoted prefetches in the first tier, the same test gave
-21 and 30 cycles. The 31 hits at or above the 99th percentile that went
-through a bank spent a mean of 2.1 cycles in the crossbar, 7.1 in the bank
-fetch queue, 5.3 from A to T3 and 5.2 in the data read, the lane and the
+21 and 30 cycles on commit ``b85ae1d``. The 29 hits at or above the 99th percentile that went
+through a bank spent a mean of 2.0 cycles in the crossbar, 7.1 in the bank
+fetch queue, 5.2 from A to T3 and 5.5 in the data read, the lane and the
 port. The queue time runs to the pick in A.
 
-The other 31 hits at that percentile never entered a bank fetch queue (mean
-21.0 cycles). They claimed a pending SVB entry whose prefetch had only just
+The other 23 hits at that percentile never entered a bank fetch queue (mean
+21.3 cycles). They claimed a pending SVB entry whose prefetch had only just
 reached its bank, so they wait for the promoted prefetch. Such a hit reaches
 the core pins 13 cycles after the prefetch is picked in A, and the promotion
 reaches the bank 3 cycles after the fetch's request. A promoted prefetch that
@@ -694,26 +703,26 @@ operations.
    * - Cause
      - Cycles
      - Before
-   * - Data slot taken by the op in I (another fetch 1.0, demand data 0.7,
-       urgent 0.5, prefetch or log 0.06)
-     - 2.3
+   * - Data slot taken by the op in I (another fetch 1.0, demand data 0.5,
+       urgent 0.5, prefetch or log 0.07)
+     - 2.0
      - 4.3
    * - Lost to another core's fetch
-     - 0.9
+     - 1.0
      - 1.7
    * - Behind its own queue's head while that head is in the pipeline
-     - 0.7
-     - 0.5
-   * - Lost to a demand data request
-     - 0.6
-     - 0.3
-   * - Lost to an urgent op that answers a core
-     - 0.4
-     - 1.9
-   * - The head itself waiting for its busy line
-     - 0.4
+     - 0.8
      - 0.5
    * - Behind its own queue's head while that head waits
+     - 0.7
+     - 1.9
+   * - The head itself waiting for its busy line
+     - 0.5
+     - 0.5
+   * - Lost to a demand data request
+     - 0.5
+     - 0.3
+   * - Lost to an urgent op that answers a core
      - 0.4
      - 1.9
    * - Set hold in T1
