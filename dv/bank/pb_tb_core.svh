@@ -290,9 +290,10 @@ class pb_tb_core;
         bit victim_valid;
         victim_valid = 0;
         victim = '0;
+        // Name no victim whose own fetch is still outstanding, which a real L1-I never holds
         if (icache.size() > 0 && $urandom_range(99) < knobs.victim_rate) begin
           void'(icache.first(victim));
-          victim_valid = victim != addr;
+          victim_valid = victim != addr && !fetch_busy.exists(victim);
         end
         void'(fetch(addr, $urandom_range(3) != 0, victim_valid, victim));
       end
@@ -359,7 +360,9 @@ class pb_tb_core;
       case ($urandom_range(2))
         0: if (!data_busy.exists(addr)) drop_clean(addr);
         1: begin
-          if (icache.exists(addr) && $urandom_range(1) != 0) void'(notice(addr));
+          if (icache.exists(addr) && !fetch_busy.exists(addr) && $urandom_range(1) != 0) begin
+            void'(notice(addr));
+          end
           else if (icache.exists(addr)) icache.delete(addr);
         end
         default: if (svb.exists(addr)) svb.delete(addr);

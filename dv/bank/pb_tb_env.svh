@@ -181,7 +181,8 @@ class pb_tb_env;
               pb_pkg::pb_line_addr_t victim;
               void'(cores[c].icache.first(victim));
               promote.victim = victim;
-              promote.victim_valid = promote.victim != addr;
+              promote.victim_valid = promote.victim != addr &&
+                  !cores[c].fetch_busy.exists(promote.victim);
               if (promote.victim_valid) cores[c].give_up(promote.victim);
             end
             promote_queue.push_back(promote);
