@@ -679,7 +679,8 @@ them answer no core), 1.1 to 1.4 fills, up to 2.8 prefetches, 0.6 log reads
 and writes, up to 6.6 index updates and 7.5 to 15 victim notices.
 
 The 99th percentile of the demand fetch hits is 19 cycles and the 99.9th
-percentile 25 cycles. With fetches behind every fill and completion that
+percentile 25 cycles, and Verilator gives 19 and 24 cycles on the same
+commit. With fetches behind every fill and completion that
 answers a core, and promoted prefetches in the first tier, the same test gave
 21 and 30 cycles on commit ``b85ae1d``. The 29 hits at or above the 99th percentile that went
 through a bank spent a mean of 2.0 cycles in the crossbar, 7.1 in the bank
