@@ -123,7 +123,7 @@ module pb_stream
   logic                                 lap_nxt;
 
   // Address FIFO
-  pb_log_entry_t                        fifo_r            [STREAM_FIFO_DEPTH];
+  pb_log_entry_t                        fifo_r             [STREAM_FIFO_DEPTH];
   pb_stream_ptr_t                       rd_ptr_r;
   pb_stream_ptr_t                       rd_ptr_nxt;
   pb_stream_ptr_t                       wr_ptr_r;
@@ -131,10 +131,15 @@ module pb_stream
   pb_stream_count_t                     count_r;
   pb_stream_count_t                     count_nxt;
 
+  // Entry this stream took in the last cycle
+  logic                                 alloc_last_r;
+  logic             [        SVB_W-1:0] alloc_last_entry_r;
+
   // Steps of this cycle
   logic             [SVB_END_KINDS-1:0] end_mine;
-  out_count_t                           out_r             [       SVB_BLOCKS];
-  out_count_t                           out_nxt           [       SVB_BLOCKS];
+  logic             [SVB_END_KINDS-1:0] end_out;
+  out_count_t                           out_r              [       SVB_BLOCKS];
+  out_count_t                           out_nxt            [       SVB_BLOCKS];
   ahead_sum_t                           ended;
   logic                                 consumed;
   logic                                 skipped;
@@ -153,13 +158,35 @@ module pb_stream
   // a short time, because the SVB reports the discard of a valid block after
   // the allocation that replaced it. An ending of a generation
   // four replacements back carries the current generation number, and it is
-  // ignored unless the entry still has a block of this stream out.
+  // ignored unless the entry still has a block of this stream out. A discard
+  // comes the cycle after the allocation that replaced the block, so in an
+  // entry this stream took in that cycle it needs a second block out, or it
+  // belongs to an earlier generation.
   always_comb begin
     ended = '0;
     for (int kind = 0; kind < SVB_END_KINDS; kind++) begin
+      end_out[kind] = (out_r[i_end[kind].entry] != '0);
+      if (kind == int'(END_DISCARDED) && alloc_last_r &&
+          (i_end[kind].entry == alloc_last_entry_r)) begin
+        end_out[kind] = (out_r[i_end[kind].entry] > out_count_t'(1));
+      end
       end_mine[kind] = i_end[kind].valid && (i_end[kind].stream == pb_stream_t'(STREAM_ID)) &&
-          (i_end[kind].gen == gen_r) && (out_r[i_end[kind].entry] != '0);
+          (i_end[kind].gen == gen_r) && end_out[kind];
       ended = ended + ahead_sum_t'(end_mine[kind]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      alloc_last_r <= 1'b0;
+    end else begin
+      alloc_last_r <= i_block_alloc;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_block_alloc) begin
+      alloc_last_entry_r <= i_block_entry;
     end
   end
 
