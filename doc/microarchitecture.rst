@@ -1124,7 +1124,11 @@ pauses apply as usual), and ends once none is left. These are the fetches just
 behind the head of a log that the writer is still packing. While streaming is
 disabled, log reads and SVB requests wait. An ending counts only if that SVB
 entry still holds one of the stream's blocks, because a 2-bit generation
-repeats after four replacements. A waiting SVB request whose stream was
+repeats after four replacements. The SVB reports a discard in the cycle after the
+allocation that replaced the block, so a discard in the entry that the stream
+itself took in that cycle counts only while the stream has a second block out
+in that entry. Otherwise it is the block of an earlier generation with the
+same number. A waiting SVB request whose stream was
 replaced or ended is withdrawn. A waiting SVB request whose line the core
 looks up is withdrawn too and counted as a skip, because its block would
 arrive after the core's own fetch and be discarded. If it carried a clear hit
