@@ -4,7 +4,7 @@ module tb_pb_regs;
   import pb_pkg::*;
   import pb_fabric_pkg::*;
 
-  localparam int CORE_EVENTS = 21;
+  localparam int CORE_EVENTS = 22;
   localparam int BANK_EVENTS = 18;
   localparam int FABRIC_EVENTS = 12;
   localparam int FABRIC_WB_LINES = 9;
@@ -483,7 +483,8 @@ module tb_pb_regs;
       17: events.log_write = value;
       18: events.log_bad = value;
       19: events.index_issued = value;
-      default: events.index_drop = value;
+      20: events.index_drop = value;
+      default: events.pointer_lost = value;
     endcase
     return events;
   endfunction
