@@ -1223,7 +1223,35 @@ last fetched the line. They also print the share of each stream's first to
 eighth blocks that were used, and the median and 90th percentile of the
 cycles from the demand miss that started a stream to its pointer, its first
 SVB entry and its first block at the SVB, beside the cycles from one demand
-miss to the next. The workload tests print for each trace the recurrence as
+miss to the next. A stream's pointer is taken from the ``LB_POINTER`` beat on
+the prefetch lane, or else from the fetch data.
+
+The workload tests also print where each opportunity miss that the SVB did
+not serve was lost (``lost_by_cause``). Each retired miss is matched with the
+next demand fetch of its line, and the first cause that applies is taken:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Cause
+     - At the missed fetch
+   * - Late
+     - a stream gave the line an SVB entry, or skipped it because the core had
+       looked it up, within 256 cycles after the fetch
+   * - Discarded
+     - a block of the line was discarded within 2,000 cycles before the fetch
+   * - Starting
+     - a stream of the core was checking its first log line or waiting for a
+       log line
+   * - Paused
+     - every stream of the core was paused, ended or idle, and one was paused
+   * - Ended
+     - every stream of the core was ended or idle
+   * - Other lines
+     - a stream was issuing, but none reached the line
+
+They print ``POINTER_LOST`` for each core as well. The workload tests print for each trace the recurrence as
 "Temporal Instruction Fetch Streaming" measures it in section 4.2: the share
 of misses that repeat an earlier stream (head and opportunity) and the median
 length of those streams in misses. The study finds 94 % of misses in
