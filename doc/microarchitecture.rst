@@ -1089,9 +1089,9 @@ nine top-level tests, and the bank reported its random check bits as
 ``ERR_LOG_DOUBLE``. The lookup is a compare of the pointer's line against the
 four share bounds, a pick of the lowest-numbered share and the window
 compares of that share. The path from the pointer beat through the lookup to
-the setup register is the engine's worst, with 15.7 ps of slack at the slow
+the setup register is the engine's worst, with 26.0 ps of slack at the slow
 corner and 450 MHz with the unit's port budgets (``make synth-small
-PNR_UNIT=pb_stream_engine``, commit ``5617cf2``).
+PNR_UNIT=pb_stream_engine``, commit ``a827e1d``).
 
 A readable line is read in the pointer's own cycle. The engine loads the read
 into the low channel register ahead of the streams' turns, so it leaves the
@@ -1106,9 +1106,10 @@ crossbar's lane register, and the stream takes it in that cycle. A stream
 replaced in that cycle takes nothing from the line. The path from the log
 data to the first prefetch is then the stream's FIFO register, the issue and
 probe stage, the allocation stage, the prefetch queue and the low channel
-register. The FIFO register stays, because the check's path into the stream
-state has 64.5 ps of slack in the same synthesis run, too little for the
-issue arbiter and the probe register behind it. The probe and the allocation
+register. The FIFO register stays. The check's path into the stream state has
+83.3 ps of slack in the same synthesis run, and a bypass would add the issue
+arbiter and the head multiplexer to that path. The bypass was not
+synthesized. The probe and the allocation
 stay in separate cycles, so the SVB's compare of all 32 entries and its
 replacement choice are not chained through the engine in one cycle.
 
