@@ -314,8 +314,8 @@ read-modify-write of its set row.
      - Tag RAM read
    * - T1
      - Row out, pending-row bypass, SECDED check in parallel with the tag
-       compare on the raw row, MSHR and tracker match of the line, ways
-       allowed by the configuration
+       compare on the raw row, uncorrectable ways cleared, MSHR and tracker
+       match of the line, ways allowed by the configuration
    * - T2
      - Decision: hit or miss, victim, new row, MSHR or tracker allocation
    * - T3
@@ -396,10 +396,16 @@ the fetch entered its queue, one cycle ahead of beat 0 of the data.
 
 The victim of a miss is chosen in T1 on the raw row. When T1 finds a tag
 error, the pipeline stalls for one cycle, in which T2 compares the tag and
-chooses the victim again on the corrected row, with uncorrectable ways taken as
-invalid. T2 then decides on that row and T3 writes it back. The operation is
-not replayed through arbitration. If the next read of that row after the
-rewrite shows a correctable error again, it is reported as ``ERR_TAG_HARD``.
+chooses the victim again on the corrected row. T2 then decides on that row and
+T3 writes it back. The operation is not replayed through arbitration. If the
+next read of that row after the rewrite shows a correctable error again, it is
+reported as ``ERR_TAG_HARD``.
+
+An uncorrectable way is cleared in T1, on its way into the T2 row register. It
+becomes invalid with a distant re-reference value, and its bit is taken out of
+the hit mask. T2 therefore decides on registers alone, and the mask of
+uncorrectable ways reaches only the error record, the event outputs and the
+status of a walker flush. This moves no cycle at the bank's ports.
 
 Fetch paths
 ~~~~~~~~~~~

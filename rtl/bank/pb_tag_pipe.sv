@@ -173,7 +173,6 @@ module pb_tag_pipe
   pb_set_t t2_next_set;
   logic decide;
   pb_way_mask_t fixed_hit;
-  pb_tag_row_t t2_row_eff;
   pb_tag_row_t t2_row_new;
   logic wb_ok;
   logic snp_ok;
@@ -325,6 +324,10 @@ module pb_tag_pipe
         t1_fixed[way] = corrected;
         t1_single[way] = single && t1_checked;
         t1_double[way] = double && t1_checked;
+        // Clear an uncorrectable way before T2, so that the error mask stays off the decision
+        if (t1_double[way]) begin
+          t1_fixed[way] = pb_bk_cleared(RRIP_DISTANT);
+        end
       end
     end
 
@@ -382,30 +385,19 @@ module pb_tag_pipe
   );
 
   pb_tag_victim u_redo_victim (
-      .i_row     (t2_row_eff),
+      .i_row     (t2_row_r),
       .i_eligible(t2_eligible_r),
       .o_valid   (redo_victim_valid),
       .o_way     (redo_victim_way),
       .o_rrip    (redo_victim_rrip)
   );
 
-  // Compare again on the corrected row during the correction cycle
+  // Compare again on the corrected row during the correction cycle, whose
+  // uncorrectable ways are already invalid
   always_comb begin
     for (int way = 0; way < NUM_WAYS; way++) begin
       fixed_hit[way] = (t2_row_r[way].state != TS_I) &&
           (t2_row_r[way].tag == pb_addr_tag(t2_op_r.addr));
-    end
-  end
-
-  // Treat uncorrectable ways as invalid
-  always_comb begin
-    for (int way = 0; way < NUM_WAYS; way++) begin
-      t2_row_eff[way] = t2_row_r[way];
-      if (t2_double_r[way]) begin
-        t2_row_eff[way] = '0;
-        t2_row_eff[way].state = TS_I;
-        t2_row_eff[way].rrip = RRIP_DISTANT;
-      end
     end
   end
 
@@ -450,8 +442,8 @@ module pb_tag_pipe
   ) u_decide (
       .i_valid             (decide),
       .i_op                (t2_op_r),
-      .i_row               (t2_row_eff),
-      .i_hit               (t2_hit_r & ~t2_double_r),
+      .i_row               (t2_row_r),
+      .i_hit               (t2_hit_r),
       .i_victim_valid      (t2_victim_valid_r),
       .i_victim_way        (t2_victim_way_r),
       .i_victim_rrip       (t2_victim_rrip_r),
@@ -546,7 +538,7 @@ module pb_tag_pipe
       t2_op_r <= t1_op_r;
       t2_line_r <= t1_line_r;
       t2_row_r <= t1_fixed;
-      t2_hit_r <= t1_hit;
+      t2_hit_r <= t1_hit & ~t1_double;
       t2_double_r <= t1_double;
       t2_single_mask_r <= t1_single;
       t2_hard_r <= hard_valid_r && (hard_set_r == t1_op_r.set) && (t1_single != '0);
@@ -602,7 +594,7 @@ module pb_tag_pipe
     if (decide) begin
       t3_set_r <= t2_op_r.set;
       t3_row_r <= t2_row_new;
-      t3_old_row_r <= t2_row_eff;
+      t3_old_row_r <= t2_row_r;
       t3_retry_r <= dec_fb.retry;
       t3_line_r <= t2_line_r;
       t3_lane_push_r <= dec_lane_push;
@@ -775,6 +767,15 @@ module pb_tag_pipe
       decide && dec_dcmd_valid && (dec_dcmd.array_read || dec_dcmd.array_write) |->
       t2_op_r.data_slot)
   else $error("pb_tag_pipe: data RAM access by an op without a data slot");
+
+  // Uncorrectable ways reach T2 invalid, so they neither hit nor keep a line
+  for (genvar way = 0; way < NUM_WAYS; way++) begin : g_double_check
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+        t2_valid_r && t2_double_r[way] |-> !t2_hit_r[way] && t2_row_r[way] == pb_bk_cleared(
+        RRIP_DISTANT
+    ))
+    else $error("pb_tag_pipe: uncorrectable way reached T2 with its contents");
+  end
 
   // One L1-D owner at most in every row written
   for (genvar way = 0; way < NUM_WAYS; way++) begin : g_owner_check
