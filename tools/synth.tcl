@@ -82,7 +82,7 @@ if {[info exists ::env(SYNTH_BLOCKS)]} {
   }
 }
 if {[llength $blocks] > 0} {
-  puts "synth: building [join $blocks {, }] as blocks of their own"
+  puts "synth: building [join $blocks {, }] as blocks of their own, and timing the top as one netlist"
   set_keep_hierarchy -ports {*}$blocks
 }
 
@@ -102,15 +102,8 @@ synthesize -stages $outdir/stages
 write_netlist $outdir/$top.v
 puts "synth: netlist $outdir/$top.v"
 
-# Write the reports
-set count $::env(SYNTH_PATH_COUNT)
-report_results > $outdir/results.txt
-report_cell_usage > $outdir/cells.txt
-report_estimate -path_count 4 > $outdir/estimate.txt
-report_checks -path_count $count -format end > $outdir/endpoints.txt
-report_checks -path_count $count > $outdir/paths.txt
-
 # Collect the figures for the summary
+report_results > $outdir/results.txt
 set channel [open $outdir/results.txt]
 set results [read $channel]
 close $channel
@@ -141,3 +134,11 @@ dict for {key value} $figures {
 }
 close $channel
 puts "synth: summary $outdir/summary.txt"
+
+# Write the reports, the full paths last because they take the most memory
+set count $::env(SYNTH_PATH_COUNT)
+report_cell_usage > $outdir/cells.txt
+report_estimate -path_count 4 > $outdir/estimate.txt
+report_checks -path_count $count -format end > $outdir/endpoints.txt
+report_checks -path_count $count > $outdir/paths.txt
+puts "synth: reports in $outdir"

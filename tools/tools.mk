@@ -36,6 +36,9 @@ synth_command = SYNTH_LIBS='$(SYNTH_LIBS)' SYNTH_DONT_USE='$(SYNTH_DONT_USE)' SY
 # Print the layout estimate of a finished synthesis from its run record: $(1) output folder
 synth_estimate = $(PYTHON) -c 'import json, sys; print(json.load(open(sys.argv[1]))["native"])' $(1)/run.json
 
+# Print the peak memory of a synthesis run in MB from its run record, also of one that failed: $(1) output folder
+synth_peak_memory = $(PYTHON) -c 'import json, sys; print(json.load(open(sys.argv[1]))["volatile"]["peak_rss_mb"])' $(1)/run.json
+
 # Layout for make pnr
 # The stock flow runs the router in place of openroad, and takes the netlist of synth-small.
 PNR_FLOW_TOOLS = OPENROAD_EXE=$$(command -v laypnr)
