@@ -65,7 +65,7 @@ help:
 	@echo "make formal       every proof in dv/formal/*.sby (FORMAL_JOBS=$(FORMAL_JOBS))"
 	@echo "make mutants      the active rows of dv/mutants/mutants.tsv, each on its own copy (JOBS=$(JOBS))"
 	@echo "make model        protocol models (not part of CI)"
-	@echo "make synth        full-size synthesis and timing at the slow corner"
+	@echo "make synth        full-size synthesis and timing at the slow corner, each bank a block of its own"
 	@echo "make synth-bank   one full-size bank (BANK_ID=0) with the unit budgets of the constraints"
 	@echo "make synth-small  the two-bank build that make pnr lays out"
 	@echo "make pnr          synthesis and layout of each unit of the small build, judged at both corners (PNR_UNIT, PNR_FROM, PNR_TO)"
@@ -212,6 +212,12 @@ SYNTH_STAND_IN_FILELIST = rtl/bank/bank.f
 SYNTH_STAND_IN_SDC = syn/pb_l2.sdc
 SYNTH_DIR = $(BUILD_DIR)/synth/full
 
+# The full top builds each bank as a block of its own, because the flat top ran out of memory. The
+# top is still timed as one netlist, paths through the banks' ports included. SYNTH_BLOCKS= builds
+# it flat.
+FULL_SYNTH_BLOCKS = pb_bank
+synth: SYNTH_BLOCKS = $(FULL_SYNTH_BLOCKS)
+
 # One full-size bank on its own, with the bank constraints
 synth-bank: SYNTH_DIR = $(BUILD_DIR)/synth/bank
 
@@ -250,9 +256,11 @@ synth synth-bank synth-small:
 
 	# Run synthesis
 	if ! ($(call synth_command,$$top,$$overrides,$$filelist,$$sdc,$(SYNTH_DIR))) 2>&1 | tee $$log; then
+	  echo "synth: peak memory $$($(call synth_peak_memory,$(SYNTH_DIR)) || echo unknown) MB"
 	  echo "synth: $$top FAILED, see $$log"
 	  exit 1
 	fi
+	echo "synth: peak memory $$($(call synth_peak_memory,$(SYNTH_DIR))) MB"
 
 	# Read the summary, and fail if a figure is missing
 	summary=$(SYNTH_DIR)/summary.txt
