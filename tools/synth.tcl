@@ -97,8 +97,13 @@ read_sdc $sdc
 # Build the netlist
 puts "synth: synthesizing on $::env(SYNTH_THREADS) threads"
 set_thread_count $::env(SYNTH_THREADS)
-# Keep the inner stages, which guide the equivalence check
-synthesize -stages $outdir/stages
+# Keep the inner stages, which guide the equivalence check, unless SYNTH_STAGES is 0
+if {[info exists ::env(SYNTH_STAGES)] && $::env(SYNTH_STAGES) eq "0"} {
+  puts "synth: no inner stages are kept"
+  synthesize
+} else {
+  synthesize -stages $outdir/stages
+}
 write_netlist $outdir/$top.v
 puts "synth: netlist $outdir/$top.v"
 

@@ -27,10 +27,12 @@ elab_command = gatesyn lint --threads 2 --rules chip --no-latches $(ELAB_MACROS)
 # The script takes its libraries, excluded cells, reset and report depth from the environment.
 SYNTH_THREADS ?= 2
 SYNTH_PATH_COUNT ?= 1000
+# The inner stages guide the equivalence check, and 0 leaves them out to save memory
+SYNTH_STAGES ?= 1
 
 # Run one synthesis: $(1) top, $(2) NAME=VALUE overrides, $(3) file list, $(4) constraints, $(5) output folder
 synth_command = SYNTH_LIBS='$(SYNTH_LIBS)' SYNTH_DONT_USE='$(SYNTH_DONT_USE)' SYNTH_RESET=$(SYNTH_RESET) \
-  SYNTH_BLOCKS='$(SYNTH_BLOCKS)' SYNTH_THREADS=$(SYNTH_THREADS) SYNTH_PATH_COUNT=$(SYNTH_PATH_COUNT) \
+  SYNTH_BLOCKS='$(SYNTH_BLOCKS)' SYNTH_THREADS=$(SYNTH_THREADS) SYNTH_PATH_COUNT=$(SYNTH_PATH_COUNT) SYNTH_STAGES=$(SYNTH_STAGES) \
   gatesyn --run-record $(5)/run.json tools/synth.tcl $(1) $(3) $(4) $(5) $(2)
 
 # Print the layout estimate of a finished synthesis from its run record: $(1) output folder
