@@ -218,6 +218,10 @@ SYNTH_DIR = $(BUILD_DIR)/synth/full
 FULL_SYNTH_BLOCKS = pb_bank
 synth: SYNTH_BLOCKS = $(FULL_SYNTH_BLOCKS)
 
+# The full top keeps no inner stages, which only guide the equivalence check and double the peak
+# memory. make synth SYNTH_STAGES=1 keeps them for make equiv EQUIV_FULL=1.
+synth: SYNTH_STAGES = 0
+
 # One full-size bank on its own, with the bank constraints
 synth-bank: SYNTH_DIR = $(BUILD_DIR)/synth/bank
 
