@@ -17,11 +17,11 @@ set output_max_share 0.40
 set output_min_delay -20
 
 # Budgets of the unit ports that face other units: the input and output shares of the period, and
-# the clock latency of the registers outside in picoseconds. "Constraints and layout", section Unit
+# the clock latency of the registers outside in picoseconds, or "tree" for the unit's own tree. "Constraints and layout", section Unit
 # constraints, gives the reasons.
 set unit_budgets [dict create \
-  pb_bank          {0.25 0.25 550} \
-  pb_xbar          {0.30 0.30 1000} \
+  pb_bank          {0.25 0.25 tree} \
+  pb_xbar          {0.30 0.30 tree} \
   pb_core_port     {0.40 0.40 100} \
   pb_svb           {0.40 0.40 150} \
   pb_stream_engine {0.40 0.40 100} \
@@ -96,23 +96,41 @@ if {[llength $chip_outputs] > 0} {
 # It is also the ideal latency of the real clock until the tree is built.
 if {$unit} {
   lassign [dict get $unit_budgets $design] unit_input_share unit_output_share outside_latency
-  create_clock -name outside_clock -period $clock_period
-  set_clock_latency -source $outside_latency [get_clocks outside_clock]
-  set_clock_latency $outside_latency [get_clocks core_clock]
+
+  # Time the bank's and the crossbar's inner ports against the clock at one of their own registers.
+  # Their trees are 700 to 1,100 ps deep at the slow corner and far shorter at the fast one, and
+  # their neighbours hang on the same balanced tree, so the neighbours' clock arrives when the
+  # unit's own does at each corner. One source latency stands for one corner only and left the
+  # outputs short of hold at the fast corner. The real clock keeps no ideal latency here, because
+  # a port delay taken from a register's pin counts that latency at the outputs alone.
+  if {$outside_latency eq "tree"} {
+    set registers {}
+    foreach pin [all_registers -edge_triggered -clock_pins] {
+      lappend registers [get_full_name $pin]
+    }
+    set reference [get_pins [lindex [lsort $registers] 0]]
+    set port_timing [list -clock core_clock -reference_pin $reference]
+  } else {
+    create_clock -name outside_clock -period $clock_period
+    set_clock_latency -source $outside_latency [get_clocks outside_clock]
+    set_clock_latency $outside_latency [get_clocks core_clock]
+    set port_timing [list -clock outside_clock]
+  }
+
   if {[llength $inner_inputs] > 0} {
-    set_input_delay -clock outside_clock -max [expr {$clock_period * $unit_input_share}] $inner_inputs
-    set_input_delay -clock outside_clock -min $input_min_delay $inner_inputs
+    set_input_delay {*}$port_timing -max [expr {$clock_period * $unit_input_share}] $inner_inputs
+    set_input_delay {*}$port_timing -min $input_min_delay $inner_inputs
   }
   if {[llength $inner_outputs] > 0} {
-    set_output_delay -clock outside_clock -max [expr {$clock_period * $unit_output_share}] $inner_outputs
-    set_output_delay -clock outside_clock -min $output_min_delay $inner_outputs
+    set_output_delay {*}$port_timing -max [expr {$clock_period * $unit_output_share}] $inner_outputs
+    set_output_delay {*}$port_timing -min $output_min_delay $inner_outputs
   }
 }
 
 # Give the bank's configuration less, since it comes straight from the register block and needs
 # only clock-to-Q and the wire
 if {$design eq "pb_bank"} {
-  set_input_delay -clock outside_clock -max [expr {$clock_period * 0.15}] [get_ports i_cfg*]
+  set_input_delay {*}$port_timing -max [expr {$clock_period * 0.15}] [get_ports i_cfg*]
 }
 
 # Split the SVB lookup between the core port and the SVB. The lookup address leaves the core port's
