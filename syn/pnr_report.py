@@ -14,7 +14,9 @@ AREA_LINES = {
     "core": re.compile(r"core area (?P<core_area>[\d.]+) utilization (?P<utilization>[\d.]+)$"),
 }
 ROUTING_LINE = re.compile(r"nets (?P<nets>\d+) unrouted (?P<unrouted>\d+)$")
+LATENCY_LINE = re.compile(r"(?P<corner>\S+) latency early (?P<early>-?[\d.]+) late (?P<late>-?[\d.]+)$")
 SECTIONS = ("slack", "area", "routing")
+OPTIONAL_SECTIONS = ("clock",)
 
 
 class ReportError(Exception):
@@ -35,7 +37,7 @@ def read_signoff(path, corners):
         where = f"{path.name}:{number}"
         if line.startswith("# "):
             section = line[2:]
-            if section not in SECTIONS:
+            if section not in SECTIONS + OPTIONAL_SECTIONS:
                 raise ReportError(f"{where}: unknown section '{section}'")
             seen.add(section)
             continue
@@ -53,6 +55,11 @@ def read_signoff(path, corners):
             match = ROUTING_LINE.match(line)
             if match:
                 figures.update({key: int(value) for key, value in match.groupdict().items()})
+                continue
+        elif section == "clock":
+            match = LATENCY_LINE.match(line)
+            if match:
+                figures.setdefault("latency", {})[match["corner"]] = (float(match["early"]), float(match["late"]))
                 continue
         raise ReportError(f"{where}: line not understood: {line}")
 
@@ -113,6 +120,8 @@ def print_unit(unit, slack, figures, drc, corners):
     print(f"  core               {figures['core_area']:.1f} um2, utilization {figures['utilization']:.2f} %")
     print(f"  signal nets        {figures['nets']}, {figures['unrouted']} unrouted")
     print(f"  router DRC         {drc} violations")
+    for corner, (early, late) in sorted(figures.get("latency", {}).items()):
+        print(f"  clock tree {corner:<8}{early:.1f} to {late:.1f} ps")
 
 
 def main():

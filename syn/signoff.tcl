@@ -13,6 +13,27 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# Write the clock latency at the registers of each corner, early and late
+puts $report "# clock"
+foreach corner $::env(CORNERS) {
+  sta::redirect_string_begin
+  report_clock_latency -clock [get_clocks core_clock] -corner $corner
+  set text [sta::redirect_string_end]
+  set early {}
+  set late {}
+  foreach line [split $text "\n"] {
+    if {[regexp {^\s*(-?[\d.]+)\s+(-?[\d.]+)\s+latency$} $line -> line_early line_late]} {
+      lappend early $line_early
+      lappend late $line_late
+    }
+  }
+  if {[llength $early] == 0} {
+    error "report_clock_latency gave no latency for corner $corner"
+  }
+  puts $report [format "%s latency early %.1f late %.1f" $corner \
+    [tcl::mathfunc::min {*}$early] [tcl::mathfunc::max {*}$late]]
+}
+
 # Sum the areas of macros and standard cells
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
