@@ -64,7 +64,7 @@ module pb_bank_arb
   localparam int SOURCES = ARB_SOURCES;
   localparam int URGENT_N = 3 + NUM_CORES;
   localparam int DEMAND_N = 3 * NUM_CORES + 1;
-  localparam int SECOND_N = NUM_CORES + 2;
+  localparam int SECOND_N = NUM_CORES + 1;
   localparam int LOW_N = NUM_CORES + 1;
   localparam int SILENT_N = 2;
   localparam int PASS_W = $clog2(DEMAND_N + 1);
@@ -87,7 +87,6 @@ module pb_bank_arb
   logic                             coh_silent;
   logic                             mshr_aged;
   logic                             coh_aged;
-  logic                             mshr_answer_aged;
   logic                             coh_answer_aged;
   logic                             index_drop;
   logic                             notice_drop;
@@ -145,74 +144,73 @@ module pb_bank_arb
       .SILENT_AGE_LIMIT(SILENT_AGE_LIMIT),
       .ANSWER_AGE_LIMIT(ANSWER_AGE_LIMIT)
   ) u_sources (
-      .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
-      .i_fetch_valid     (i_fetch_valid),
-      .o_fetch_ready     (o_fetch_ready),
-      .i_fetch_req       (i_fetch_req),
-      .i_data_valid      (i_data_valid),
-      .o_data_ready      (o_data_ready),
-      .i_data_req        (i_data_req),
-      .i_data_line       (i_data_line),
-      .i_low_valid       (i_low_valid),
-      .o_low_ready       (o_low_ready),
-      .i_low_req         (i_low_req),
-      .i_low_line        (i_low_line),
-      .i_index_valid     (i_index_valid),
-      .i_index_req       (i_index_req),
-      .i_promote_valid   (i_promote_valid),
-      .i_promote         (i_promote),
-      .i_walk_valid      (i_walk_valid),
-      .o_walk_ready      (o_walk_ready),
-      .i_walk            (i_walk),
-      .i_ext_snoop_valid (i_ext_snoop_valid),
-      .o_ext_snoop_ready (o_ext_snoop_ready),
-      .i_ext_snoop       (i_ext_snoop),
-      .i_mshr_req_valid  (i_mshr_req_valid),
-      .i_mshr_req        (i_mshr_req),
-      .i_coh_req_valid   (i_coh_req_valid),
-      .i_coh_req         (i_coh_req),
-      .i_lane_room       (i_lane_room),
-      .i_wake            (i_wake),
-      .i_pick            (pick_onehot),
-      .i_done            (done_vec),
-      .i_retry           (retry_vec),
-      .i_slot_busy       (slot_busy),
-      .o_cand_op         (cand_op),
-      .o_cand_ready      (cand_ready),
-      .o_head_valid      (head_valid),
-      .o_head_aged       (head_aged),
-      .o_head_slot       (head_slot),
-      .o_head_line       (head_line),
-      .o_low_hurry       (low_hurry),
-      .o_low_slot_wait   (low_slot_wait),
-      .o_low_promoted    (low_promoted),
-      .o_fetch_held      (fetch_held),
-      .o_walk_aged       (walk_aged),
-      .o_mshr_silent     (mshr_silent),
-      .o_coh_silent      (coh_silent),
-      .o_mshr_aged       (mshr_aged),
-      .o_coh_aged        (coh_aged),
-      .o_mshr_answer_aged(mshr_answer_aged),
-      .o_coh_answer_aged (coh_answer_aged),
-      .o_index_drop      (index_drop),
-      .o_notice_drop     (notice_drop)
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_fetch_valid    (i_fetch_valid),
+      .o_fetch_ready    (o_fetch_ready),
+      .i_fetch_req      (i_fetch_req),
+      .i_data_valid     (i_data_valid),
+      .o_data_ready     (o_data_ready),
+      .i_data_req       (i_data_req),
+      .i_data_line      (i_data_line),
+      .i_low_valid      (i_low_valid),
+      .o_low_ready      (o_low_ready),
+      .i_low_req        (i_low_req),
+      .i_low_line       (i_low_line),
+      .i_index_valid    (i_index_valid),
+      .i_index_req      (i_index_req),
+      .i_promote_valid  (i_promote_valid),
+      .i_promote        (i_promote),
+      .i_walk_valid     (i_walk_valid),
+      .o_walk_ready     (o_walk_ready),
+      .i_walk           (i_walk),
+      .i_ext_snoop_valid(i_ext_snoop_valid),
+      .o_ext_snoop_ready(o_ext_snoop_ready),
+      .i_ext_snoop      (i_ext_snoop),
+      .i_mshr_req_valid (i_mshr_req_valid),
+      .i_mshr_req       (i_mshr_req),
+      .i_coh_req_valid  (i_coh_req_valid),
+      .i_coh_req        (i_coh_req),
+      .i_lane_room      (i_lane_room),
+      .i_wake           (i_wake),
+      .i_pick           (pick_onehot),
+      .i_done           (done_vec),
+      .i_retry          (retry_vec),
+      .i_slot_busy      (slot_busy),
+      .o_cand_op        (cand_op),
+      .o_cand_ready     (cand_ready),
+      .o_head_valid     (head_valid),
+      .o_head_aged      (head_aged),
+      .o_head_slot      (head_slot),
+      .o_head_line      (head_line),
+      .o_low_hurry      (low_hurry),
+      .o_low_slot_wait  (low_slot_wait),
+      .o_low_promoted   (low_promoted),
+      .o_fetch_held     (fetch_held),
+      .o_walk_aged      (walk_aged),
+      .o_mshr_silent    (mshr_silent),
+      .o_coh_silent     (coh_silent),
+      .o_mshr_aged      (mshr_aged),
+      .o_coh_aged       (coh_aged),
+      .o_coh_answer_aged(coh_answer_aged),
+      .o_index_drop     (index_drop),
+      .o_notice_drop    (notice_drop)
   );
 
   // Sort the candidates into the classes. A promoted prefetch at the head of
   // its low queue stands in for a fetch that has already waited, so it joins
-  // the urgent class. Offers
-  // that answer a core share the second demand tier with the young data heads
-  // until they age, and offers that answer no core wait below demand until
-  // they age. Fetches, aged data and low heads form the first demand tier.
+  // the urgent class. Coherence completions that answer a core share the
+  // second demand tier with the young data heads until they age. MSHR offers
+  // stay urgent, because the offer register would hold a demand fill behind a
+  // waiting one. Offers that answer no core wait below demand until they age.
+  // Fetches, aged data and low heads form the first demand tier.
   always_comb begin
-    urgent_req[0] = cand_ready[SRC_MSHR_Q] && (mshr_silent ? mshr_aged : mshr_answer_aged);
+    urgent_req[0] = cand_ready[SRC_MSHR_Q] && (!mshr_silent || mshr_aged);
     urgent_req[1] = cand_ready[SRC_COH_Q] && (coh_silent ? coh_aged : coh_answer_aged);
     urgent_req[2] = cand_ready[SRC_SNOOP_Q];
     silent_req[0] = cand_ready[SRC_MSHR_Q] && mshr_silent && !mshr_aged;
     silent_req[1] = cand_ready[SRC_COH_Q] && coh_silent && !coh_aged;
-    data_req[NUM_CORES] = cand_ready[SRC_MSHR_Q] && !mshr_silent && !mshr_answer_aged;
-    data_req[NUM_CORES+1] = cand_ready[SRC_COH_Q] && !coh_silent && !coh_answer_aged;
+    data_req[NUM_CORES] = cand_ready[SRC_COH_Q] && !coh_silent && !coh_answer_aged;
     for (int core = 0; core < NUM_CORES; core++) begin
       urgent_req[3+core] = cand_ready[2*NUM_CORES+core] && low_promoted[core];
       demand_req[core] = cand_ready[core];
@@ -337,8 +335,7 @@ module pb_bank_arb
           for (int core = 0; core < NUM_CORES; core++) begin
             pick_onehot[NUM_CORES+core] = data_grant[core];
           end
-          pick_onehot[SRC_MSHR_Q] = data_grant[NUM_CORES];
-          pick_onehot[SRC_COH_Q]  = data_grant[NUM_CORES+1];
+          pick_onehot[SRC_COH_Q] = data_grant[NUM_CORES];
           if (!data_any) begin
             pick_onehot[SRC_MSHR_Q] = silent_grant[0];
             pick_onehot[SRC_COH_Q]  = silent_grant[1];
@@ -387,13 +384,8 @@ module pb_bank_arb
       end
     end
 
-    data_op = '0;
-    for (int offer = 0; offer < SILENT_N; offer++) begin
-      if (data_grant[NUM_CORES+offer]) begin
-        data_op = data_op | cand_op[SRC_MSHR_Q+offer];
-      end
-    end
-    low_op = low_grant[NUM_CORES] ? cand_op[SRC_WALK_Q] : '0;
+    data_op = data_grant[NUM_CORES] ? cand_op[SRC_COH_Q] : '0;
+    low_op  = low_grant[NUM_CORES] ? cand_op[SRC_WALK_Q] : '0;
     for (int core = 0; core < NUM_CORES; core++) begin
       if (data_grant[core]) begin
         data_op = data_op | cand_op[NUM_CORES+core];
@@ -588,12 +580,10 @@ module pb_bank_arb
       !(|cand_ready[NUM_CORES-1:0]))
   else $error("pb_bank_arb: a data request went ahead of a ready fetch");
 
-  // So does an offer that answers a core before it ages
+  // So does a completion that answers a core before it ages
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
-      (pick_onehot[SRC_MSHR_Q] && !mshr_silent && !mshr_answer_aged) ||
-      (pick_onehot[SRC_COH_Q] && !coh_silent && !coh_answer_aged) |->
-      !(|cand_ready[NUM_CORES-1:0]))
-  else $error("pb_bank_arb: a young offer that answers a core went ahead of a ready fetch");
+      pick_onehot[SRC_COH_Q] && !coh_silent && !coh_answer_aged |-> !(|cand_ready[NUM_CORES-1:0]))
+  else $error("pb_bank_arb: a young completion that answers a core went ahead of a ready fetch");
 
   // A ready promoted low head is never passed by a fetch
   for (genvar core = 0; core < NUM_CORES; core++) begin : g_promoted_first

@@ -11,17 +11,17 @@ module pb_bank_sources
 ) (
     input  logic                              i_clk,
     input  logic                              i_rst_n,
-    input  logic                              i_fetch_valid     [      NUM_CORES],
-    output logic                              o_fetch_ready     [      NUM_CORES],
-    input  pb_bank_req_t                      i_fetch_req       [      NUM_CORES],
-    input  logic                              i_data_valid      [      NUM_CORES],
-    output logic                              o_data_ready      [      NUM_CORES],
-    input  pb_bank_req_t                      i_data_req        [      NUM_CORES],
-    input  pb_line_t                          i_data_line       [      NUM_CORES],
-    input  logic                              i_low_valid       [      NUM_CORES],
-    output logic                              o_low_ready       [      NUM_CORES],
-    input  pb_bank_req_t                      i_low_req         [      NUM_CORES],
-    input  pb_line_t                          i_low_line        [      NUM_CORES],
+    input  logic                              i_fetch_valid    [      NUM_CORES],
+    output logic                              o_fetch_ready    [      NUM_CORES],
+    input  pb_bank_req_t                      i_fetch_req      [      NUM_CORES],
+    input  logic                              i_data_valid     [      NUM_CORES],
+    output logic                              o_data_ready     [      NUM_CORES],
+    input  pb_bank_req_t                      i_data_req       [      NUM_CORES],
+    input  pb_line_t                          i_data_line      [      NUM_CORES],
+    input  logic                              i_low_valid      [      NUM_CORES],
+    output logic                              o_low_ready      [      NUM_CORES],
+    input  pb_bank_req_t                      i_low_req        [      NUM_CORES],
+    input  pb_line_t                          i_low_line       [      NUM_CORES],
     input  logic                              i_index_valid,
     input  pb_bank_req_t                      i_index_req,
     input  logic                              i_promote_valid,
@@ -36,28 +36,27 @@ module pb_bank_sources
     input  pb_bk_mshr_req_t                   i_mshr_req,
     input  logic                              i_coh_req_valid,
     input  pb_bk_coh_req_t                    i_coh_req,
-    input  pb_lane_room_t                     i_lane_room       [      NUM_CORES][NUM_LANES],
+    input  pb_lane_room_t                     i_lane_room      [      NUM_CORES][NUM_LANES],
     input  logic                              i_wake,
     input  logic            [ARB_SOURCES-1:0] i_pick,
     input  logic            [ARB_SOURCES-1:0] i_done,
     input  logic            [ARB_SOURCES-1:0] i_retry,
     input  logic                              i_slot_busy,
-    output pb_bk_op_t                         o_cand_op         [    ARB_SOURCES],
+    output pb_bk_op_t                         o_cand_op        [    ARB_SOURCES],
     output logic            [ARB_SOURCES-1:0] o_cand_ready,
-    output logic                              o_head_valid      [ARB_CORE_QUEUES],
-    output logic                              o_head_aged       [ARB_CORE_QUEUES],
-    output logic                              o_head_slot       [ARB_CORE_QUEUES],
-    output pb_line_t                          o_head_line       [ARB_CORE_QUEUES],
-    output logic                              o_low_hurry       [      NUM_CORES],
+    output logic                              o_head_valid     [ARB_CORE_QUEUES],
+    output logic                              o_head_aged      [ARB_CORE_QUEUES],
+    output logic                              o_head_slot      [ARB_CORE_QUEUES],
+    output pb_line_t                          o_head_line      [ARB_CORE_QUEUES],
+    output logic                              o_low_hurry      [      NUM_CORES],
     output logic            [  NUM_CORES-1:0] o_low_slot_wait,
-    output logic                              o_low_promoted    [      NUM_CORES],
+    output logic                              o_low_promoted   [      NUM_CORES],
     output logic                              o_fetch_held,
     output logic                              o_walk_aged,
     output logic                              o_mshr_silent,
     output logic                              o_coh_silent,
     output logic                              o_mshr_aged,
     output logic                              o_coh_aged,
-    output logic                              o_mshr_answer_aged,
     output logic                              o_coh_answer_aged,
     output logic                              o_index_drop,
     output logic                              o_notice_drop
@@ -168,7 +167,6 @@ module pb_bank_sources
   logic [SILENT_AGE_W-1:0] coh_wait_r;
   logic mshr_aged;
   logic coh_aged;
-  logic mshr_answer_aged;
   logic coh_answer_aged;
 
   // Take the pick and outcomes of the class pick
@@ -497,7 +495,6 @@ module pb_bank_sources
   assign coh_silent = (i_coh_req.kind != TK_REQUEST);
   assign mshr_aged = (int'(mshr_wait_r) >= SILENT_AGE_LIMIT);
   assign coh_aged = (int'(coh_wait_r) >= SILENT_AGE_LIMIT);
-  assign mshr_answer_aged = (int'(mshr_wait_r) >= ANSWER_AGE_LIMIT);
   assign coh_answer_aged = (int'(coh_wait_r) >= ANSWER_AGE_LIMIT);
 
   always_ff @(posedge i_clk) begin
@@ -543,7 +540,6 @@ module pb_bank_sources
   assign o_coh_silent = coh_silent;
   assign o_mshr_aged = mshr_aged;
   assign o_coh_aged = coh_aged;
-  assign o_mshr_answer_aged = mshr_answer_aged;
   assign o_coh_answer_aged = coh_answer_aged;
   assign o_index_drop = index_drop;
   assign o_notice_drop = notice_drop;

@@ -290,8 +290,7 @@ module tb_pb_bank_arb;
 
   function automatic int class_of(int source);
     if (source == SRC_MSHR_Q) begin
-      if (mshr_silent()) return (mshr_wait < SILENT_AGE_LIMIT) ? CLASS_SILENT : CLASS_URGENT;
-      return (mshr_wait < ANSWER_AGE_LIMIT) ? CLASS_DATA : CLASS_URGENT;
+      return (mshr_silent() && mshr_wait < SILENT_AGE_LIMIT) ? CLASS_SILENT : CLASS_URGENT;
     end
     if (source == SRC_COH_Q) begin
       if (coh_silent()) return (coh_wait < SILENT_AGE_LIMIT) ? CLASS_SILENT : CLASS_URGENT;
