@@ -519,10 +519,10 @@ is a round robin, and the demand class has two tiers with a pointer each.
      - Members
    * - Urgent
      - A low queue whose offered head is a promoted prefetch, external
-       snoops, fills, replays and coherence completions that answer a core
-       (they reserve lane room) once they have waited ``ANSWER_AGE_LIMIT`` = 8
-       cycles, and an offer that answers no core once it has waited
-       ``SILENT_AGE_LIMIT`` = 16 cycles
+       snoops, fills and replays that answer a core (they reserve lane
+       room), coherence completions that answer a core once they have waited
+       ``ANSWER_AGE_LIMIT`` = 8 cycles, and an offer that answers no core once
+       it has waited ``SILENT_AGE_LIMIT`` = 16 cycles
    * - Demand, first tier
      - The fetch queues, a data queue whose head has waited
        ``DATA_AGE_LIMIT`` = 32 cycles, a low queue whose head has waited
@@ -530,8 +530,8 @@ is a round robin, and the demand class has two tiers with a pointer each.
        its head, and the walker queue once its head has waited
        ``AGING_LIMIT`` cycles
    * - Demand, second tier
-     - The data queues whose heads have not yet aged, and the fills, replays
-       and coherence completions that answer a core before they age
+     - The data queues whose heads have not yet aged, and the coherence
+       completions that answer a core before they age
    * - No answer
      - Fills and coherence completions that answer no core (they reserve no
        lane room), before they age
@@ -540,14 +540,16 @@ is a round robin, and the demand class has two tiers with a pointer each.
    * - Idle
      - Index updates and L1-I victim notices, round robin between the two
 
-A demand fetch therefore goes ahead of a demand data request and of a fill or
-completion that has waited less than 8 cycles, and a data head that has
-waited 32 cycles competes with the fetches as an equal, so data is delayed by
-at most the first tier's round robin beyond that. A fill or completion that
-answers a core waits behind the fetches, and shares a round robin with the
-young data heads, for at most 8 cycles, and then takes its turn in the urgent
-round robin. A miss or a write therefore pays at most that bound plus one
-urgent round for the fetch hits it lets pass. An aged low head
+A demand fetch therefore goes ahead of a demand data request and of a
+coherence completion that has waited less than 8 cycles, and a data head that
+has waited 32 cycles competes with the fetches as an equal, so data is delayed
+by at most the first tier's round robin beyond that. A completion that answers
+a core waits behind the fetches, and shares a round robin with the young data
+heads, for at most 8 cycles, and then takes its turn in the urgent round
+robin. A write or a downgraded read therefore pays at most that bound plus one
+urgent round for the fetch hits it lets pass. Fills and replays stay in the
+urgent class, because the MSHRs offer from one register and a fill held there
+behind the fetches would hold every demand fill behind it (RV-4). An aged low head
 stays in the first tier until it is served, so it is passed over at most
 twelve times by other demand picks and issues within ``AGING_LIMIT`` plus the
 pipeline depth. An offer that answers no core waits below demand, and after 16
@@ -671,24 +673,23 @@ Measured load
 ~~~~~~~~~~~~~
 
 These figures come from ``tc_loaded_latency`` with seed 1 on commit
-``5cf2784``, run by ``make test TESTS=tc_loaded_latency`` in the second
+``4581ab9``, run by ``make test TESTS=tc_loaded_latency`` in the second
 simulator, with data traffic through the whole 25000-cycle window. Each bank
-uses 64 to 79 % of its data slots. Per 100 cycles it issues 8 to 15 demand
-fetches, about 16 demand data requests, about 7.4 completions (0.5 to 0.6 of
-them answer no core), 1.1 to 1.4 fills, up to 2.8 prefetches, 0.6 log reads
+uses 63 to 79 % of its data slots. Per 100 cycles it issues 8 to 15 demand
+fetches, about 15.5 demand data requests, about 7.3 completions (0.5 to 0.6 of
+them answer no core), 1.1 to 1.5 fills, up to 2.5 prefetches, 0.6 log reads
 and writes, up to 6.6 index updates and 7.5 to 15 victim notices.
 
 The 99th percentile of the demand fetch hits is 19 cycles and the 99.9th
-percentile 25 cycles, and Verilator gives 19 and 24 cycles on the same
-commit. With fetches behind every fill and completion that
+percentile 23 cycles. With fetches behind every fill and completion that
 answers a core, and promoted prefetches in the first tier, the same test gave
-21 and 30 cycles on commit ``b85ae1d``. The 29 hits at or above the 99th percentile that went
-through a bank spent a mean of 2.0 cycles in the crossbar, 7.1 in the bank
-fetch queue, 5.2 from A to T3 and 5.5 in the data read, the lane and the
-port. The queue time runs to the pick in A.
+21 and 30 cycles on commit ``b85ae1d``. The 25 hits at or above the 99th
+percentile that went through a bank spent a mean of 2.1 cycles in the
+crossbar, 6.2 in the bank fetch queue, 5.4 from A to T3 and 5.6 in the data
+read, the lane and the port. The queue time runs to the pick in A.
 
-The other 23 hits at that percentile never entered a bank fetch queue (mean
-21.3 cycles). They claimed a pending SVB entry whose prefetch had only just
+The other 19 hits at that percentile never entered a bank fetch queue (mean
+22.5 cycles). They claimed a pending SVB entry whose prefetch had only just
 reached its bank, so they wait for the promoted prefetch. Such a hit reaches
 the core pins 13 cycles after the prefetch is picked in A, and the promotion
 reaches the bank 3 cycles after the fetch's request. A promoted prefetch that
@@ -704,37 +705,39 @@ operations.
    * - Cause
      - Cycles
      - Before
-   * - Data slot taken by the op in I (another fetch 1.0, demand data 0.5,
-       urgent 0.5, prefetch or log 0.07)
+   * - Data slot taken by the op in I (another fetch 0.9, demand data 0.5,
+       urgent 0.5, prefetch or log 0.1)
      - 2.0
      - 4.3
    * - Lost to another core's fetch
-     - 1.0
+     - 0.7
      - 1.7
    * - Behind its own queue's head while that head is in the pipeline
-     - 0.8
+     - 0.6
      - 0.5
-   * - Behind its own queue's head while that head waits
-     - 0.7
-     - 1.9
-   * - The head itself waiting for its busy line
-     - 0.5
-     - 0.5
-   * - Lost to a demand data request
-     - 0.5
-     - 0.3
    * - Lost to an urgent op that answers a core
+     - 0.5
+     - 1.9
+   * - Behind its own queue's head while that head waits
      - 0.4
      - 1.9
-   * - Set hold in T1
+   * - Lost to a demand data request
+     - 0.4
      - 0.3
+   * - The head itself waiting for its busy line
+     - 0.4
+     - 0.5
+   * - Set hold in T1
+     - 0.1
      - 0.5
 
 The columns are means over different sets of hits, those at or above 19
 cycles now and those at or above 21 cycles before. The test also recomputes
 the percentile with the waits that a change would remove taken out of every
 hit. This is a bound, because the work that a change pushes back is not
-charged to anyone, and no single cause moves the percentile now.
+charged to anyone. Removing the waits behind a head in the pipeline, or
+either of the waits lost to another fetch, gives 18 cycles, and every other
+single cause leaves 19.
 
 Flow control and deadlock avoidance
 -----------------------------------
@@ -792,10 +795,9 @@ An MSHR holds the line address, the set and the way reserved for the fill, the
 victim's line address and whether it is modified, the fabric state granted,
 the fill buffer, and up to four waiters. The first requester and the waiters
 are answered in order when the fill is written, and the waiters replay
-through the MSHR offer. An offer that answers a core waits behind the fetch
-queues for up to ``ANSWER_AGE_LIMIT`` = 8 cycles and then joins the urgent
-class (see *Priority*), and the offer register holds it until it is taken.
-A fill that answers no core waits below demand for up to 16 cycles. A read to a line with an MSHR in flight joins its waiter
+through the MSHR offer. An offer that answers a core is urgent (see
+*Priority*), and the offer register holds it until it is taken. A fill that
+answers no core waits below demand for up to 16 cycles. A read to a line with an MSHR in flight joins its waiter
 list. A demand request that joins a prefetch MSHR, or a promotion that names
 it, makes it a demand MSHR. If its request has not been sent, it goes out with
 ``prefetch`` clear, and its demand waiters replay first.
@@ -839,8 +841,9 @@ Coherence engine
 
 The tags are the directory. A tracker holds one operation while it sends
 snoops to the cores, collects their answers and any modified data, and then
-completes the operation through the tag pipeline with the priority of an
-MSHR offer. Trackers serve
+completes the operation through the tag pipeline. A completion that answers
+a core waits behind the fetches for up to ``ANSWER_AGE_LIMIT`` = 8 cycles
+(see *Priority*). Trackers serve
 writes (ReadUnique and Upgrade with other copies), downgrades (a fetch or
 ReadShared that meets an L1-D owner), victim back-invalidations, the local
 step of Cbo operations, walker flushes and, in the reserved tracker, external

@@ -1115,8 +1115,8 @@ is met, and ``tc_stream_coverage_callgraph`` passes in both simulators, with
 81.6 % of opportunity misses served and discards at 26.6 % of fetch misses in
 the second simulator, and 81.1 % and 25.6 % in Verilator. The loaded latency
 target is met, and ``tc_loaded_latency`` passes in both simulators on commit
-``5cf2784`` with a 99th percentile of 19 cycles (99.9th percentile 25 cycles
-in the second simulator and 24 in Verilator). The coverage target on the
+``4581ab9`` with a 99th percentile of 19 cycles (99.9th percentile 23 cycles
+in the second simulator). The coverage target on the
 RISC-V traces is missed, and *Known issues* gives the figures measured. Its
 test stays marked ``known-issue`` in ``dv/top/tests.txt``.
 ``tc_log_traffic`` meets the log traffic target and passes.
