@@ -681,7 +681,8 @@ them answer no core), 1.1 to 1.5 fills, up to 2.5 prefetches, 0.6 log reads
 and writes, up to 6.6 index updates and 7.5 to 15 victim notices.
 
 The 99th percentile of the demand fetch hits is 19 cycles and the 99.9th
-percentile 23 cycles. With fetches behind every fill and completion that
+percentile 23 cycles, and Verilator gives 19 and 26 cycles on the same
+commit. With fetches behind every fill and completion that
 answers a core, and promoted prefetches in the first tier, the same test gave
 21 and 30 cycles on commit ``b85ae1d``. The 25 hits at or above the 99th
 percentile that went through a bank spent a mean of 2.1 cycles in the

@@ -1116,7 +1116,7 @@ is met, and ``tc_stream_coverage_callgraph`` passes in both simulators, with
 the second simulator, and 81.1 % and 25.6 % in Verilator. The loaded latency
 target is met, and ``tc_loaded_latency`` passes in both simulators on commit
 ``4581ab9`` with a 99th percentile of 19 cycles (99.9th percentile 23 cycles
-in the second simulator). The coverage target on the
+in the second simulator and 26 in Verilator). The coverage target on the
 RISC-V traces is missed, and *Known issues* gives the figures measured. Its
 test stays marked ``known-issue`` in ``dv/top/tests.txt``.
 ``tc_log_traffic`` meets the log traffic target and passes.
