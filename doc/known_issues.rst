@@ -19,42 +19,49 @@ Layout and netlist checks
 
    * - Issue
      - Reason
-   * - ``make pnr`` lays out the two-bank build unit by unit, and seven of its
-       ten units meet every sign-off figure. The bank has no sign-off figures:
-       after clock tree synthesis it met setup and hold, and global routing
-       left 2,461 tracks overflowing. The run was cut off in the repair after
-       global routing, before detailed routing
-     - Two attempts have run. The first, with pins on every edge, did not
-       converge in global routing (126,008 tracks after 7 extra iterations).
-       The second keeps the pins off the macro columns' edges on a core of
-       802 um. The data RAM read paths miss after timing-driven placement
-       (-505.9 ps and -699.3 ps) and are met by repair after clock tree
-       synthesis. A register on the read data beside the macros, counted in
-       the fetch path, is the design change that would take them out
-   * - The crossbar misses hold at the fast corner by 225.2 ps (total
-       -497,803.9 ps) on its outputs. Every net is routed, with no DRC
-       violation, and setup is met
-     - Its 35,120 pins size its core at 1.05 mm, so its clock tree is about
-       1,060 ps deep at the slow corner and shorter at the fast one. The one
-       source latency of its outside (1,000 ps) stands for the slow corner,
-       so the outputs are short of hold at the fast corner
-   * - The SVB misses setup at the slow corner by 10.1 ps (total -12.7 ps) on
-       the path from ``i_kill_addr`` to ``o_deliver_valid``
-     - The kill from the core port crosses the SVB without a register into
-       the core port's delivery, as the lookup does, and both sides of it
-       keep 40 % of the period
-   * - Synthesis of the two-bank top misses by 172.9 ps (total -4,413.1 ps)
-       on paths from a core port's i-side queue head through the SVB lookup
-       into the SVB and the stream engine
+   * - ``make pnr`` lays out the two-bank build unit by unit, and nine of its
+       ten units meet every sign-off figure. The bank has no sign-off
+       figures. Its third layout keeps the pins between the macro columns on
+       a core of 1,046.52 um. Global routing left 2,544 tracks over the
+       adjusted capacity, detailed routing failed with 12,554 violations,
+       12,406 of them at the M4 pins of the tag RAM columns, and setup
+       missed by 504.0 ps after global routing (``make pnr PNR_UNIT=pb_bank``,
+       RTL of ``b85ae1d`` with the settings of ``a930a6a``)
+     - Three attempts have run. The first, with pins on every edge, did not
+       converge in global routing, and the second, on a core of 802 um, met
+       setup and hold after clock tree synthesis but left 2,461 tracks
+       overflowing. In the third, 2,159 of the 2,212 congested regions lie
+       in the tag RAM columns, which stand unmirrored on the right, where no
+       macro of the design has routed cleanly. The larger core leaves the
+       input paths and a tree with 361 ps of skew short of setup. A register
+       on the data RAM read data beside the macros, counted in the fetch
+       path, has not been added
+   * - Synthesis of the two-bank top misses the clock (``make synth-small``,
+       see Timing)
      - The unit budgets do not time a path that crosses from one unit into
-       the next without a register. These paths need a register or a shorter
-       lookup in the RTL
+       the next without a register
    * - The routed bank has not been proved equal to its RTL
      - The layout has no routed netlist. The synthesized bank is proved equal
-       (``make equiv PNR_UNIT=pb_bank EQUIV_ONLY=synthesized``, 781 s)
-   * - At gate level ``tc_registers`` is no longer run
+       (``make equiv PNR_UNIT=pb_bank EQUIV_ONLY=synthesized``, 261 s)
+   * - The ports of the bank and the crossbar are timed against one of the
+       unit's own registers (``-reference_pin``), without removal of the
+       clock path common to the port and that register, and the register
+       can lie anywhere in the tree
+     - The common path adds the early and late gap at that register to each
+       check (about 80 ps in the crossbar at the slow corner), and a
+       register far from the tree's mean shifts the port budgets by up to
+       the skew. Synthesis reads the option as the clock at that pin
+   * - The unit layouts of this round ran on the RTL of their own branches:
+       the crossbar and the bank on ``b85ae1d``, the SVB on ``6f29712`` and the
+       core port on ``e7f6b70``. The other six units last met on the RTL of
+       the registered reset. None has been laid out again on the merged RTL
+     - The merged RTL changes the stream engine, the bank arbiter and the
+       tag pipeline
+   * - At gate level ``tc_registers`` is no longer run, and the gate-level
+       runs predate the registered reset
      - An earlier run was stopped by the out-of-memory killer at 6.7 GB.
-       ``tc_reset_alone`` and ``tc_unloaded_latency`` pass (``make gatesim``)
+       ``tc_reset_alone`` and ``tc_unloaded_latency`` pass on the two-bank
+       netlist of ``410f3b4`` (``make gatesim``)
 
 Timing
 ------
@@ -65,33 +72,41 @@ Timing
 
    * - Issue
      - Reason
-   * - The full-size top misses 450 MHz at the slow corner by 95.3 ps, with
-       a total negative slack of -12,781.4 ps on 381 of the 1,000 reported
-       endpoints (``make synth`` on commit ``57e0993``, which registers the
-       reset). No failing endpoint starts at the reset pin or the reset
-       register. The figures come from the reports of a run that ran out of
-       memory after writing them and before its summary, so the target
-       itself failed, and ``make synth`` has not run on the RTL with the
-       victim notices. Before the reset register the worst slack was -88.5 ps
-       (``51fe030``), every failing path from the reset input
-     - The worst paths end in the T3 row of a bank's tag pipeline and start
-       at the T2 mask of ways with an uncorrectable tag error
-       (``t2_double_r``), and others end in a bank's registered stall
-       (-88.8 ps) and MSHR request (-85.6 ps). The same bank alone meets the
-       clock with +305.0 ps on that RTL and +129.3 ps with the victim notices
-       (``make synth-bank``), because synthesis relaxes a whole clock where
-       one path misses by far. These paths have not been given a register.
-       Four runs with two threads were stopped by the out-of-memory killer
-       during mapping, and the fifth peaked at 15.0 GB
-   * - One bank meets 450 MHz with +129.3 ps (``make synth-bank``, commit
-       ``79a3aa8``, with the victim notices and the stream start order;
-       +305.0 ps on ``57e0993`` and +218.5 ps on ``d64084a``), but its figure
-       has moved by up to 300 ps between runs of nearly the same RTL
-     - The worst group ends in the tag pipeline's event outputs from T2 (28
-       levels), and the layout estimate gives +24 ps on a path from the
-       reservation registers through the pick to the bank's event outputs.
-       Where one path misses by far, synthesis relaxes the whole clock, so a
-       change off the worst path moves every group
+   * - The full-size top misses 450 MHz at the slow corner by 214.1 ps, with
+       a total negative slack of -30,997.6 ps on 454 of the 1,000 reported
+       endpoints (``make synth`` on commit ``e06ad79``, peak memory 2.9 GB).
+       The layout estimate misses by 129 ps. On ``57e0993`` it missed by
+       95.3 ps, and on ``7d393e2``, with each bank built as a block of its
+       own, by 220.2 ps
+     - The worst paths run from a crossbar lane's output register through
+       the stream engine's one-cycle share lookup into its low request
+       register, the path that sends a new stream's first log read in the
+       pointer's own cycle. In the full top the lookup's compares are mapped
+       as ripple chains and a 57-load net sits on a small driver, while the
+       stream engine synthesized alone meets its unit budget with +26.0 ps
+       (``make synth-small PNR_UNIT=pb_stream_engine``). Other failing paths
+       run from the SVB's claimed entries into its delivery arbiter and from
+       the core port's fetch requests into the SVB. No reported endpoint
+       lies in a tag pipeline since the uncorrectable way mask left the T2
+       decision. The pointer beat has not been given a register ahead of the
+       lookup, which would cost the first log read a cycle
+   * - Synthesis of the two-bank top misses 450 MHz by 189.5 ps, with a total
+       negative slack of -35,387.2 ps on 565 of the 1,000 reported endpoints
+       (``make synth-small`` on commit ``e06ad79``, peak memory 5.1 GB). On
+       ``6f29712``, before the one-cycle share lookup, it missed by 21.3 ps
+     - The same crossbar-to-stream-engine paths as in the full top fail
+       first, then bank 0's T2 operation register into its stall and T3 row
+       and its reservation into the arbiter. The unit budgets do not time a
+       path that crosses from one unit into the next without a register
+   * - One bank meets 450 MHz with +84.6 ps (``make synth-bank``, commit
+       ``e06ad79``), down from +129.3 ps before the urgent promoted prefetch,
+       and its figure has moved by up to 300 ps between runs of nearly the
+       same RTL
+     - The worst paths run from the reservation register into the MSHR
+       request register, and next from the low queues' read pointers through
+       the urgent pick to the MSHR offer register. Where one path
+       misses by far, synthesis relaxes the whole clock, so a change off the
+       worst path moves every group
 
 Missed targets
 --------------
@@ -104,49 +119,33 @@ Each figure is the best measured in the design as it stands.
 
    * - Issue
      - Reason
-   * - Coverage on the RISC-V traces: with the victim notices, the skip and
-       the new stream start order the SVBs serve 77.0 % of opportunity misses
-       (target at least 80 %) with discards at 26.3 % of fetch misses (target
-       under 30 %, now met) (``tc_stream_coverage_riscv``, seed 1, second
-       simulator). Before that change the figures were 73.7 % and 39.5 %
-       (39.8 % in Verilator on commit ``1c1a110``)
-     - These traces recur far less than the workloads of "Temporal
-       Instruction Fetch Streaming" (section 4.2). 54 to 63 % of their misses
+   * - Coverage on the RISC-V traces: the SVBs serve 78.0 % of opportunity
+       misses (target at least 80 %), with discards at 27.1 % of fetch misses
+       in Verilator and 27.4 % in the second simulator (target under 30 %,
+       met) and log traffic at 10.4 % (``tc_stream_coverage_riscv``, seed 1,
+       commit ``a827e1d``). Two attempts on the design with exact L1-I
+       presence have run: the victim notices, the skip and the new stream
+       start order gave 75.6 %, and the first log read sent in the pointer's
+       cycle with the log line checked as it arrives gave 78.0 %
+     - Of the opportunity misses, 5.6 % were reached by their stream only
+       after the fetch, 3.0 % were missed while a stream was still starting,
+       1.8 % while the other streams were paused, and 11.1 % while the
+       streams followed other lines. A start of no latency at all could win
+       back at most the first two shares. The median stream start from the
+       demand miss is 10 cycles to the pointer, 25 to the first prefetch's
+       SVB entry and 39 to its block, against 35 to the next demand miss.
+       These traces recur far less than the workloads of "Temporal
+       Instruction Fetch Streaming" (section 4.2): 54 to 63 % of their misses
        repeat an earlier stream, against 94 %, and the median repeating
-       stream is two to three misses long. Of the discards, 54 % are blocks of
-       lines that the L1-I had held, most for over 2,000 cycles, which no
-       filter can see because L1-I evictions are silent, 32 % belong to
-       streams replaced while paused and 12 % to streams that ran past the
-       end of their sequence. The pause on skipped lines with a clear hit bit
-       (RV-6) cut discards from 46.2 % and cost about two points of coverage.
-       Those shares predate the victim notices, which make the L1-I
-       evictions visible to the banks, so a prefetch of a line the L1-I holds
-       is skipped. On the new design 12 % of the discards are lines the core
-       already held when the block arrived, 64 % belong to streams replaced
-       while paused and 20 % to streams that ran past the end of their
-       sequence
-   * - Coverage on the call-graph traces meets its target by 2.2 to 2.9
-       points: 82.2 % in the second simulator and 82.9 % in Verilator
-       (``tc_stream_coverage_callgraph``, ``make regress`` on ``c597932``),
-       and 82.4 % and 82.8 % with the registered reset
-     - The pause on skipped lines cost about 2.5 points of coverage while it
-       cut discards to 27.4 % (26.8 % in Verilator)
-   * - Loaded latency: the 99th percentile of demand fetch hit latency is 22
-       cycles in the second simulator on commit ``79a3aa8``, with the victim
-       notices, the skip and the early pointer (21 on ``9b32ad6``, 20 before
-       the change, and 21 in Verilator before it), against at most 20
-       (``tc_loaded_latency``, seed 1), with data traffic through the whole
-       measured window. The 99.9th percentile is 27 cycles. It has not run in
-       Verilator on the change
-     - The new arbitration (fetches ahead of young data requests, offers
-       that answer no core below demand, two heads per fetch queue, the slot
-       kept for a held fetch) took the figure from 26 to 20 in both
-       simulators on its own branch. The merged design offers a freed MSHR a
-       cycle later and holds an aged walker step for a low head, and the
-       Verilator figure moved to 21. The hits at or above the percentile wait
-       a mean of about 10 cycles in the bank fetch queue, most for the data
-       slot held by the operation ahead and for urgent operations that
-       answer a core
+       stream is two to three misses long. Of the discards, 12.1 % are lines
+       the core already held when the block arrived, 64.4 % belong to
+       streams replaced while paused and 20.2 % to streams that ran past the
+       end of their sequence
+   * - Coverage on the call-graph traces meets its target by about six
+       points: 86.0 % in Verilator and 86.3 % in the second simulator, with
+       discards at 15.1 % and 15.2 % (``tc_stream_coverage_callgraph``,
+       commit ``a827e1d``)
+     - Listed because it is the margin of a target, not a miss
 
 Tests marked as known issues
 ----------------------------
@@ -161,51 +160,41 @@ target. A test stays marked until it has passed in both simulators.
 
    * - Test
      - Reason
-   * - ``tc_loaded_latency``, ``tc_stream_coverage_riscv``
+   * - ``tc_stream_coverage_riscv``
      - The design misses the target, as given above
    * - ``tc_stream_coverage``
      - It runs four cores on one trace in near lockstep, a stress test of
        shared pointers rather than one of the recurring-stream traces of the
        target. The newest index pointer often points at the end of another
        core's log that is not yet written
-   * - ``tc_stream_coverage_callgraph``
-     - With the victim notices and the skip, the bank arbiter's assertion
-       that an issued operation holds during a stall failed in bank 6 at
-       cycle 30,655 in the second simulator, seed 1, on commit ``9b32ad6``.
-       The figures of that run meet their targets (85.9 % coverage, 16.0 %
-       discards, 3.4 % log traffic). On commit ``79a3aa8``, after ``bf4a2c1``
-       changed the low queue for this case, it passes in the second simulator
-       (86.2 %, 16.0 %, 3.5 %) and has not yet run in Verilator
-   * - The tests of the victim notices, the skip and the stream start order
-       ran only on the tests the change touches
-     - On commit ``79a3aa8`` the seven new top-level tests and
-       ``tc_stream_replacement_generation`` pass in both simulators, and
-       ``tc_unloaded_latency_svb`` in the second simulator.
-       ``tc_stream_coverage_callgraph`` and ``tc_loaded_latency`` ran in the
-       second simulator on ``79a3aa8``, and ``rt_top_streaming_1``,
-       ``tc_log_traffic`` and ``tc_stream_coverage_riscv`` there on
-       ``9b32ad6`` only. The other top-level tests have not run on the change,
-       and no target test has run in Verilator on it
 
-Planned tests
--------------
+Tests that do not reach their case
+----------------------------------
 
 .. list-table::
    :header-rows: 1
    :widths: 40 60
 
-   * - Issue
+   * - Test
      - Reason
-   * - Three counterexamples of the message model's notice scope are not yet
-       directed tests: ``tc_notice_meets_fetch`` (a notice queued at its
-       fetch's decision), ``tc_skip_claimed`` (a retry that names its victim
-       again) and ``tc_stream_all_in_l1i`` (a served line with its SVB bit
-       cleared and its index update dropped). *Protocol models* describes
-       each
-     - The design follows the rule each case broke, and the planted faults
-       of the model find them. The random streaming tests and
-       ``tc_victim_notice_vs_fetch``, ``tc_skip_claimed_entry_dropped`` and
-       ``tc_skip_allowance`` run near them, but none forces the sequence
+   * - ``tc_notice_meets_fetch`` does not reach a notice that is still
+       waiting when the same core's fetch of its line arrives. In both
+       simulators every notice was applied first and ``NOTICE_DROP`` did not
+       move, also with other lines of the victim's L2 set loaded by three
+       cores
+     - The test checks the outcome of the order it does reach: the fetch of
+       the victim line is decided ahead of the fetch that named it, and the
+       L1-I bit stays set, so a later write reaches the core as an
+       InvalidateI
+   * - ``tc_stream_all_in_l1i`` leaves out the index update by serving
+       fetches that never retire. It does not fill a bank's index queue, so
+       an update dropped by a full queue is not tested there
+     - The index queue's own drop is tested in the bank bench
+       (``tc_index_drop_bank``)
+   * - A skip that is handled as a drop is not checked against
+       ``BLOCK_DROPPED``, and *Interface* does not say whether it counts
+       there
+     - ``tc_skip_claimed`` checks the block's ending and the resent fetch
 
 Proofs
 ------
@@ -249,17 +238,15 @@ Coverage
 
    * - Issue
      - Reason
-   * - Four cover points are known gaps and two cannot happen in this
+   * - Three cover points are known gaps and two cannot happen in this
        design (``dv/coverage/exclusions.txt``)
      - The gaps list the tests that tried them. A prefetch lane of a bank
        fills only when four lines of that bank's answers to one core wait in
        the crossbar, a full bank index queue drops the update itself, so the
        log writer's queue never fills, and a reset of a stream in its log
        check was hit before the issue register and the filter of recent
-       fetch lines changed the timing of the tests. A dropped retire report
-       was hit by ``tc_log_small_share`` until the registered reset moved the
-       block's timing by a cycle, and no test fills the writer's retire queue
-       on purpose
+       fetch lines changed the timing of the tests. ``tc_retire_queue_full``
+       now fills the writer's retire queue and hits the dropped retire report
    * - ``rt_top_coherence_small``, the one test of the reduced top, adds its
        coverage only when it runs. Its run time on the instrumented reduced
        top has not been measured on its own
@@ -274,22 +261,15 @@ CI
 
    * - Issue
      - Reason
-   * - CI has not been run whole on the final commit. Under
-       ``taskset -c 0,1`` on commit ``7cf1eba`` it took 4,433 s (74 minutes)
-       and 8,116 s of processor time, and under ``taskset -c 2-7`` on commit
-       ``743e9b1`` 1,694 s (28 minutes) and 7,943 s, while other work used
-       the rest of the machine. The first run failed coverage on the cover
-       point ``c_shrink_writes_in_flight``, the second on
-       ``c_retire_dropped`` and on ``tc_svb_hit_vs_invalidate``
-     - ``rt_top_log_resize_1`` and ``tc_svb_hit_vs_invalidate`` run on the
-       full top again. The first hits ``c_shrink_writes_in_flight`` there,
-       and the second keeps its L1-I conflict loop in two L2 sets on the
-       two-bank build, where the stream model's prediction failed once the
-       registered reset moved the timing by a cycle. ``c_retire_dropped`` is
-       listed as a known gap (see Coverage). The test step of the two-core
-       run used 7,095 s (Verilator builds 2,297 s, Verilator runs 3,537 s,
-       second simulator runs 1,261 s). A full-top Verilator cycle costs
-       about four times a second-simulator cycle, because Verilator
+   * - The last two-core run of ``.ci/run`` was on commit ``7cf1eba``:
+       4,433 s (74 minutes) and 8,116 s of processor time. The run on eight
+       cores of commit ``e06ad79``, beside two synthesis runs, took 1,466 s
+       and 7,962 s of processor time, about the same processor time, so a two-core run is expected
+       near 70 minutes but has not been measured on it
+     - On two cores the test step dominates. In the eight-core run it used
+       Verilator builds of 2,376 s, Verilator runs of 3,909 s and second
+       simulator runs of 822 s of processor time. A full-top Verilator cycle
+       costs about four times a second-simulator cycle, because Verilator
        evaluates every bank each cycle, and coverage adds about 30 % to it
    * - The streaming tests that moved to the two-bank build place their
        L1-I conflict loops in two L2 sets there, so they pass with less
@@ -312,11 +292,12 @@ Mutants
 
    * - Issue
      - Reason
-   * - Mutants M07, M23 and M27 left the table
+   * - Mutants M07, M23, M27 and M85 left the table
      - Their lines were rewritten: M23 in the tag pipeline when the bank was
        retimed, M07 in the RAM row split when the shared wrappers took the
-       per-row held addresses, and M27, the prefetch limit compare of the
-       MSHRs, when the issue decision was registered
+       per-row held addresses, M27, the prefetch limit compare of the
+       MSHRs, when the issue decision was registered, and M85, the offset
+       increment of the share lookup, when the lookup became one cycle
    * - 34 of the 48 rows drawn per module file are control lines, not half
      - Many of the small files hold control lines only
 
@@ -368,18 +349,47 @@ Found by probes
        it is replaced
      - The core never looks that line up again, so nothing releases the
        pause. This holds for the pause on skipped lines too
-   * - The stream reference model takes an SVB entry as free whenever a
-       stream issues, where *Interface* says that pending and claimed
-       entries are never taken and the stream waits
-     - ``tc_stream_wait_lookup`` therefore does not judge the model's
-       predicted blocks. The fix changes how every streaming test is judged
-   * - Where *Interface* is silent, the stream model takes a choice: the
-       filter counts every fetch, repeats included, when it is sent, and is
-       cleared at reset but not on a change of ``STREAM_EN`` or of the
-       shares; a demand fetch whose claimed entry was killed or dropped starts
-       a stream; a paused stream resumes when a fetch overtook its paused
-       block. The model accepts either grant of ReadShared
-     - These rules are not yet written in *Interface*
+   * - The stream model counts a fetch in the filter of recent fetch lines
+       when the core sends it, while *Interface* and *Microarchitecture*
+       count it at its SVB lookup a few cycles later
+     - The model's slack covers the difference. The filter's reset and its
+       independence of ``STREAM_EN`` and ``LOG_SHARE`` writes are written in
+       *Interface*, but *Microarchitecture* does not state them
+   * - A coherence completion that answers a core waits behind ready fetches
+       for up to 8 cycles (``ANSWER_AGE_LIMIT``) before it becomes urgent
+     - This took the loaded 99th percentile from 21 to 19 cycles together
+       with the urgent promoted prefetch. The latency of writes and
+       downgrades under load has not been measured
+   * - A fetch that claims a pending SVB entry whose prefetch has just
+       reached its bank takes at least 17 cycles to its first beat. Such
+       claims are about half of the hits at or above the loaded 99th
+       percentile
+     - The promotion reaches the bank 3 cycles after the request, the pick
+       comes a cycle later, and the first beat reaches the pins 13 cycles
+       after the pick
+   * - ``rt_bank_mixed_2`` failed once in Verilator on an intermediate
+       commit of the urgent promoted prefetch, with "Evict of a line whose
+       only current copy is in the cluster", and ``rt_bank_mixed_1`` at
+       seeds 11 and 14 (not in the test list) fires the single-owner
+       assertion ``pb_coh_owner_sva``, on the merged RTL and on ``b85ae1d``
+       before it
+     - The first does not reproduce on the final commit, and neither has a
+       known cause. Either can be a coherence fault, so the release waits
+       for both
+   * - ``tc_stream_coverage_callgraph`` peaks at about 5 to 6 GB in the
+       second simulator, twice the figure of other full-top runs, and was
+       stopped once by the out-of-memory killer on a loaded machine
+     - ``.ci/run`` sizes its parallel runs at one per 4 GB, and
+       ``make regress`` runs this test in that simulator too
+   * - The SVB meets the slow corner in its layout by only 6.9 ps, on the
+       stream engine's probe (``i_probe_addr`` to ``o_probe_hit``)
+     - The probe crosses the SVB without a register, and both sides keep
+       40 % of the period
+   * - The prefetch queue of the stream engine stays on the path from the
+       log data to the first prefetch
+     - A bypass of it, when empty, made ``rt_stream_1`` and ``rt_stream_3``
+       fail, because the stream unit bench's model cannot follow the changed
+       order, and its gain was not measured
    * - The top-level stream model marks a stream that ends on an unwritten
        log line as not strict, so it does not yet hold the drain of the
        entries the stream holds to account, and it takes a line out of the
@@ -390,10 +400,6 @@ Found by probes
    * - The proof runner, when it is stopped, leaves the proofs it started
        running
      - It ends a proof's process group on that proof's time limit only
-   * - On a loaded machine, the longest top-level tests can pass the runner's
-       600 s limit in the second simulator
-     - ``tc_log_traffic`` and ``tc_stream_coverage_callgraph`` did at a load
-       of about 25 and passed with a longer limit
    * - The loaded latency monitor, the stream probe and the aging proof's
        harness read bank and stream engine signals by their instance names,
        and the bank's cover points bind to them in the same way
@@ -464,15 +470,9 @@ Limitations
        the pointer
    * - A stream engine that gets a third pointer while one waits in its hold
        register loses one, and a pointer that finds all four streams in their
-       share lookup is dropped. No event counts either
-     - The stream unit bench sends at most three pointers in four cycles, so
-       the drop with all four streams in lookup is not tested
-   * - A new stream's first log read leaves the engine five cycles after the
-       pointer on a free channel (``tc_stream_lane_pointer``), four cycles
-       later than a read sent with the pointer
-     - The read waits for the share lookup, because the pointer can name a
-       line that the log writer is still packing or has never written, and
-       the bank reports such a line's random check bits as ``ERR_LOG_DOUBLE``
+       share lookup is dropped. Both count as ``POINTER_LOST``
+     - With the one-cycle share lookup the drop with all four streams in
+       lookup does not occur, and it is not tested
    * - The low channel arbiter of a core lets a new stream's request pass a
        waiting log write for up to 64 cycles
      - The stream start order applies at the channel as in the bank
@@ -484,9 +484,11 @@ Limitations
        cannot yet tell which stream a pointer replaced (0 to 1,110 a run)
      - This keeps the model exact at the cost of some stimulus
    * - The arbiter aging proof assumes the notice and stream start queues
-       stay empty, so the 64-cycle bound of a stream start passing an older
-       entry is checked in simulation only (``tc_stream_start_order_bank``,
-       ``tc_stream_start_storm``)
+       stay empty and never promotes a prefetch, so the 64-cycle bound of a
+       stream start passing an older entry and the urgent class of a
+       promoted low head are checked in simulation only
+       (``tc_stream_start_order_bank``, ``tc_stream_start_storm``,
+       ``tb_pb_bank_arb``)
      - The proof's harness predates those queues
    * - The document index needs a documentation generator that understands
        ``toctree``, and the repository holds no configuration for one
