@@ -119,11 +119,11 @@ Each figure is the best measured in the design as it stands.
 
    * - Issue
      - Reason
-   * - Coverage on the RISC-V traces: the SVBs serve 78.0 % of opportunity
-       misses (target at least 80 %), with discards at 27.1 % of fetch misses
-       in Verilator and 27.4 % in the second simulator (target under 30 %,
-       met) and log traffic at 10.4 % (``tc_stream_coverage_riscv``, seed 1,
-       commit ``a827e1d``). Two attempts on the design with exact L1-I
+   * - Coverage on the RISC-V traces: the SVBs serve 78.5 % of opportunity
+       misses in Verilator and 78.0 % in the second simulator (target at
+       least 80 %), with discards at 26.4 % and 27.3 % of fetch misses
+       (target under 30 %, met) and log traffic at 10.3 % and 10.4 %
+       (``tc_stream_coverage_riscv``, seed 1, commit ``e06ad79``). Two attempts on the design with exact L1-I
        presence have run: the victim notices, the skip and the new stream
        start order gave 75.6 %, and the first log read sent in the pointer's
        cycle with the log line checked as it arrives gave 78.0 %
@@ -142,9 +142,9 @@ Each figure is the best measured in the design as it stands.
        streams replaced while paused and 20.2 % to streams that ran past the
        end of their sequence
    * - Coverage on the call-graph traces meets its target by about six
-       points: 86.0 % in Verilator and 86.3 % in the second simulator, with
-       discards at 15.1 % and 15.2 % (``tc_stream_coverage_callgraph``,
-       commit ``a827e1d``)
+       points: 86.0 % in Verilator and 86.5 % in the second simulator, with
+       discards at 15.1 % and 15.7 % (``tc_stream_coverage_callgraph``,
+       commit ``e06ad79``)
      - Listed because it is the margin of a target, not a miss
 
 Tests marked as known issues

@@ -52,8 +52,8 @@ SystemVerilog for ASAP7 at 450 MHz with one clock and one synchronous active-low
 | Maintenance engine (initialization walk, set/way flush, log resizing) | Built | Unit test passes; Cbo races, flushes and log resizing under streaming tested at the top |
 | Fabric interface and 32-line writeback buffer | Built | Unit test passes |
 | Core ports and crossbar, with the L1-I victim of each fetch and the notice-only transfer of an SVB hit | Built | Unit tests pass |
-| Bank: input queues and candidate ops (`pb_bank_sources`), a start queue per core for new streams (`pb_bank_low_order`), the L1-I victim notice queue, an arbiter with a registered issue stage, two demand tiers and two heads per fetch queue, tag pipeline with a registered stall and the prefetch skip, data pipeline, MSHRs, coherence engine, response lanes | Built, meets 450 MHz alone | Unit tests and the bank testbench pass |
-| Streaming: SVB with the skipped ending, stream engine with its filter of recent fetch lines, paused-first replacement and the start from an early pointer, and log writer of each core | Built and wired at the top | The unit testbenches of the SVB, stream engine and low channel arbiter pass; top-level streaming tests listed below |
+| Bank: input queues (`pb_bank_sources`) and their candidate ops (`pb_bank_candidates`), a start queue per core for new streams (`pb_bank_low_order`), the L1-I victim notice queue, an arbiter with a registered issue stage, two demand tiers, two heads per fetch queue and an urgent class for a promoted prefetch, tag pipeline with a registered stall and the prefetch skip, data pipeline, MSHRs, coherence engine, response lanes | Built, meets 450 MHz alone | Unit tests and the bank testbench pass |
+| Streaming: SVB with the skipped ending, stream engine with its filter of recent fetch lines, paused-first replacement, a one-cycle share lookup that sends a new stream's first log read in the pointer's cycle and a count of lost pointers, and log writer of each core | Built and wired at the top | The unit testbenches of the SVB, stream engine and low channel arbiter pass; top-level streaming tests listed below |
 | Top level `pb_l2_top`, with the reset pin registered once behind its own cell (`pb_reset_reg`) | Built | Top-level testbench: every test in Verilator under `make test`, the latency, reset and random-mix tests also in the second simulator, and every test in both under `make regress` |
 | Proofs at small sizes: lane and FIFO order, SVB block endings, arbiter aging, MSHR waiters and lines, single L1-D owner, victim under a tracker | Written | `make formal` passes all seven, the arbiter aging proof unbounded by k-induction (36 s) |
 
@@ -68,11 +68,13 @@ every check that has not run, failing test and missed target. The protocol model
 pass: the message model in two scopes and the tag pipeline model, each with its planted faults
 found.
 
-This is not a release. A release passes `make pnr`, which lays out the two-bank build unit by unit,
-and three of its ten units miss a sign-off figure after two attempts each: the bank's layout has
-no detailed routing, the crossbar misses hold at the fast corner and the SVB misses setup by
-10.1 ps. The full-size top misses 450 MHz by 95.3 ps on a bank's tag pipeline path, which the
-bank alone meets. No failing path starts at the reset pin any more.
+This is not a release. A release passes `make pnr`, which lays out the two-bank build unit by unit.
+Nine of its ten units meet every sign-off figure, each on the RTL of its last layout, and the bank's
+third layout fails detailed routing at the pins of its tag RAM columns. The full-size top misses
+450 MHz by 214.1 ps, on paths from the crossbar into the stream engine's one-cycle share lookup,
+which the stream engine alone meets. The RISC-V traces miss their coverage target (78.0 % against
+80 %), and two random bank tests at seeds outside the test list fire the single-owner assertion,
+with no cause found yet.
 
 ## Measured results
 
@@ -89,22 +91,22 @@ with the cores it ran on.
 | SVB hits fetched back to back, cycles per line at the core pins | 2.00 | one line every two cycles | `make test` (`tc_svb_full_rate`) |
 | L2-hit fetch, request to first beat at the core pins, unloaded | 11 cycles | 14 cycles | `make test` (`tc_unloaded_latency`) |
 | L2-hit fetch, bank fetch queue to first beat on the bank's lane | 8 cycles | part of the 14-cycle budget above | `make test` (`tc_bank_hit_latency`) |
-| 99th-percentile demand fetch hit latency, four cores streaming with data traffic through the whole window | 20 cycles in Verilator (`743e9b1`) and 21 in the second simulator (`5e53560`) with the registered reset; 20 in the second simulator and 21 in Verilator before it (`c597932`) (missed) | at most 20 cycles | `make test` (`tc_loaded_latency`) |
-| Opportunity misses served by the SVBs, call-graph traces | 82.8 % in Verilator (`743e9b1`) and 82.4 % in the second simulator (`5e53560`) | at least 80 % | `make test` (`tc_stream_coverage_callgraph`) |
-| Discards, call-graph traces | 27.1 % of fetch misses in Verilator (`743e9b1`) and 28.6 % in the second simulator (`5e53560`) | under 30 % | `make test` (`tc_stream_coverage_callgraph`) |
-| Opportunity misses served by the SVBs, RISC-V traces | 73.5 % in Verilator (`743e9b1`); 73.7 % in both simulators before the registered reset (`c597932`) (missed) | at least 80 % | `make test` (`tc_stream_coverage_riscv`) |
-| Discards, RISC-V traces | 39.7 % of fetch misses in Verilator (`743e9b1`); 39.5 % in the second simulator before the registered reset (`c597932`) (missed) | under 30 % | `make test` (`tc_stream_coverage_riscv`) |
-| Log reads and writes against fetch traffic | 3.5 % (call graph), 11.1 % (RISC-V), 5.8 % (mixed), Verilator on `743e9b1` | under 25 % | `make test` (`tc_stream_coverage_callgraph`, `tc_stream_coverage_riscv`, `tc_log_traffic`) |
-| One full-size bank, worst setup slack at the slow corner, 450 MHz | +305.0 ps, no negative slack (the layout estimate gives +66 ps), commit `57e0993` | 0 ps or more | `make synth-bank` |
-| Full-size top, worst setup slack at the slow corner, 450 MHz | -95.3 ps, total -12,781.4 ps, no failing path from the reset pin or register, commit `57e0993`, from the reports of a run that ran out of memory before its summary (missed) | 0 ps or more | `make synth` |
-| Units of the two-bank build, routed, setup and hold slack at both corners | 7 of 10 units meet every figure; `pb_xbar` misses hold at the fast corner by 225.2 ps, `pb_svb` setup at the slow corner by 10.1 ps, and `pb_bank` met setup and hold after clock tree synthesis, but its run ended before detailed routing (missed); see *Constraints and layout*, section Results | 0 ps or more, all nets routed, no DRC | `make pnr` (`PNR_UNIT=<module>`) |
-| Netlists equal to the RTL | synthesized and routed netlists of 9 units equal; the synthesized bank equal (781 s), the routed bank not run | equal | `make equiv` |
+| 99th-percentile demand fetch hit latency, four cores streaming with data traffic through the whole window | 19 cycles in both simulators, 99.9th percentile 24 in the second simulator and 22 in Verilator (`e06ad79`) | at most 20 cycles | `make test` (`tc_loaded_latency`) |
+| Opportunity misses served by the SVBs, call-graph traces | 86.0 % in Verilator and 86.5 % in the second simulator (`e06ad79`) | at least 80 % | `make test` (`tc_stream_coverage_callgraph`) |
+| Discards, call-graph traces | 15.1 % of fetch misses in Verilator and 15.7 % in the second simulator (`e06ad79`) | under 30 % | `make test` (`tc_stream_coverage_callgraph`) |
+| Opportunity misses served by the SVBs, RISC-V traces | 78.5 % in Verilator and 78.0 % in the second simulator (`e06ad79`) (missed) | at least 80 % | `make test` (`tc_stream_coverage_riscv`) |
+| Discards, RISC-V traces | 26.4 % of fetch misses in Verilator and 27.3 % in the second simulator (`e06ad79`) | under 30 % | `make test` (`tc_stream_coverage_riscv`) |
+| Log reads and writes against fetch traffic | 3.4 % (call graph), 10.4 % (RISC-V), 5.5 % (mixed), second simulator on `e06ad79` | under 25 % | `make test` (`tc_stream_coverage_callgraph`, `tc_stream_coverage_riscv`, `tc_log_traffic`) |
+| One full-size bank, worst setup slack at the slow corner, 450 MHz | +84.6 ps, no negative slack, commit `e06ad79` | 0 ps or more | `make synth-bank` |
+| Full-size top, worst setup slack at the slow corner, 450 MHz | -214.1 ps, total -30,997.6 ps, commit `e06ad79`, each bank built as a block of its own, peak memory 2.9 GB (missed) | 0 ps or more | `make synth` |
+| Units of the two-bank build, routed, setup and hold slack at both corners | 9 of 10 units meet every figure, each on the RTL of its last layout (the crossbar on `b85ae1d`, the SVB on `6f29712`, the core port on `e7f6b70`); the bank's third layout failed detailed routing with 12,554 violations at its tag RAM pins (missed); see *Constraints and layout*, section Results | 0 ps or more, all nets routed, no DRC | `make pnr` (`PNR_UNIT=<module>`) |
+| Netlists equal to the RTL | synthesized and routed netlists of 9 units equal, each on the RTL of its last layout; the synthesized bank equal (261 s), the routed bank not run | equal | `make equiv` |
 | Gate-level netlist leaves reset with every control output known | `tc_reset_alone` and `tc_unloaded_latency` pass on the two-bank netlist of commit `410f3b4`, before the registered reset, every control output known after reset | every listed test | `make gatesim` |
-| Line and branch coverage of the RTL, every model, the full top included | 99.3 % of lines, 98.6 % of branches | 90 % | `make coverage` |
-| Cover points of the test plan | 133 of 139 hit, the other 6 listed with their reasons | every point | `make coverage` |
-| Mutants killed | 83 of 84 killed, M11 proved equivalent, none waived | every row, at most two waived | `make mutants` |
+| Line and branch coverage of the RTL, every model, the full top included | 99.4 % of lines, 98.8 % of branches (`e06ad79`) | 90 % | `make coverage` |
+| Cover points of the test plan | 149 of 152 hit, the other 3 listed with their reasons (`e06ad79`) | every point | `make coverage` |
+| Mutants killed | 85 of 87 killed, M11 proved equivalent, M91 waived (`e06ad79`) | every row, at most two waived | `make mutants` |
 | `.ci/run` on two cores (`taskset -c 0,1`) | 4,433 s wall, 8,116 s processor time, commit `7cf1eba`; one check failed (a cover point, since fixed) | within 100 minutes | `.ci/run` |
-| `.ci/run` on six cores (`taskset -c 2-7`, beside other work) | 1,694 s wall, 7,943 s processor time, commit `743e9b1`; two checks failed (one test and one cover point, both since fixed, and the coverage step passed again on that run's results) | within 30 minutes on eight | `.ci/run` |
+| `.ci/run` on eight cores, beside two synthesis runs | 1,466 s wall, 7,962 s processor time, commit `e06ad79`, 203 passed, 0 failed | within 30 minutes on eight | `.ci/run` |
 
 The traces come from two sources kept in `dv/cases`: a call-graph generator with hammocks, traps
 and detours, and three C programs (a query loop, a request dispatcher and an interpreter) built
