@@ -127,9 +127,10 @@ Each figure is the best measured in the design as it stands.
        presence have run: the victim notices, the skip and the new stream
        start order gave 75.6 %, and the first log read sent in the pointer's
        cycle with the log line checked as it arrives gave 78.0 %
-     - Of the opportunity misses, 5.6 % were reached by their stream only
-       after the fetch, 3.0 % were missed while a stream was still starting,
-       1.8 % while the other streams were paused, and 11.1 % while the
+     - Of the opportunity misses in the second simulator's run, 5.7 % were
+       reached by their stream only after the fetch, 0.6 % had their block
+       discarded first, 3.0 % were missed while a stream was still starting,
+       1.8 % while the other streams were paused, and 10.9 % while the
        streams followed other lines. A start of no latency at all could win
        back at most the first two shares. The median stream start from the
        demand miss is 10 cycles to the pointer, 25 to the first prefetch's
@@ -137,9 +138,9 @@ Each figure is the best measured in the design as it stands.
        These traces recur far less than the workloads of "Temporal
        Instruction Fetch Streaming" (section 4.2): 54 to 63 % of their misses
        repeat an earlier stream, against 94 %, and the median repeating
-       stream is two to three misses long. Of the discards, 12.1 % are lines
-       the core already held when the block arrived, 64.4 % belong to
-       streams replaced while paused and 20.2 % to streams that ran past the
+       stream is two to three misses long. Of the discards, 11.7 % are lines
+       the core already held when the block arrived, 62.5 % belong to
+       streams replaced while paused and 22.1 % to streams that ran past the
        end of their sequence
    * - Coverage on the call-graph traces meets its target by about six
        points: 86.0 % in Verilator and 86.5 % in the second simulator, with
