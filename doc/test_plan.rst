@@ -1759,7 +1759,9 @@ held with those given less those answered. The line check is the
 with an owner flag beside more than one sharer, that an E grant finds no
 other copy in the entry it reads (unless a write tracker has removed them)
 and leaves that core as the only sharer with the owner flag, and that a
-shared grant leaves the core a sharer without the owner flag. The L1-D copies
+shared grant leaves the core a sharer without the owner flag. Like the other
+checkers, it is off in reset and in the first cycle after it, since T2 holds
+random power-up values until the first reset edge. The L1-D copies
 themselves are followed by the proof's model only. The victim checker is
 bound into ``pb_bank`` and reads the trackers of ``u_coh`` at every MSHR
 allocation with a victim.

@@ -5,6 +5,7 @@ module pb_coh_owner_sva
   import pb_bank_pkg::*;
 (
     input logic             i_clk,
+    input logic             i_rst_n,
     input logic             i_valid,
     input pb_bk_op_t        i_op,
     input pb_tag_row_t      i_row,
@@ -62,20 +63,27 @@ module pb_coh_owner_sva
     end
   end
 
+  // Skip reset and its first cycle, since T2 holds power-up values until the first reset edge
+  logic check_en_r;
+
+  always_ff @(posedge i_clk) check_en_r <= i_rst_n;
+
   a_one_owner :
-  assert property (@(posedge i_clk) decided |-> rows_owned)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) decided |-> rows_owned)
   else
     $error("pb_coh_owner_sva: %s writes an owner flag without exactly one sharer", i_op.op.name());
 
   a_unique_alone :
-  assert property (@(posedge i_clk) granted && o_lane_push.grant == GRANT_UNIQUE |-> !others_before)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+      granted && o_lane_push.grant == GRANT_UNIQUE |-> !others_before)
   else
     $error(
         "pb_coh_owner_sva: %s grants E to core %0d beside other copies", i_op.op.name(), i_op.core
     );
 
   a_presence_unique :
-  assert property (@(posedge i_clk) granted && o_lane_push.grant == GRANT_UNIQUE |->
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+      granted && o_lane_push.grant == GRANT_UNIQUE |->
       written_entry.state inside {TS_E, TS_M} && written_entry.owner &&
       written_entry.sharers == self && written_entry.l1i == '0 && written_entry.svb == '0)
   else
@@ -87,7 +95,8 @@ module pb_coh_owner_sva
     );
 
   a_presence_shared :
-  assert property (@(posedge i_clk) granted && o_lane_push.grant == GRANT_SHARED |->
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+      granted && o_lane_push.grant == GRANT_SHARED |->
       written_entry.state != TS_I && !written_entry.owner && written_entry.sharers[i_op.core])
   else
     $error(
@@ -101,6 +110,7 @@ endmodule
 
 bind pb_tag_pipe pb_coh_owner_sva u_owner_sva (
     .i_clk            (i_clk),
+    .i_rst_n          (i_rst_n),
     .i_valid          (decide),
     .i_op             (t2_op_r),
     .i_row            (t2_row_r),
