@@ -1113,6 +1113,12 @@ seed has a line of its own, named with a number at the end.
      - All request classes of all cores on a few sets, walker and external
        snoops, on seeds 1 and 2 in the full build and 3 in the reduced one
      - Passes
+   * - ``rt_bank_mixed_1_s11``, ``rt_bank_mixed_1_s14``
+     - bank
+     - The traffic of ``rt_bank_mixed_1`` on seeds 11 and 14, whose power-up
+       values in the second simulator once failed the owner checker at the
+       first reset edge
+     - Passes
    * - ``rt_bank_errors``
      - bank
      - Mixed traffic with correctable errors flipped into the tag and data

@@ -55,7 +55,7 @@ class pb_tb_tests;
       "tc_stream_start_order_bank": stream_start_order();
       "tc_pointer_early_bank": pointer_early();
       "tc_log_write_lane_room_bank": log_write_lane_room();
-      "rt_bank_mixed_1", "rt_bank_mixed_2", "rt_bank_mixed_3": random_mixed(name);
+      "rt_bank_mixed_1", "rt_bank_mixed_2", "rt_bank_mixed_3", "rt_bank_mixed_1_s11", "rt_bank_mixed_1_s14": random_mixed(name);
       "rt_bank_errors": random_errors();
       default: pb_tb_log::error($sformatf("no test named %s", name));
     endcase
