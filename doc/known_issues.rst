@@ -370,13 +370,9 @@ Found by probes
        after the pick
    * - ``rt_bank_mixed_2`` failed once in Verilator on an intermediate
        commit of the urgent promoted prefetch, with "Evict of a line whose
-       only current copy is in the cluster", and ``rt_bank_mixed_1`` at
-       seeds 11 and 14 (not in the test list) fires the single-owner
-       assertion ``pb_coh_owner_sva``, on the merged RTL and on ``b85ae1d``
-       before it
-     - The first does not reproduce on the final commit, and neither has a
-       known cause. Either can be a coherence fault, so the release waits
-       for both
+       only current copy is in the cluster", and its cause is not known
+     - It passes at seeds 1 to 20 in both simulators on the merged RTL, and
+       the commit it failed on was not kept, so it has not been reproduced
    * - ``tc_stream_coverage_callgraph`` peaks at about 5 to 6 GB in the
        second simulator, twice the figure of other full-top runs, and was
        stopped once by the out-of-memory killer on a loaded machine

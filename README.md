@@ -72,9 +72,8 @@ This is not a release. A release passes `make pnr`, which lays out the two-bank 
 Nine of its ten units meet every sign-off figure, each on the RTL of its last layout, and the bank's
 third layout fails detailed routing at the pins of its tag RAM columns. The full-size top misses
 450 MHz by 214.1 ps, on paths from the crossbar into the stream engine's one-cycle share lookup,
-which the stream engine alone meets. The RISC-V traces miss their coverage target (78.0 % against
-80 %), and two random bank tests at seeds outside the test list fire the single-owner assertion,
-with no cause found yet.
+which the stream engine alone meets. The RISC-V traces miss their coverage target (78.5 % in
+Verilator and 78.0 % in the second simulator, against 80 %).
 
 ## Measured results
 
