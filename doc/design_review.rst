@@ -535,10 +535,12 @@ Requests that meet.
      - ``tc_loaded_latency``, ``tc_stream_coverage_callgraph`` and
        ``tc_stream_coverage_riscv`` (top), which print the notices and index
        updates dropped
-     - Known issue. The counts are printed (10 notices and 2 index updates
-       dropped in ``tc_loaded_latency``, none in the call-graph test, second
-       simulator, commit ``79a3aa8``). The three tests are known issues, and
-       *Known issues* gives the reasons
+     - Pass for the loaded latency and the call-graph traces, which meet
+       their targets in both simulators. The counts are printed (17 notices
+       and 2 index updates dropped in ``tc_loaded_latency``, none in the
+       call-graph and RISC-V tests, second simulator, commit ``e06ad79``).
+       ``tc_stream_coverage_riscv`` misses its coverage target, as *Known
+       issues* gives
    * - TR-3
      - With the data slots full of demand, a core's prefetch and log queue in
        a bank is served only by aging. A core that starts a stream every 16
