@@ -165,8 +165,8 @@ Review findings
      - ``tc_index_drop_bank`` and ``tc_aging`` (bank). ``tc_index_drop``
        and ``tc_loaded_latency`` (top), the latter with the index update
        drop count
-     - Bank tests pass. ``tc_index_drop`` passes. ``tc_loaded_latency`` is a known issue
-       (target missed)
+     - Bank tests pass. ``tc_index_drop`` passes. ``tc_loaded_latency``
+       passes in both simulators (19 cycles, commit ``e06ad79``)
    * - DR-15
      - Sixteen writeback lines held about 54 cycles each allow 8.5 GB/s, so a
        copy loop with modified victims runs at 60% of the fabric rate.

@@ -100,10 +100,11 @@ list passed at its listed seed in the simulators that ``make test`` runs it in.
      - Passes
    * - ``dv/top/tests.txt``
      - Tests of the top-level testbench, listed below
-     - The tests run on the design with the victim notices, the skip and the
-       stream start order pass, except the 4 tests marked ``known-issue``,
-       which *Known issues* lists with their reasons. Only the tests that the
-       change touches were run on it, as *Known issues* lists
+     - Every test passes in Verilator under ``make test`` on commit
+       ``e06ad79``, except the 2 tests marked ``known-issue``, which *Known
+       issues* lists with their reasons. The tests marked ``regress`` last ran
+       in the second simulator one by one on their own branches, not
+       together under ``make regress``
 
 Tests named in this plan but in no list are planned and not written yet.
 
@@ -1189,11 +1190,11 @@ Measured targets
 The unloaded latency target is met, and ``tc_unloaded_latency`` and
 ``tc_unloaded_latency_svb`` pass. On the call-graph traces the coverage target
 is met, and ``tc_stream_coverage_callgraph`` passes in both simulators, with
-81.6 % of opportunity misses served and discards at 26.6 % of fetch misses in
-the second simulator, and 81.1 % and 25.6 % in Verilator. The loaded latency
-target is met, and ``tc_loaded_latency`` passes in both simulators on commit
-``4581ab9`` with a 99th percentile of 19 cycles (99.9th percentile 23 cycles
-in the second simulator and 26 in Verilator). The coverage target on the
+86.5 % of opportunity misses served and discards at 15.7 % of fetch misses in
+the second simulator, and 86.0 % and 15.1 % in Verilator (commit ``e06ad79``).
+The loaded latency target is met, and ``tc_loaded_latency`` passes in both
+simulators on commit ``e06ad79`` with a 99th percentile of 19 cycles (99.9th
+percentile 24 cycles in the second simulator and 22 in Verilator). The coverage target on the
 RISC-V traces is missed, and *Known issues* gives the figures measured. Its
 test stays marked ``known-issue`` in ``dv/top/tests.txt``.
 ``tc_log_traffic`` meets the log traffic target and passes.
