@@ -19,8 +19,10 @@ Layout and netlist checks
 
    * - Issue
      - Reason
-   * - ``make pnr`` lays out the two-bank build unit by unit, and nine of its
-       ten units meet every sign-off figure. The bank has no sign-off
+   * - ``make pnr`` lays out the two-bank build unit by unit. On commit
+       ``352e570`` eight of its ten units meet every sign-off figure, and
+       ``make equiv`` proves the synthesized and routed netlists of nine
+       units equal to their RTL. The bank has no sign-off
        figures. Its third layout keeps the pins between the macro columns on
        a core of 1,046.52 um. Global routing left 2,544 tracks over the
        adjusted capacity, detailed routing failed with 12,554 violations,
@@ -51,12 +53,17 @@ Layout and netlist checks
        check (about 80 ps in the crossbar at the slow corner), and a
        register far from the tree's mean shifts the port budgets by up to
        the skew. Synthesis reads the option as the clock at that pin
-   * - The unit layouts of this round ran on the RTL of their own branches:
-       the crossbar and the bank on ``b85ae1d``, the SVB on ``6f29712`` and the
-       core port on ``e7f6b70``. The other six units last met on the RTL of
-       the registered reset. None has been laid out again on the merged RTL
-     - The merged RTL changes the stream engine, the bank arbiter and the
-       tag pipeline
+   * - The SVB misses hold at the fast corner by 1.5 ps (total -7.5 ps) in
+       its layout on commit ``352e570``, with setup met (+12.2 ps at the slow
+       corner), every net routed and no DRC violation. The same SVB RTL met
+       hold with +6.2 ps on ``6f29712``
+     - Hold repair after clock tree synthesis aims 20 ps past zero
+       (``HOLD_SLACK_MARGIN``), and routing took more than that on a few
+       paths at the fast corner. A larger margin has not been tried, because
+       it changes every unit's layout
+   * - The bank's third layout ran on the RTL of ``b85ae1d``, before the
+       urgent promoted prefetch and the tag pipeline change
+     - The layout did not reach detailed routing on any RTL
    * - At gate level ``tc_registers`` is no longer run, and the gate-level
        runs predate the registered reset
      - An earlier run was stopped by the out-of-memory killer at 6.7 GB.

@@ -69,8 +69,9 @@ pass: the message model in two scopes and the tag pipeline model, each with its 
 found.
 
 This is not a release. A release passes `make pnr`, which lays out the two-bank build unit by unit.
-Nine of its ten units meet every sign-off figure, each on the RTL of its last layout, and the bank's
-third layout fails detailed routing at the pins of its tag RAM columns. The full-size top misses
+On commit `352e570` eight of its ten units meet every sign-off figure, the SVB misses hold at the
+fast corner by 1.5 ps, and the bank's third layout fails detailed routing at the pins of its tag RAM
+columns. The full-size top misses
 450 MHz by 214.1 ps, on paths from the crossbar into the stream engine's one-cycle share lookup,
 which the stream engine alone meets. The RISC-V traces miss their coverage target (78.5 % in
 Verilator and 78.0 % in the second simulator, against 80 %).
@@ -98,14 +99,14 @@ with the cores it ran on.
 | Log reads and writes against fetch traffic | 3.4 % (call graph), 10.4 % (RISC-V), 5.5 % (mixed), second simulator on `e06ad79` | under 25 % | `make test` (`tc_stream_coverage_callgraph`, `tc_stream_coverage_riscv`, `tc_log_traffic`) |
 | One full-size bank, worst setup slack at the slow corner, 450 MHz | +84.6 ps, no negative slack, commit `e06ad79` | 0 ps or more | `make synth-bank` |
 | Full-size top, worst setup slack at the slow corner, 450 MHz | -214.1 ps, total -30,997.6 ps, commit `e06ad79`, each bank built as a block of its own, peak memory 2.9 GB (missed) | 0 ps or more | `make synth` |
-| Units of the two-bank build, routed, setup and hold slack at both corners | 9 of 10 units meet every figure, each on the RTL of its last layout (the crossbar on `b85ae1d`, the SVB on `6f29712`, the core port on `e7f6b70`); the bank's third layout failed detailed routing with 12,554 violations at its tag RAM pins (missed); see *Constraints and layout*, section Results | 0 ps or more, all nets routed, no DRC | `make pnr` (`PNR_UNIT=<module>`) |
-| Netlists equal to the RTL | synthesized and routed netlists of 9 units equal, each on the RTL of its last layout; the synthesized bank equal (261 s), the routed bank not run | equal | `make equiv` |
+| Units of the two-bank build, routed, setup and hold slack at both corners | 8 of 10 units meet every figure on commit `352e570`; `pb_svb` misses hold at the fast corner by 1.5 ps (it met with +6.2 ps on `6f29712` with the same SVB RTL), and the bank's third layout (`b85ae1d`) failed detailed routing with 12,554 violations at its tag RAM pins (missed); see *Constraints and layout*, section Results | 0 ps or more, all nets routed, no DRC | `make pnr` (`PNR_UNIT=<module>`) |
+| Netlists equal to the RTL | synthesized and routed netlists of 9 units equal on commit `352e570`; the synthesized bank equal (261 s, `b85ae1d`), the routed bank not run | equal | `make equiv` |
 | Gate-level netlist leaves reset with every control output known | `tc_reset_alone` and `tc_unloaded_latency` pass on the two-bank netlist of commit `410f3b4`, before the registered reset, every control output known after reset | every listed test | `make gatesim` |
 | Line and branch coverage of the RTL, every model, the full top included | 99.4 % of lines, 98.8 % of branches (`e06ad79`) | 90 % | `make coverage` |
 | Cover points of the test plan | 149 of 152 hit, the other 3 listed with their reasons (`e06ad79`) | every point | `make coverage` |
 | Mutants killed | 85 of 87 killed, M11 proved equivalent, M91 waived (`e06ad79`) | every row, at most two waived | `make mutants` |
 | `.ci/run` on two cores (`taskset -c 0,1`) | 4,433 s wall, 8,116 s processor time, commit `7cf1eba`; one check failed (a cover point, since fixed) | within 100 minutes | `.ci/run` |
-| `.ci/run` on eight cores, beside two synthesis runs | 1,466 s wall, 7,962 s processor time, commit `e06ad79`, 203 passed, 0 failed | within 30 minutes on eight | `.ci/run` |
+| `.ci/run` on eight cores, beside unit layouts | 1,235 s wall, 7,393 s processor time, commit `352e570`, 205 passed, 0 failed | within 30 minutes on eight | `.ci/run` |
 
 The traces come from two sources kept in `dv/cases`: a call-graph generator with hammocks, traps
 and detours, and three C programs (a query loop, a request dispatcher and an interpreter) built
