@@ -270,9 +270,10 @@ CI
    * - Issue
      - Reason
    * - The last two-core run of ``.ci/run`` was on commit ``7cf1eba``:
-       4,433 s (74 minutes) and 8,116 s of processor time. The run on eight
-       cores of commit ``e06ad79``, beside two synthesis runs, took 1,466 s
-       and 7,962 s of processor time, about the same processor time, so a two-core run is expected
+       4,433 s (74 minutes) and 8,116 s of processor time. The runs on eight
+       cores of commits ``e06ad79`` and ``352e570``, beside synthesis and
+       layout runs, took 1,466 s and 1,235 s, with 7,962 s and 7,393 s of
+       processor time, about the same processor time, so a two-core run is expected
        near 70 minutes but has not been measured on it
      - On two cores the test step dominates. In the eight-core run it used
        Verilator builds of 2,376 s, Verilator runs of 3,909 s and second
