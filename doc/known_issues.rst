@@ -275,7 +275,7 @@ CI
        layout runs, took 1,466 s and 1,235 s, with 7,962 s and 7,393 s of
        processor time, about the same processor time, so a two-core run is expected
        near 70 minutes but has not been measured on it
-     - On two cores the test step dominates. In the eight-core run it used
+     - On two cores the test step dominates. In the run of ``e06ad79`` it used
        Verilator builds of 2,376 s, Verilator runs of 3,909 s and second
        simulator runs of 822 s of processor time. A full-top Verilator cycle
        costs about four times a second-simulator cycle, because Verilator
