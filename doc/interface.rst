@@ -1470,7 +1470,9 @@ and change no value at the ports, although a corrected tag costs one cycle.
 Uncorrectable data is returned with its granule's ``poison`` bit set, both on
 responses to the cores (SVB hits included) and on data out to the fabric.
 Poison that arrives with read data, WriteBack data or snoop data is stored and
-returned in the same way. A poisoned granule is never reported as good.
+returned in the same way. A poisoned granule is never reported as good. A fill
+whose read data carries poison in one beat or in both is reported once as
+``POISON_FILL``.
 
 Stored poison survives one further flipped bit in its 64-bit granule. Such a
 granule still reads back poisoned, and the flip is reported as an uncorrectable

@@ -82,7 +82,11 @@ command failed. Both stay set until you write 1 to them or the next command is a
 ``FLUSH_ALL`` and ``FLUSH_SET_WAY`` write back modified lines, take every L1 and SVB copy of the
 flushed lines back, and leave the flushed entries invalid. The log ways hold no cached lines, so a
 flush leaves the log lines in place and readable, and ``FLUSH_SET_WAY`` on a log way has no
-effect. The completion is seen only in ``MAINT_STATUS``. ``o_irq`` carries the error log alone.
+effect. A command that flushes lines (``FLUSH_ALL``, ``FLUSH_SET_WAY`` and ``GROW_LOG``) finishes
+only after the fabric has completed every WriteBack and Evict that the command sent, so when
+``DONE`` reads 1 nothing of the flushed lines is left in the block and you can remove its power.
+The completion is seen only in ``MAINT_STATUS``, and a read of it in any cycle after the accepted
+write returns ``BUSY`` or ``DONE``. ``o_irq`` carries the error log alone.
 
 Resizing the logs
 ~~~~~~~~~~~~~~~~~
@@ -109,9 +113,10 @@ starts, which can be a write to ``CTRL`` or ``LOG_SHARE`` or a shrink of the log
 again only after the condition has ended and started anew. ``CTRL.LOG_EN`` keeps reading the value
 you wrote.
 
-A way mask of zero is reported once as ``WAY_MASK`` when the mask becomes zero, and
-``CFG_STATUS.WAY_MASK_EMPTY`` shows it. That core's misses then allocate in every way that is not
-a log way.
+A way mask that leaves no way outside the log ways is reported once as ``WAY_MASK`` when that
+condition starts (a write of ``WAY_MASK`` or a ``GROW_LOG``), and ``CFG_STATUS.WAY_MASK_EMPTY``
+shows it. It is reported again only after the condition has ended and started anew. That core's
+misses then allocate in every way that is not a log way, and they report nothing.
 
 Reading the counters
 ~~~~~~~~~~~~~~~~~~~~

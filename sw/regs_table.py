@@ -89,7 +89,7 @@ REGISTERS = [
     register("CFG_STATUS", 0x018, "Result of the configuration checks.", [
         field("LOG_SHARE_BAD", 0, CORES, "RO", (1 << CORES) - 1,
               "The core's log share is empty or does not fit the log capacity"),
-        field("WAY_MASK_EMPTY", 8, CORES, "RO", 0, "The core's way mask is zero"),
+        field("WAY_MASK_EMPTY", 8, CORES, "RO", 0, "The core's way mask leaves no way outside the log ways"),
     ]),
 
     # Per-core configuration
