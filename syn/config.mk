@@ -55,10 +55,5 @@ export SKIP_LAST_GASP = 1
 export HOLD_SLACK_MARGIN = 20
 export POST_CTS_TCL = $(PROJECT_DIR)/syn/hold_repair.tcl
 
-# Reset timing
-# The reset register drives one unbuffered net until placement repair buffers it, so the
-# constraints cut its paths, and they are timed again from clock tree synthesis on.
-export PRE_CTS_TCL = $(PROJECT_DIR)/syn/reset_timed.tcl
-
 # Sign-off figures for pnr_report.py
 export POST_FINAL_REPORT_TCL = $(PROJECT_DIR)/syn/signoff.tcl
