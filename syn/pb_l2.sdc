@@ -235,16 +235,15 @@ port_budget pb_bank input i_data_req 0.57
 port_budget pb_bank input i_data_valid 0.555
 port_budget pb_bank input i_fetch_req 0.565
 port_budget pb_bank input i_fetch_valid 0.535
-port_budget pb_bank input i_snoop_rsp 0.455
-port_budget pb_bank input i_snoop_rsp_valid 0.505
+port_budget pb_bank input {i_snoop_rsp i_snoop_rsp_valid} 0.40
 port_budget pb_xbar input i_port_fetch_req 0.335
 port_budget pb_xbar output o_data_line 0.525
 port_budget pb_xbar output o_data_req 0.56
 port_budget pb_xbar output o_data_valid 0.565
 port_budget pb_xbar output o_fetch_req 0.545
 port_budget pb_xbar output o_fetch_valid 0.535
-port_budget pb_xbar output o_snoop_rsp 0.62
-port_budget pb_xbar output o_snoop_rsp_valid 0.58
+port_budget pb_xbar input {i_port_snoop_rsp_valid i_port_snoop_rsp i_port_snoop_rsp_bank} 0.22
+port_budget pb_xbar output {o_snoop_rsp o_snoop_rsp_valid} 0.66
 
 # A bank queue's ready is its room gated by the reset, and it passes the crossbar's ready select
 # into the core port's request select and the low channel arbiter, which also drive the SVB lookup
