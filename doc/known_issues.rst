@@ -19,16 +19,19 @@ Layout and netlist checks
 
    * - Issue
      - Reason
-   * - ``make pnr`` lays out the two-bank build unit by unit. On commit
-       ``352e570`` eight of its ten units meet every sign-off figure, and
-       ``make equiv`` proves the synthesized and routed netlists of nine
-       units equal to their RTL. The bank has no sign-off
-       figures. Its third layout keeps the pins between the macro columns on
-       a core of 1,046.52 um. Global routing left 2,544 tracks over the
-       adjusted capacity, detailed routing failed with 12,554 violations,
-       12,406 of them at the M4 pins of the tag RAM columns, and setup
-       missed by 504.0 ps after global routing (``make pnr PNR_UNIT=pb_bank``,
-       RTL of ``b85ae1d`` with the settings of ``a930a6a``)
+   * - ``make pnr`` lays out the two-bank build unit by unit. Under the
+       constraints of commit ``f5c4947``, the core port, the SVB, the
+       stream engine, the log writer, the low channel arbiter and the
+       fabric interface meet every sign-off figure, and ``make equiv``
+       proves both netlists of each equal to their RTL. The crossbar
+       misses setup, as the next row gives. The maintenance engine and the
+       registers have not been laid out under these constraints. The bank has no sign-off figures. Its third layout keeps the pins
+       between the macro columns on a core of 1,046.52 um. Global routing
+       left 2,544 tracks over the adjusted capacity, detailed routing
+       failed with 12,554 violations, 12,406 of them at the M4 pins of the
+       tag RAM columns, and setup missed by 504.0 ps after global routing
+       (``make pnr PNR_UNIT=pb_bank``, RTL of ``b85ae1d`` with the settings
+       of ``a930a6a``)
      - Three attempts have run. The first, with pins on every edge, did not
        converge in global routing, and the second, on a core of 802 um, met
        setup and hold after clock tree synthesis but left 2,461 tracks
@@ -37,11 +40,30 @@ Layout and netlist checks
        macro of the design has routed cleanly. The larger core leaves the
        input paths and a tree with 361 ps of skew short of setup. A register
        on the data RAM read data beside the macros, counted in the fetch
-       path, has not been added
+       path, has not been added. The bank was not laid out again under the
+       new constraints, which do not change its routing
+   * - The crossbar misses setup at the slow corner by 51.4 ps (total
+       -512.4 ps), with setup at the fast corner, hold at both, every net
+       and DRC met (``make pnr PNR_UNIT=pb_xbar`` on ``f62fc70``). Both its
+       netlists are proved equal to its RTL
+     - The failing inputs are the bank's lane beats (``i_lane_beat``) into
+       the lanes' output registers, whose budget leaves the crossbar 18 %
+       of the period across a core of 1,115 um. The bank's side has room to
+       give, but two attempts have run (the first was stopped by the
+       out-of-memory killer after clock tree synthesis), so the budget has
+       not been moved
+   * - No layout of the whole top is made. The wires between units are
+       estimates (100 um inside a core's group and 200 um elsewhere), and
+       the reset register's net and the clock skew between units are never
+       laid out
+     - The two-bank top is far past what one layout run takes here. A
+       layout of the top would also time the reset register's net
+       unbuffered until placement repair, because the router times an ideal
+       net as it stands
    * - Synthesis of the two-bank top misses the clock (``make synth-small``,
        see Timing)
-     - The unit budgets do not time a path that crosses from one unit into
-       the next without a register
+     - The assembled top maps the prefetch beat chain with weaker nets than
+       the units alone, whose layouts meet their budgets
    * - The routed bank has not been proved equal to its RTL
      - The layout has no routed netlist. The synthesized bank is proved equal
        (``make equiv PNR_UNIT=pb_bank EQUIV_ONLY=synthesized``, 261 s)
@@ -53,14 +75,6 @@ Layout and netlist checks
        check (about 80 ps in the crossbar at the slow corner), and a
        register far from the tree's mean shifts the port budgets by up to
        the skew. Synthesis reads the option as the clock at that pin
-   * - The SVB misses hold at the fast corner by 1.5 ps (total -7.5 ps) in
-       its layout on commit ``352e570``, with setup met (+12.2 ps at the slow
-       corner), every net routed and no DRC violation. The same SVB RTL met
-       hold with +6.2 ps on ``6f29712``
-     - Hold repair after clock tree synthesis aims 20 ps past zero
-       (``HOLD_SLACK_MARGIN``), and routing took more than that on a few
-       paths at the fast corner. A larger margin has not been tried, because
-       it changes every unit's layout
    * - The bank's third layout ran on the RTL of ``b85ae1d``, before the
        urgent promoted prefetch and the tag pipeline change
      - The layout did not reach detailed routing on any RTL
@@ -79,41 +93,66 @@ Timing
 
    * - Issue
      - Reason
-   * - The full-size top misses 450 MHz at the slow corner by 214.1 ps, with
-       a total negative slack of -30,997.6 ps on 454 of the 1,000 reported
-       endpoints (``make synth`` on commit ``e06ad79``, peak memory 2.9 GB).
-       The layout estimate misses by 129 ps. On ``57e0993`` it missed by
-       95.3 ps, and on ``7d393e2``, with each bank built as a block of its
-       own, by 220.2 ps
-     - The worst paths run from a crossbar lane's output register through
-       the stream engine's one-cycle share lookup into its low request
-       register, the path that sends a new stream's first log read in the
-       pointer's own cycle. In the full top the lookup's compares are mapped
-       as ripple chains and a 57-load net sits on a small driver, while the
-       stream engine synthesized alone meets its unit budget with +26.0 ps
-       (``make synth-small PNR_UNIT=pb_stream_engine``). Other failing paths
-       run from the SVB's claimed entries into its delivery arbiter and from
-       the core port's fetch requests into the SVB. No reported endpoint
-       lies in a tag pipeline since the uncorrectable way mask left the T2
-       decision. The pointer beat has not been given a register ahead of the
-       lookup, which would cost the first log read a cycle
-   * - Synthesis of the two-bank top misses 450 MHz by 189.5 ps, with a total
-       negative slack of -35,387.2 ps on 565 of the 1,000 reported endpoints
-       (``make synth-small`` on commit ``e06ad79``, peak memory 5.1 GB). On
-       ``6f29712``, before the one-cycle share lookup, it missed by 21.3 ps
-     - The same crossbar-to-stream-engine paths as in the full top fail
-       first, then bank 0's T2 operation register into its stall and T3 row
-       and its reservation into the arbiter. The unit budgets do not time a
-       path that crosses from one unit into the next without a register
-   * - One bank meets 450 MHz with +84.6 ps (``make synth-bank``, commit
-       ``e06ad79``), down from +129.3 ps before the urgent promoted prefetch,
-       and its figure has moved by up to 300 ps between runs of nearly the
-       same RTL
-     - The worst paths run from the reservation register into the MSHR
-       request register, and next from the low queues' read pointers through
-       the urgent pick to the MSHR offer register. Where one path
-       misses by far, synthesis relaxes the whole clock, so a change off the
-       worst path moves every group
+   * - The full-size top misses 450 MHz by 155.6 ps, with a total negative
+       slack of -24,466.4 ps on 466 of the 1,000 reported endpoints (``make
+       synth`` on commit ``f62fc70``, peak memory 2.9 GB). The layout
+       estimate misses by 109 ps
+     - 406 failing endpoints lie in the stream engines, on the prefetch beat
+       chain from a crossbar lane register through the core port into the
+       stream engine's lookup setup, which the stream engine alone meets in
+       layout. 44 run from the chip's ``i_fab_req_ready`` into a bank's MSHR
+       request register (the fabric request ready chain below). No path
+       from the reset register is among the 1,000 worst
+   * - Synthesis of the two-bank top misses 450 MHz by 120.7 ps, with a total
+       negative slack of -9,700.9 ps on 245 of the 1,000 reported endpoints
+       (``make synth-small`` on commit ``54d8666``, constraints of
+       ``f5c4947``, peak memory 5.3 GB). The layout estimate meets the
+       clock with 16 ps to spare
+     - 122 failing endpoints lie in the stream engines, on the prefetch beat
+       chain from a crossbar lane register through the core port's lane
+       decode and fetch pointer into the stream engine's lookup setup, with
+       nets of up to 43 loads on small drivers. 119 lie inside bank 0 and
+       start at its reservation register. No path from the reset register
+       is among the 1,000 worst
+   * - One full-size bank misses its budgets by 100.4 ps, with a total
+       negative slack of -4,621.5 ps on 76 endpoints (``make synth-bank`` on
+       commit ``f62fc70``). On ``f5c4947`` it missed by 81.3 ps, with the
+       snoop answers failing as well, which ``f62fc70`` gives more time
+     - Every failing endpoint starts at a crossing port. 44 run from the
+       fabric interface's request ready into the MSHR request register, 24
+       from the lane readies into the lanes' room registers and 8 from the
+       log ways of ``i_cfg`` into the T2 victim choice. Each of the three
+       chains needs more than the period by the units' own times (below).
+       The bank's figure has moved by up to 300 ps between runs of nearly
+       the same RTL
+   * - The lane ready chain needs about 2,234 ps: a crossbar lane register
+       (322 ps into its load), the core port's lane ready from the beat,
+       the crossbar's lane arbiter and the bank's lane room, with three
+       wires of 130 ps
+     - Its budgets give each of its units 93 % of its own time, and the bank
+       misses on it in synthesis. Registering the core port's lane ready
+       or the crossbar's lane ready would meet it and costs a cycle of the
+       lane handshake, a change of the RTL that has not been made
+   * - The log ways chain needs about 2,280 ps: the maintenance engine's
+       state register (407 ps into its load), the register block's wires,
+       two wires of 130 ps and the bank's T2 victim choice (about 1,470 ps
+       from ``i_cfg``)
+     - The log ways change only with GROW_LOG and SHRINK_LOG, which the
+       maintenance engine completes over many cycles, but no exception is
+       made for them. Registering the log ways in the register block or the
+       bank would meet the chain
+   * - The fabric request ready chain needs about 2,246 ps: the chip's
+       ``i_fab_req_ready`` at its 889 ps budget, the fabric interface's
+       request arbiter (372 ps), one wire and the bank's MSHR request
+       register (about 855 ps)
+     - The chip budget of the input is fixed. A register on the fabric
+       interface's ready toward the banks would meet it
+   * - The synthesis of four units misses their budgets: the core port by
+       122.4 ps, the log writer by 61.9 ps, the fabric interface by 5.1 ps
+       and the low channel arbiter by 1.9 ps (``make synth-small
+       PNR_UNIT=<unit>`` as run by ``make pnr`` on ``54d8666``)
+     - Every miss lies on a crossing port. The layouts of all four meet
+       every sign-off figure after repair
 
 Missed targets
 --------------
