@@ -275,7 +275,7 @@ The registers themselves are described in *Registers*.
    * - ``i_paddr``
      - in
      - 12
-     - Byte address, bits [1:0] ignored
+     - Byte address. An unaligned address is answered with ``PSLVERR``
    * - ``i_pwdata``
      - in
      - 32
@@ -292,7 +292,8 @@ The registers themselves are described in *Registers*.
    * - ``o_pslverr``
      - out
      - 1
-     - Error response, given for an address that no register occupies
+     - Error response, given in the cases that *Registers* lists under Bus
+       access
 
 Messages
 --------
@@ -648,7 +649,7 @@ Encodings
    * -
      - 4
      - ``FREQ_EVICT``
-     - Give up a clean line, no data
+     - Give up a line, no data
    * -
      - 5
      - ``FREQ_CLEAN_SHARED``
@@ -917,9 +918,9 @@ while the tags record another copy.
 
 The decision between Ack and Data for an Upgrade is made when the answer is
 produced. If an invalidation took the core's copy while the Upgrade waited,
-the answer carries the data. A data request does not snoop the L1-D of the
-core that made it. If the tags still record that core as a sharer or owner (a
-silent eviction), the record is simply rewritten.
+the answer carries the data. A ReadShared, ReadUnique or Upgrade does not
+snoop the L1-D of the core that made it. If the tags still record that core
+as a sharer or owner (a silent eviction), the record is simply rewritten.
 
 A Cbo operation always goes to the fabric, also when the cluster does not
 hold the line, because other clusters may hold it.
@@ -1005,8 +1006,9 @@ Requests out
      - A completion
    * - Evict
      - 1
-     - A clean victim or flushed clean line (S or E), or a WriteBack that a
-       SnoopUnique cancelled before it was sent
+     - A clean victim or flushed clean line (S or E), a WriteBack that a
+       SnoopUnique cancelled before it was sent, or a line whose modified
+       data a CboInval discards (memory keeps its value)
      - A completion
    * - CleanShared
      - 0
