@@ -865,7 +865,8 @@ A WriteBack is two transfers in consecutive cycles, beat 0 then beat 1, with
 the same ``id``, ``op`` and ``addr``. The other operations are one transfer
 and its ``beat``, ``data`` and ``poison`` fields are ignored. A core holds its
 L1-D lines in MESI states, writes only in E or M, and moves from E to M
-silently. It evicts S and E lines silently and M lines with a WriteBack.
+silently. It evicts S and E lines silently and M lines with a WriteBack. A
+core does not evict a line silently while its Upgrade of that line waits.
 
 .. list-table::
    :header-rows: 1
@@ -1362,6 +1363,13 @@ line up. A stream ends silently when a check fails, so a stale pointer into an
 overwritten or resized log, or a damaged log line, costs only the prefetches
 it no longer makes.
 
+Clearing ``STREAM_EN`` starts no new stream and holds the next prefetch of
+each running stream until it is set again. Blocks already in the SVB still
+serve fetches. A log is read only while its core's ``LOG_EN`` is set. A stream
+that needs a line of a log whose ``LOG_EN`` is clear ends
+(``STREAM_END_RANGE``), and setting ``LOG_EN`` again starts that log afresh at
+``BASE``.
+
 Each core has four streams. A demand miss that starts a stream replaces a
 stream that is paused or has ended before one that is still streaming, and
 the least recently active one among those. The blocks and log data still on
@@ -1461,8 +1469,9 @@ fabric endpoint attached to the block must be reset with it. A core is reset
 holding no lines, no credits, and an empty snoop buffer.
 
 Read data or a completion that arrives for an ID with no live transaction is
-taken, dropped and reported as ``FABRIC_ID``. For stray read data the block
-still sends one CompAck, after the beat-1 transfer.
+taken, dropped and reported as ``FABRIC_ID``. Stray read data is reported
+and counted once, at its beat-1 transfer, and the block still sends one
+CompAck after that transfer.
 
 Errors
 ------

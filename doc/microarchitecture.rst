@@ -1265,8 +1265,9 @@ buffers while the other is being written. A full line goes to log line
 ``BASE + write pointer`` as ``RQ_LOG_WRITE`` through the low queue of its
 bank, with the core number in bits [493:492] and the lap bit in bit 494. The
 pointer wraps at ``LINES``, and the lap bit toggles on each wrap. When both
-buffers are busy, new reports are dropped and counted. Reset and a change of
-the share restart the writer at pointer 0 with lap bit 0.
+buffers are busy, new reports are dropped and counted. Reset, a change of
+the share and a stop of logging restart the writer at pointer 0 with lap
+bit 0.
 
 A line becomes readable when the bank acknowledges its write
 (``LB_LOG_ACK``), and stays readable until the writer starts packing into it

@@ -27,9 +27,10 @@ An access is answered with ``PSLVERR`` in these cases:
 - The address is unaligned or is not in the map.
 - A write to ``MAINT_CMD`` is refused (see Maintenance commands).
 
-An unmapped read returns zero, and an unmapped or refused write changes nothing. ``PRDATA`` is zero
-for every write. Writes to read-only registers and to reserved bits are ignored without an error,
-and reserved bits read as zero.
+Offsets of a counter block past its last event are not in the map. An unmapped read returns zero,
+and an unmapped or refused write changes nothing. ``PRDATA`` is zero for every write. Writes to
+read-only registers and to reserved bits are ignored without an error, and reserved bits read as
+zero.
 
 Register map
 ------------
@@ -111,7 +112,7 @@ every core. If a core's ``LOG_EN`` is set and its share does not fit, the block 
 logging and reports ``LOG_SHARE`` once in the error log. The report is made when the condition
 starts, which can be a write to ``CTRL`` or ``LOG_SHARE`` or a shrink of the logs, and it is made
 again only after the condition has ended and started anew. ``CTRL.LOG_EN`` keeps reading the value
-you wrote.
+you wrote. The core's retire reports are then ignored, as with ``LOG_EN`` clear.
 
 A way mask that leaves no way outside the log ways is reported once as ``WAY_MASK`` when that
 condition starts (a write of ``WAY_MASK`` or a ``GROW_LOG``), and ``CFG_STATUS.WAY_MASK_EMPTY``

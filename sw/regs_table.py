@@ -198,7 +198,7 @@ COUNTERS = [
         ("REQ_AGED", "Prefetch reads and writebacks sent after waiting past the aging limit"),
         ("SNOOP", "Snoops taken from the fabric"),
         ("SNOOP_DATA", "Snoop responses that carry data"),
-        ("FABRIC_ID_ERROR", "Read data or completions with no live transaction"),
+        ("FABRIC_ID_ERROR", "Completions and beat-1 read data transfers with no live transaction"),
         ("WB_LINES", "Writeback buffer lines in use, added every cycle"),
         ("SNOOP_UNIQUE", "SnoopUnique among the snoops taken from the fabric"),
         ("WB_FULL", "Cycles with every writeback buffer line in use"),
