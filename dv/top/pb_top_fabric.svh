@@ -24,7 +24,18 @@ class pb_top_fabric;
     int beats;
     pb_line_t data;
     bit late;
+    longint data_done;
   } txn_t;
+
+  // A write, Evict or maintenance request whose completion the block has taken
+  typedef struct {
+    pb_line_addr_t addr;
+    pb_fab_req_op_e op;
+    pb_fab_id_t id;
+    longint accepted;
+    longint data_done;
+    longint completed;
+  } closed_t;
 
   // Operation of the other agent, with its snoop to the block
   typedef struct {
@@ -105,6 +116,19 @@ class pb_top_fabric;
   bit dout_ready;
   bit rsp_ready;
   bit hold;
+
+  // Readies held low by a test until these cycles, or from the request of one line on
+  longint req_held_until;
+  longint dout_held_until;
+  bit hold_armed;
+  pb_line_addr_t hold_line;
+  bit hold_request;
+  bit hold_data_out;
+  int hold_cycles;
+
+  // Completed transactions, kept only when a test asks for them
+  bit keep_closed;
+  closed_t closed[$];
 
   // Cycles each inbound transfer has waited for the ready of the block
   int din_waited;
@@ -292,9 +316,14 @@ class pb_top_fabric;
     txn.beats = 0;
     txn.data = '0;
     txn.late = 0;
+    txn.data_done = -1;
     txns[id] = txn;
     txn_by_line[req.addr] = id;
     wait_list.push_back(id);
+    if (hold_armed && req.addr == hold_line) begin
+      hold_armed = 0;
+      hold_ready(hold_request, hold_data_out, hold_cycles);
+    end
   endfunction
 
   // A transaction gets its line and starts
@@ -574,6 +603,7 @@ class pb_top_fabric;
         fail($sformatf("write data beat %0d of ID %0h out of order", beat.beat, beat.id));
       pb_top_set_beat(txns[id].data, int'(beat.beat), beat.data, beat.poison);
       txns[id].beats++;
+      if (txns[id].beats == BEATS_PER_LINE) txns[id].data_done = now;
       return;
     end
     if (!ext.exists(id) || !ext[id].answered || !ext[id].has_data) begin
@@ -603,6 +633,16 @@ class pb_top_fabric;
     int id;
     id = int'(taken.id);
     if (txns.exists(id) && txns[id].step == STEP_COMP) begin
+      if (keep_closed) begin
+        closed_t entry;
+        entry.addr = txns[id].req.addr;
+        entry.op = txns[id].req.op;
+        entry.id = txns[id].req.id;
+        entry.accepted = txns[id].accepted;
+        entry.data_done = txns[id].data_done;
+        entry.completed = now;
+        closed.push_back(entry);
+      end
       locked.delete(txns[id].req.addr);
       txn_by_line.delete(txns[id].req.addr);
       txns.delete(id);
@@ -700,10 +740,27 @@ class pb_top_fabric;
     req_ready  = $urandom_range(99) < cfg.req_ready_pct;
     dout_ready = $urandom_range(99) < cfg.dout_ready_pct;
     rsp_ready  = $urandom_range(99) < cfg.rsp_ready_pct;
+    if (now < req_held_until) req_ready = 0;
+    if (now < dout_held_until) dout_ready = 0;
     check_ready(din_valid, din_waited, "read data");
     check_ready(comp_valid, comp_waited, "completion");
     check_ready(snp_valid, snp_waited, "snoop");
     if (cycle % 256 == 0) watchdog();
+  endfunction
+
+  // Hold the request or data out ready low until some cycles from now
+  function void hold_ready(bit request, bit data_out, int cycles);
+    if (request) req_held_until = now + longint'(cycles);
+    if (data_out) dout_held_until = now + longint'(cycles);
+  endfunction
+
+  // The same hold, started by the accepted request of one line
+  function void hold_ready_after(pb_line_addr_t line, bit request, bit data_out, int cycles);
+    hold_armed = 1;
+    hold_line = line;
+    hold_request = request;
+    hold_data_out = data_out;
+    hold_cycles = cycles;
   endfunction
 
   // The block takes read data, completions and snoops within a bound
