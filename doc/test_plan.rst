@@ -736,6 +736,30 @@ under measured targets, and DR-14 by that test and ``tc_index_drop``.
        are refused with PSLVERR and leave ``MAINT_CMD`` as it was. The grow
        then ends with ``PENDING`` seen, and every core logs and streams again
      - Passes
+   * - ``tc_flush_done_after_writeback``
+     - top
+     - FLUSH_SET_WAY of a line modified in the L2 alone, first with the
+       fabric's request ready held low for 3,000 cycles, then with its data
+       out ready held. Two FLUSH_ALL commands over six modified and nine
+       clean lines in several states, each ready held in turn from the
+       request of a line sixteen sets before the end of the walk, and a
+       GROW_LOG over three lines of way 15 with the request held. When
+       ``MAINT_STATUS`` first reads ``DONE``, every WriteBack and Evict of the
+       flushed lines must have been completed by the fabric, memory must hold
+       every stored value and no L1 may keep a copy. Once the fabric is free
+       each line must have left exactly once
+     - Fails in both simulators: ``DONE`` is read 16 cycles after the write
+       of each FLUSH_SET_WAY, before the WriteBack or its data is taken
+   * - ``tc_maint_status_every_cycle``
+     - top
+     - ``MAINT_STATUS`` read back to back behind GROW_LOG, SHRINK_LOG,
+       FLUSH_SET_WAY of an invalid entry and of a modified line, FLUSH_ALL,
+       and FLUSH_SET_WAY of an entry with a double-bit tag error, with 0 to 3
+       idle cycles between the write and the first read. Every read must show
+       ``BUSY`` or ``DONE`` but not both, ``DONE`` must stay once read, and
+       only the tag error may set ``ERROR``
+     - Fails in both simulators: reads between ``BUSY`` and ``DONE`` return
+       0x1, the first of them the read right behind SHRINK_LOG
    * - ``tc_aging``
      - bank
      - Low queue starved by demand, head served after joining the demand round

@@ -154,6 +154,7 @@ class pb_top_tests;
 
   `include "pb_top_stream_tests.svh"
   `include "pb_top_maint_tests.svh"
+  `include "pb_top_maint_done_tests.svh"
   `include "pb_top_log_tests.svh"
   `include "pb_top_error_tests.svh"
   `include "pb_top_snoop_tests.svh"
@@ -204,6 +205,7 @@ class pb_top_tests;
       "tc_loaded_latency": loaded_latency();
       default: begin
         if (maint_test(name)) run_maint_test();
+        else if (maint_done_test(name)) run_maint_done_test();
         else if (log_test(name)) run_log_test();
         else if (error_test(name)) run_error_test();
         else if (snoop_test(name)) run_snoop_test();
