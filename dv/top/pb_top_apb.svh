@@ -8,6 +8,10 @@ class pb_top_apb;
   int accesses;
   longint init_done_seen;
 
+  // Set when the master is reset with the pin, which ends the access in progress
+  bit reset_cut;
+  bit last_cut;
+
   function new(virtual pb_l2_apb_if vif);
     this.vif = vif;
     init_done_seen = -1;
@@ -27,22 +31,40 @@ class pb_top_apb;
     vif.i_pwdata <= '0;
   endtask
 
+  // Reset with the pin: the bus goes idle in the pin's first low cycle
+  task cut();
+    idle();
+    reset_cut = 1;
+  endtask
+
   // One access; the setup phase starts in the next cycle
   task access (bit write, logic [APB_ADDR_W-1:0] addr, logic [APB_DATA_W-1:0] wdata,
                output logic [APB_DATA_W-1:0] rdata, output bit slverr, input bit now = 0);
     int waited;
+    rdata = '0;
+    slverr = 0;
+    last_cut = 0;
     if (!now) @(posedge vif.i_clk);
+    reset_cut = 0;
     vif.i_psel <= 1'b1;
     vif.i_penable <= 1'b0;
     vif.i_pwrite <= write;
     vif.i_paddr <= addr;
     vif.i_pwdata <= wdata;
     @(posedge vif.i_clk);
+    if (reset_cut) begin
+      last_cut = 1;
+      return;
+    end
     vif.i_penable <= 1'b1;
     waited = 0;
     do begin
       @(posedge vif.i_clk);
       waited++;
+      if (reset_cut) begin
+        last_cut = 1;
+        return;
+      end
     end while (!vif.o_pready && waited < ACCESS_CYCLES_MAX);
     if (!vif.o_pready)
       fail($sformatf("access to %03h not completed in %0d cycles", addr, ACCESS_CYCLES_MAX));

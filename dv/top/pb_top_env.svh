@@ -1,5 +1,16 @@
 // Models around the L2 and the clock loop that runs them
 
+// Transfers that a reset taken by every agent with the pin can cut
+typedef enum {
+  CUT_NONE,
+  CUT_APB,
+  CUT_SNOOP_ANSWER,
+  CUT_WRITEBACK,
+  CUT_READ_DATA,
+  CUT_SNOOP_HELD,
+  CUT_COMP_HELD
+} pb_top_cut_e;
+
 class pb_top_env;
   pb_top_cfg cfg;
   pb_top_ref ref_model;
@@ -16,6 +27,15 @@ class pb_top_env;
   bit was_reset;
   int resets;
   longint reset_release;
+
+  // Armed cut: the edge at which it is due drives the pin low and resets every agent with it
+  pb_top_cut_e cut_kind;
+  int cut_core;
+  int cut_after;
+  int apb_sel_edges;
+  int held_edges;
+  bit cut_fired;
+  longint cut_cycle;
 
   function new(pb_top_cfg cfg, virtual pb_l2_core_if core_vif, virtual pb_l2_fab_if fab_vif,
                virtual pb_l2_apb_if apb_vif);
@@ -70,13 +90,59 @@ class pb_top_env;
     apb.idle();
   endtask
 
+  // Arm a cut, which the first edge that meets its condition takes
+  function void arm_cut(pb_top_cut_e kind, int core = 0, int after = 1);
+    cut_kind = kind;
+    cut_core = core;
+    cut_after = after;
+    held_edges = 0;
+    cut_fired = 0;
+  endfunction
+
+  // The pins sampled at this edge show the armed transfer half done
+  function bit cut_due();
+    bit sel;
+    bit held;
+    held = 0;
+    sel = apb_vif.i_psel === 1'b1;
+    apb_sel_edges = sel ? apb_sel_edges + 1 : 0;
+    if (cut_kind == CUT_NONE || !core_vif.i_rst_n || !pin_before) return 0;
+    case (cut_kind)
+      CUT_APB: return sel && apb_sel_edges == cut_after;
+      CUT_SNOOP_ANSWER: begin
+        return core_vif.i_snoop_rsp_valid[cut_core] && core_vif.i_snoop_rsp[cut_core].has_data
+            && !core_vif.i_snoop_rsp[cut_core].beat;
+      end
+      CUT_WRITEBACK: begin
+        return core_vif.i_data_valid[cut_core] && core_vif.i_data_req[cut_core].op == DOP_WRITEBACK
+            && !core_vif.i_data_req[cut_core].beat;
+      end
+      CUT_READ_DATA: return fab_vif.i_fab_din_valid && fab_vif.o_fab_din_ready && !fab_vif.i_fab_din.beat;
+      CUT_SNOOP_HELD: held = fab_vif.i_fab_snp_valid && !fab_vif.o_fab_snp_ready;
+      default: held = fab_vif.i_fab_comp_valid && !fab_vif.o_fab_comp_ready;
+    endcase
+    held_edges = held ? held_edges + 1 : 0;
+    return held_edges == cut_after;
+  endfunction
+
   // One clock edge for every model
   task step();
     bit reset_now;
+    bit cut_now;
     cycle++;
 
+    // Drop the pin together with every agent's transfers when an armed cut is due
+    cut_now = cut_due();
+    if (cut_now) begin
+      core_vif.i_rst_n <= 1'b0;
+      apb.cut();
+      cut_kind  = CUT_NONE;
+      cut_fired = 1;
+      cut_cycle = cycle;
+    end
+
     // Stay in reset one edge longer than the pin, as the block's registered reset does
-    reset_now = !core_vif.i_rst_n || !pin_before;
+    reset_now = !core_vif.i_rst_n || !pin_before || cut_now;
     pin_before = core_vif.i_rst_n;
     fabric.tick(cycle, reset_now);
     for (int core = 0; core < NUM_CORES; core++) cores[core].tick(cycle, reset_now);
