@@ -829,6 +829,16 @@ modified data, from the array or from the owner's answer, and pushes an Evict
 in place of the WriteBack. Core requests to the line wait throughout, and
 external snoops are answered from the present state.
 
+A maintenance entry owns the WriteBack or Evict of one flushed line until the
+fabric completes it. Each bank shows its maintenance entries to the
+maintenance engine as one registered level, ``o_walk_wb_live``, which is high
+from the cycle after an entry is allocated until the cycle after the
+completion that frees it. A walker answer leaves T3 in the cycle of the
+allocation when the line has no L1 or SVB copy, and with the tracker's push
+after it otherwise, so the level is high in the cycle after every answer that
+sent a line. The assertions ``a_walk_answer_shown`` in ``pb_bank`` and
+``a_walk_wb_shown`` in ``pb_mshr`` check this.
+
 An MSHR that is allocated for a line while another MSHR of that line still
 owes its CompAck holds its fabric request until that CompAck has left on the
 fabric pins, and victims and walker flushes stay off that way until then.
@@ -1322,13 +1332,24 @@ An answer is ``WALK_DONE``, ``WALK_RETRY`` when the way is reserved for a fill
 (the engine sends the operation again later), or ``WALK_ERROR`` when the row
 has an uncorrectable error.
 
+A flush is answered when its line has been pushed toward the writeback
+buffer, not when the fabric has completed the WriteBack or Evict. The engine
+therefore ends a command only when every operation has been answered and no
+bank shows ``o_walk_wb_live`` (see *MSHRs*), and only then sets ``done``. The
+engine registers each answer and counts it a cycle later, one cycle after the
+bank's level has risen for it, so a line answered last is never missed. Only
+the end of the command waits. The walk keeps sending at its own rate, which
+the two maintenance MSHRs of each bank bound through ``WALK_RETRY``. The
+initialization walk sends no line, and the engine does not wait for the level
+there.
+
 To grow the logs, the engine sets ``log_pending``, which makes way
 ``15 - log_ways`` the pending-log way and removes it from all allocation,
 including the empty-mask fallback. Its first flush leaves at least
 ``SETTLE_CYCLES`` = 4 cycles after ``log_pending`` rises, so that the
 pending-log way has reached every tag pipeline and no allocation decided
-before it can still land in that way. It then flushes that way in all sets of all banks, and only then
-raises ``log_ways`` and clears ``log_pending``. To
+before it can still land in that way. It then flushes that way in all sets of all banks, and when
+the command ends, after the last completion, it raises ``log_ways`` and clears ``log_pending``. To
 shrink the logs, ``log_ways`` is lowered at once. The way's tag entries are
 already invalid, so it simply becomes allocatable. A log read or write that
 reaches a bank for a way that is no longer a log way is answered without
@@ -1496,6 +1517,11 @@ ports. Arrays are indexed by core ``c`` and lane ``l`` (``pb_lane_e``).
      - out
      - ``pb_walk_rsp_t``
      - Walker answer
+   * - ``o_walk_wb_live``
+     - out
+     - 1
+     - A maintenance MSHR still owns the WriteBack or Evict of a flushed
+       line, registered
    * - ``o_events``
      - out
      - ``pb_bank_events_t``

@@ -8,6 +8,8 @@ module pb_maint_cover
     input logic                         i_rst_n,
     input logic         [          2:0] state_r,
     input logic                         walk_grow_r,
+    input logic                         all_idle,
+    input logic         [NUM_BANKS-1:0] i_walk_wb_live,
     input logic         [NUM_BANKS-1:0] i_walk_rsp_valid,
     input pb_walk_rsp_t                 i_walk_rsp      [NUM_BANKS]
 );
@@ -33,6 +35,9 @@ module pb_maint_cover
   c_grow_retry :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r == STATE_WALK && walk_grow_r && walk_retry);
+  c_walk_waits_write_back :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == STATE_WALK && all_idle && i_walk_wb_live != '0);
   c_reset_during_init :
   cover property (@(posedge i_clk) i_rst_n ##1 !i_rst_n && state_r == STATE_INIT);
   c_reset_during_walk :

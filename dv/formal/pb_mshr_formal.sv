@@ -72,6 +72,7 @@ module pb_mshr_formal
   pb_fab_id_t                           comp_ack;
   pb_line_t                             fill_line;
   logic                                 release_pulse;
+  logic                                 walk_wb_live;
   pb_bank_events_t                      events;
   logic                                 err_valid;
   pb_err_rec_t                          err;
@@ -129,6 +130,7 @@ module pb_mshr_formal
       .i_fill_idx           ('0),
       .o_fill_line          (fill_line),
       .o_release            (release_pulse),
+      .o_walk_wb_live       (walk_wb_live),
       .o_events             (events),
       .o_err_valid          (err_valid),
       .o_err                (err)

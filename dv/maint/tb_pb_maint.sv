@@ -27,6 +27,7 @@ module tb_pb_maint;
   pb_walk_req_t                     walk           [NUM_BANKS];
   logic             [NUM_BANKS-1:0] walk_rsp_valid;
   pb_walk_rsp_t                     walk_rsp       [NUM_BANKS];
+  logic             [NUM_BANKS-1:0] walk_wb_live;
 
   pb_maint u_dut (
       .i_clk           (clk),
@@ -39,7 +40,8 @@ module tb_pb_maint;
       .i_walk_ready    (walk_ready),
       .o_walk          (walk),
       .i_walk_rsp_valid(walk_rsp_valid),
-      .i_walk_rsp      (walk_rsp)
+      .i_walk_rsp      (walk_rsp),
+      .i_walk_wb_live  (walk_wb_live)
   );
 
   int cycle;
@@ -639,6 +641,7 @@ module tb_pb_maint;
     held_valid = '0;
     walk_ready = '0;
     walk_rsp_valid = '0;
+    walk_wb_live = '0;
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
       banks[bank] = new(bank);
       walk_rsp[bank] = '0;

@@ -55,6 +55,7 @@ module pb_bank
     input  pb_walk_req_t       i_walk,
     output logic               o_walk_rsp_valid,
     output pb_walk_rsp_t       o_walk_rsp,
+    output logic               o_walk_wb_live,
     output pb_bank_events_t    o_events,
     output logic               o_err_valid,
     output pb_err_rec_t        o_err
@@ -294,6 +295,7 @@ module pb_bank
       .i_fill_idx           (fill_idx),
       .o_fill_line          (fill_line),
       .o_release            (mshr_release),
+      .o_walk_wb_live       (o_walk_wb_live),
       .o_events             (mshr_events),
       .o_err_valid          (mshr_err_valid),
       .o_err                (mshr_err)
@@ -429,6 +431,13 @@ module pb_bank
       o_comp_ack
   ))
   else $error("pb_bank: CompAck changed before it was taken");
+
+  // Show a flushed line's write-back from the cycle after its walker answer, which leaves
+  // T3 with the line's push toward the writeback buffer
+  a_walk_answer_shown :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+      o_walk_rsp_valid && dcmd_valid && dcmd.to_wb |=> o_walk_wb_live)
+  else $error("pb_bank: walker answer of a flushed line before its write-back shows");
 
   // Compare a held lane beat with a registered copy. Verilator 5.052 reports
   // $stable changes here that the held beats do not show.

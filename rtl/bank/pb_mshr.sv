@@ -39,6 +39,7 @@ module pb_mshr
     input  pb_mshr_t          i_fill_idx,
     output pb_line_t          o_fill_line,
     output logic              o_release,
+    output logic              o_walk_wb_live,
     output pb_bank_events_t   o_events,
     output logic              o_err_valid,
     output pb_err_rec_t       o_err
@@ -124,6 +125,7 @@ module pb_mshr
   logic maint_room_r[2];
   logic alloc_prefetch;
   logic alloc_maint;
+  logic walk_wb_live_r;
   entry_vec_t taken;
   entry_vec_t spare;
   entry_vec_t spare_rest;
@@ -322,6 +324,19 @@ module pb_mshr
       maint_room_r[1] <= int'(maint_count) + 1 < MSHR_MAINT_MAX;
     end
   end
+
+  // Show the walker's write-backs from the cycle after their allocation until
+  // the cycle after their completion. T3 answers a flush with its allocation or
+  // later, and the maintenance engine counts the answer two cycles after T3.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      walk_wb_live_r <= 1'b0;
+    end else begin
+      walk_wb_live_r <= (maint_count != '0);
+    end
+  end
+
+  assign o_walk_wb_live = walk_wb_live_r;
 
   // Register the two lowest entries that are neither live nor being
   // allocated, for the next decision. An entry live now stays taken next
@@ -669,6 +684,12 @@ module pb_mshr
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
       o_look.maint_ok |-> int'(maint_count) < MSHR_MAINT_MAX)
   else $error("pb_mshr: maintenance room judged from a stale count");
+
+  // A live maintenance entry shows in the level, since it was counted a cycle ago
+  a_walk_wb_shown :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+      (maint_count != count_t'(alloc_maint)) |-> o_walk_wb_live)
+  else $error("pb_mshr: a maintenance entry is live while the walker write-back level is low");
 
   a_maint_alloc_ok :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)

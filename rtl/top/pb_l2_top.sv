@@ -161,6 +161,7 @@ module pb_l2_top
   pb_walk_req_t                         walk                [  NUM_BANKS];
   logic               [  NUM_BANKS-1:0] walk_rsp_valid;
   pb_walk_rsp_t                         walk_rsp            [  NUM_BANKS];
+  logic               [  NUM_BANKS-1:0] walk_wb_live;
 
   // Events and errors
   pb_bank_events_t                      bank_events         [  NUM_BANKS];
@@ -535,6 +536,7 @@ module pb_l2_top
         .i_walk               (walk[bank]),
         .o_walk_rsp_valid     (walk_rsp_valid[bank]),
         .o_walk_rsp           (walk_rsp[bank]),
+        .o_walk_wb_live       (walk_wb_live[bank]),
         .o_events             (bank_events[bank]),
         .o_err_valid          (bank_err_valid[bank]),
         .o_err                (bank_err[bank])
@@ -602,7 +604,8 @@ module pb_l2_top
       .i_walk_ready    (walk_ready),
       .o_walk          (walk),
       .i_walk_rsp_valid(walk_rsp_valid),
-      .i_walk_rsp      (walk_rsp)
+      .i_walk_rsp      (walk_rsp),
+      .i_walk_wb_live  (walk_wb_live)
   );
 
   // Route top-level errors. Unexpected snoop answers are caught by the

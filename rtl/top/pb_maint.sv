@@ -17,7 +17,8 @@ module pb_maint
     input  logic         [NUM_BANKS-1:0] i_walk_ready,
     output pb_walk_req_t                 o_walk          [NUM_BANKS],
     input  logic         [NUM_BANKS-1:0] i_walk_rsp_valid,
-    input  pb_walk_rsp_t                 i_walk_rsp      [NUM_BANKS]
+    input  pb_walk_rsp_t                 i_walk_rsp      [NUM_BANKS],
+    input  logic         [NUM_BANKS-1:0] i_walk_wb_live
 );
 
   // Operations a bank may hold, sent or waiting to be sent again
@@ -70,6 +71,7 @@ module pb_maint
   logic                         walk_start;
   logic                         all_idle;
   logic                         any_error;
+  logic                         any_wb_live;
 
   // Walk description, shared by all banks
   pb_walk_op_e                  walk_op_nxt;
@@ -95,6 +97,7 @@ module pb_maint
   assign walk_start = (state_r == ST_SETTLE) && (settle_r == '0);
   assign all_idle = &bank_idle;
   assign any_error = |bank_error;
+  assign any_wb_live = |i_walk_wb_live;
   assign busy = (state_r == ST_SETTLE) || (state_r == ST_WALK) || (state_r == ST_CLOSE);
 
   // Decode a command and step the engine
@@ -191,9 +194,12 @@ module pb_maint
         end
       end
 
+      // End the walk once every answer is in and the fabric has completed the write-backs
+      // of the flushed lines. A bank shows a flushed line from the cycle after its answer,
+      // a cycle before the answer reaches the credit count, so no answered line is missed.
       ST_WALK: begin
         error_seen_nxt = error_seen_r || any_error;
-        if (all_idle) begin
+        if (all_idle && !any_wb_live) begin
           if (walk_grow_r) begin
             log_ways_nxt = log_ways_r + 1'b1;
             log_pending_nxt = 1'b0;
@@ -512,6 +518,12 @@ module pb_maint
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
     log_pending_r |-> busy && walk_grow_r && (state_r != ST_CLOSE))
   else $error("pb_maint: log_pending outside a grow");
+
+  // Walker write-backs exist only within a command
+  a_wb_live_in_command :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+    (state_r inside {ST_INIT, ST_IDLE}) |-> !any_wb_live)
+  else $error("pb_maint: a bank shows walker write-backs while no command runs");
 
   a_init_done_stays :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) init_done_r |=> init_done_r)

@@ -105,6 +105,7 @@ module tb_pb_mshr;
   pb_mshr_t fill_idx;
   pb_line_t fill_line;
   logic release_pulse;
+  logic walk_wb_live;
   pb_bank_events_t events;
   pb_bank_events_t pipe_events;
   logic err_valid;
@@ -191,6 +192,7 @@ module tb_pb_mshr;
       .i_fill_idx           (fill_idx),
       .o_fill_line          (fill_line),
       .o_release            (release_pulse),
+      .o_walk_wb_live       (walk_wb_live),
       .o_events             (events),
       .o_err_valid          (err_valid),
       .o_err                (err)
