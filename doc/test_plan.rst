@@ -706,6 +706,20 @@ under measured targets, and DR-14 by that test and ``tc_index_drop``.
      - Set flushes under traffic, every line of the set leaves the cluster
        once and modified ones are written back
      - Passes
+   * - ``maint_full``, ``maint_small``
+     - unit
+     - The bank models show a flushed line's write-back from the cycle after
+       its answer for 1 to 3,000 cycles, in FLUSH_SET_WAY, FLUSH_ALL and
+       GROW_LOG and across a reset. ``done`` and the raised ``log_ways`` must
+       come after the last shown write-back has completed, and ``done``
+       within 12 cycles of it
+     - Both pass
+   * - ``tb_pb_mshr``
+     - unit
+     - ``o_walk_wb_live`` against the model's maintenance entries in every
+       cycle, high from the cycle after an allocation until the cycle after
+       the completion that frees the entry
+     - Passes
    * - ``tc_flush_all``
      - top
      - Set/way flush of the whole cache after traffic, memory checked line

@@ -14,6 +14,7 @@ module tb_pb_maint;
   localparam int LAST_WAY = NUM_WAYS - 1;
   localparam int FULL_RATE_SLACK = 20;
   localparam int SETTLE_CYCLES = 4;
+  localparam int LONG_HOLD = 3_000;
 
   // Design under test
   logic                             clk;
@@ -75,6 +76,11 @@ module tb_pb_maint;
     int min_latency = 1;
     int max_latency = 1;
     int retry_percent = 0;
+    int hold_percent = 0;
+    int hold_min = 1;
+    int hold_max = 1;
+    int live_until = 0;
+    int holds = 0;
     pb_walk_op_e expected_op;
     bit walking = 1'b0;
     bit expected[int];
@@ -93,6 +99,7 @@ module tb_pb_maint;
 
     // Drop everything, as a bank reset does
     function void reset();
+      live_until = 0;
       flight.delete();
       expected.delete();
       finals.delete();
@@ -151,6 +158,21 @@ module tb_pb_maint;
         end
       end
       walking = 1'b0;
+    endfunction
+
+    // Show the write-back of an answered flush from the cycle after the answer, the latest
+    // cycle that a bank may raise it in
+    function bit wb_live_now();
+      return cycle <= live_until;
+    endfunction
+
+    function void hold_write_back();
+      int last_cycle;
+      if (!(expected_op inside {WALK_FLUSH, WALK_FLUSH_WAY})) return;
+      if ($urandom_range(99) >= hold_percent) return;
+      last_cycle = cycle + int'($urandom_range(hold_max, hold_min));
+      if (last_cycle > live_until) live_until = last_cycle;
+      holds++;
     endfunction
 
     function bit ready_now();
@@ -226,6 +248,7 @@ module tb_pb_maint;
         finals[key] = finals.exists(key) ? finals[key] + 1 : 1;
         last_final_cycle = cycle;
         if (rsp.status == WALK_ERROR) error_answers++;
+        else hold_write_back();
       end
     endfunction
   endclass
@@ -256,6 +279,7 @@ module tb_pb_maint;
   int               log_ways_before;
   pb_maint_status_t last_status;
   int               ops_total;
+  int               wb_live_cycle;
 
   function automatic bit all_complete();
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
@@ -277,6 +301,12 @@ module tb_pb_maint;
     bit flush_way_shown = 1'b0;
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
       if (walk_valid[bank] && walk[bank].op == WALK_FLUSH_WAY) flush_way_shown = 1'b1;
+    end
+
+    // The level driven last is the one the engine sampled at the edge just passed
+    if (walk_wb_live != '0) begin
+      wb_live_cycle = cycle;
+      if (phase != PH_COMMAND) fail("walker write-backs shown outside a command");
     end
 
     if (init_done !== status.init_done) fail("o_init_done differs from o_status.init_done");
@@ -353,6 +383,7 @@ module tb_pb_maint;
             if (!all_complete()) begin
               fail($sformatf("log_ways raised with %0d flushes unanswered", missing_total()));
             end
+            if (walk_wb_live != '0) fail("log_ways raised while a bank shows walker write-backs");
             if (status.log_pending) fail("log_pending still set when log_ways rose");
             if (!last_status.log_pending)
               fail("log_pending not set in the cycle before log_ways rose");
@@ -409,8 +440,17 @@ module tb_pb_maint;
       errors_answered += banks[bank].error_answers;
       banks[bank].check_complete(cmd_op.name());
     end
-    if (cmd_op != MAINT_SHRINK_LOG && cycle > last_final() + END_LIMIT) begin
-      fail($sformatf("done %0d cycles after the last answer", cycle - last_final()));
+    if (cmd_op != MAINT_SHRINK_LOG && cycle > last_final() + END_LIMIT &&
+        cycle > wb_live_cycle + END_LIMIT) begin
+      fail($sformatf("done %0d cycles after the last answer and %0d after the last write-back",
+                     cycle - last_final(), cycle - wb_live_cycle - 1));
+    end
+
+    // The last write-back completes in the first cycle whose level is low
+    if (walk_wb_live != '0) begin
+      fail("done while a bank still shows walker write-backs");
+    end else if (wb_live_cycle >= cmd_cycle && cycle == wb_live_cycle + 1) begin
+      fail("done in the cycle in which the last write-back completed");
     end
     if (status.error != (expect_error || errors_answered > 0)) begin
       fail($sformatf("error pulse %b, expected %b", status.error, errors_answered > 0));
@@ -477,9 +517,11 @@ module tb_pb_maint;
     // Answer and drive ready for the next edge
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
       if (rst_n) begin
+        walk_wb_live[bank] = banks[bank].wb_live_now();
         banks[bank].respond(walk_rsp_valid[bank], walk_rsp[bank]);
         walk_ready[bank] = banks[bank].ready_now();
       end else begin
+        walk_wb_live[bank] = 1'b0;
         walk_rsp_valid[bank] = 1'b0;
         walk_rsp[bank] = '0;
         walk_ready[bank] = 1'b0;
@@ -498,6 +540,15 @@ module tb_pb_maint;
       banks[bank].min_latency = min_latency;
       banks[bank].max_latency = max_latency;
       banks[bank].retry_percent = retry_percent;
+    end
+  endtask
+
+  // Write-backs held after flush answers in the next walk
+  task automatic set_holds(int percent, int min_cycles, int max_cycles);
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      banks[bank].hold_percent = percent;
+      banks[bank].hold_min = min_cycles;
+      banks[bank].hold_max = max_cycles;
     end
   endtask
 
@@ -609,6 +660,10 @@ module tb_pb_maint;
     for (int bank = 0; bank < NUM_BANKS; bank++) retries += banks[bank].retries;
     $display("tb_pb_maint: %s done at cycle %0d after %0d cycles, error %b, %0d retries so far",
              cmd_op.name(), done_cycle, done_cycle - cmd_cycle, done_error, retries);
+    if (wb_live_cycle >= cmd_cycle) begin
+      $display("tb_pb_maint: the last write-back of %s completed at cycle %0d", cmd_op.name(),
+               wb_live_cycle + 1);
+    end
   endtask
 
   task automatic run_command(pb_maint_op_e op, int bank = 0, int set = 0, int way = 0);
@@ -627,6 +682,7 @@ module tb_pb_maint;
 
   int retries_before;
   int retries_after;
+  int holds_total;
 
   initial begin
     rst_n = 1'b0;
@@ -635,6 +691,7 @@ module tb_pb_maint;
     cycle = 0;
     errors = 0;
     ops_total = 0;
+    wb_live_cycle = -1;
     phase = PH_RESET;
     log_ways_model = 0;
     last_status = '0;
@@ -657,9 +714,18 @@ module tb_pb_maint;
     send(MAINT_FLUSH_SET_WAY, NUM_BANKS - 1, SETS_PER_BANK - 1, LAST_WAY);
     wait_done();
 
-    // Flush every set and way under retries
+    // Flush every set and way under retries, with write-backs still held after some answers
     set_banks(70, 4, 1, 12, 10);
+    set_holds(30, 1, 40);
     run_command(MAINT_FLUSH_ALL);
+
+    // Hold one flushed line's write-back for 3,000 cycles, then for the shortest time
+    set_holds(100, LONG_HOLD, LONG_HOLD);
+    run_command(MAINT_FLUSH_SET_WAY, NUM_BANKS - 1, 9, 2);
+    if (done_cycle - cmd_cycle <= LONG_HOLD) fail("the held write-back did not delay done");
+    set_holds(100, 1, 1);
+    run_command(MAINT_FLUSH_SET_WAY, 0, 4, 4);
+    set_holds(0, 1, 1);
 
     // One set and way, answered with retries first, then the next command in the done cycle
     set_banks(50, 2, 1, 6, 0);
@@ -674,6 +740,7 @@ module tb_pb_maint;
     plant_error(1, 7, 9, 2);
     wait_done();
     set_banks(80, 4, 1, 8, 10);
+    set_holds(10, 1, 200);
     send(MAINT_FLUSH_ALL);
     plant_error(0, 3, 4, 0);
     plant_error(NUM_BANKS - 1, SETS_PER_BANK - 2, 15, 1);
@@ -687,10 +754,12 @@ module tb_pb_maint;
     retries_before = 0;
     for (int bank = 0; bank < NUM_BANKS; bank++) retries_before += banks[bank].retries;
     set_banks(60, 4, 1, 12, 30);
+    set_holds(50, 1, 30);
     send(MAINT_GROW_LOG);
     plant_retries(0, 0, 15, 3);
     wait_done();
     set_banks(90, 3, 3, 9, 20);
+    set_holds(5, 100, 600);
     run_command(MAINT_GROW_LOG);
     retries_after = 0;
     for (int bank = 0; bank < NUM_BANKS; bank++) retries_after += banks[bank].retries;
@@ -705,8 +774,9 @@ module tb_pb_maint;
     plant_error(NUM_BANKS - 1, 17, 15, 1);
     wait_done();
 
-    // Reset in the middle of a flush
+    // Reset in the middle of a flush with write-backs held
     set_banks(70, 4, 1, 12, 10);
+    set_holds(50, 1, 100);
     send(MAINT_FLUSH_ALL);
     repeat (SETS_PER_BANK) step();
 
@@ -742,6 +812,10 @@ module tb_pb_maint;
     repeat (20) step();
 
     $display("tb_pb_maint: %0d walker operations taken in %0d cycles", ops_total, cycle);
+    holds_total = 0;
+    for (int bank = 0; bank < NUM_BANKS; bank++) holds_total += banks[bank].holds;
+    $display("tb_pb_maint: %0d flush answers held a write-back", holds_total);
+    if (holds_total == 0) fail("no flush answer held a write-back");
     if (errors == 0) begin
       $display("PASS tb_pb_maint");
       $finish;

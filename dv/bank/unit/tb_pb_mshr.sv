@@ -119,6 +119,7 @@ module tb_pb_mshr;
   flight_t flights[$];
   pb_fab_id_t stray_acks[$];
   bit expect_release;
+  bit expect_wb_live;
   bit expect_full;
   bit expect_err;
   pb_err_rec_t expect_err_rec;
@@ -153,6 +154,7 @@ module tb_pb_mshr;
   int strays_sent;
   int promotions;
   int wb_comps;
+  int wb_live_cycles;
   int look_checks;
   bit reset_done;
 
@@ -932,6 +934,12 @@ module tb_pb_mshr;
       end
     end
     expect_release = released;
+
+    // Walker write-backs show from the allocation until the completion, a cycle late
+    expect_wb_live = alloc_valid && (alloc.kind == MK_MAINT);
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      if (prior[entry].valid && prior[entry].kind == MK_MAINT) expect_wb_live = 1'b1;
+    end
   endtask
 
   // Check a request presented on the fabric port for the first time
@@ -981,6 +989,10 @@ module tb_pb_mshr;
     if (release_pulse != expect_release) begin
       fail($sformatf("release %0b, want %0b", release_pulse, expect_release));
     end
+    if (walk_wb_live != expect_wb_live) begin
+      fail($sformatf("walker write-back level %0b, want %0b", walk_wb_live, expect_wb_live));
+    end
+    if (walk_wb_live) wb_live_cycles++;
     if (events.mshr_full != expect_full) begin
       fail($sformatf("full-cycle count %0b, want %0b", events.mshr_full, expect_full));
     end
@@ -1109,6 +1121,7 @@ module tb_pb_mshr;
     flights.delete();
     stray_acks.delete();
     expect_release = 1'b0;
+    expect_wb_live = 1'b0;
     expect_full = 1'b0;
     expect_err = 1'b0;
     check_fill = 1'b0;
@@ -1140,6 +1153,7 @@ module tb_pb_mshr;
     strays_sent = 0;
     promotions = 0;
     wb_comps = 0;
+    wb_live_cycles = 0;
     look_checks = 0;
     rst_n = 1'b0;
     cfg = '0;
@@ -1164,6 +1178,7 @@ module tb_pb_mshr;
     comp_ack_ready = 1'b0;
     fill_idx = '0;
     expect_release = 1'b0;
+    expect_wb_live = 1'b0;
     expect_full = 1'b0;
     expect_err = 1'b0;
     check_fill = 1'b0;
@@ -1231,8 +1246,9 @@ module tb_pb_mshr;
              allocs, merges, promotions, fills_done, replays_done, cmos_done);
     $display("%0d writeback completions, %0d CompAcks, %0d strays, %0d lookups checked", wb_comps,
              acks_seen, strays_sent, look_checks);
+    $display("walker write-backs shown in %0d cycles", wb_live_cycles);
     if (errors == 0 && fills_done > 0 && replays_done > 0 && cmos_done > 0 && strays_sent > 0 &&
-        promotions > 0 && wb_comps > 0 && reset_done) begin
+        promotions > 0 && wb_comps > 0 && wb_live_cycles > 0 && reset_done) begin
       $display("PASS tb_pb_mshr");
     end else if (errors == 0) begin
       $display("FAIL tb_pb_mshr: traffic too thin to check");
