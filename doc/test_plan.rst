@@ -706,6 +706,16 @@ under measured targets, and DR-14 by that test and ``tc_index_drop``.
      - Set flushes under traffic, every line of the set leaves the cluster
        once and modified ones are written back
      - Passes
+   * - ``tc_walk_wb_live_bank``
+     - bank
+     - The writeback buffer holds the WriteBacks of two flushed lines of one
+       set, one from the array and one from an L1-D owner, for 3,000 cycles
+       after the last walker answer. ``o_walk_wb_live`` must be high while a
+       pushed line is not completed and from the cycle after the last answer
+       until the last completion, and low from the second cycle after it. A
+       second set, holding a modified line and a line shared by a core, is
+       then flushed with the buffer sending at once
+     - Passes
    * - ``maint_full``, ``maint_small``
      - unit
      - The bank models show a flushed line's write-back from the cycle after

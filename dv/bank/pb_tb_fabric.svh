@@ -78,8 +78,9 @@ class pb_tb_fabric;
   pb_pkg::pb_ext_snoop_rsp_t last_answer[pb_pkg::pb_line_addr_t];
   longint last_answer_at[pb_pkg::pb_line_addr_t];
 
-  // Hold the request channel, and delay reads and writes at the home
+  // Hold the request channel or the writebacks in the buffer, and delay reads and writes at the home
   bit hold_requests = 0;
+  bit hold_writebacks = 0;
   int home_read_delay = 0;
   int home_cmo_delay = 0;
   int home_write_delay = 0;
@@ -99,8 +100,9 @@ class pb_tb_fabric;
   // Poison injected into reads of a line
   pb_pkg::pb_line_t poison_reads[pb_pkg::pb_line_addr_t];
 
-  // Statistics
+  // Statistics, and the cycle in which the last writeback completion was driven
   int count[string];
+  longint last_wb_comp_at = -1;
 
   function new(virtual pb_bank_tb_if vif, pb_tb_ref refm, pb_tb_knobs knobs, int bank_id);
     this.vif = vif;
@@ -523,7 +525,7 @@ class pb_tb_fabric;
 
     // Send writebacks to the home
     foreach (wb[i]) begin
-      if (!wb[i].sent && pb_tb_log::cycle >= wb[i].send_at) begin
+      if (!wb[i].sent && !hold_writebacks && pb_tb_log::cycle >= wb[i].send_at) begin
         pb_tb_home_txn txn;
         txn = new();
         txn.kind = pb_tb_home_txn::H_WRITE;
@@ -599,6 +601,8 @@ class pb_tb_fabric;
         vif.i_fab_comp.id = comps[i].id;
         pb_tb_log::debug($sformatf("completion id %02h line %h", comps[i].id, comps[i].addr));
         if (comps[i].frees_wb) begin
+          count["writeback completion"]++;
+          last_wb_comp_at = pb_tb_log::cycle;
           for (int w = 0; w < wb.size(); w++) begin
             if (pb_pkg::pb_fab_id_t'(wb[w].txn) == comps[i].id) begin
               wb.delete(w);

@@ -45,6 +45,7 @@ class pb_tb_tests;
       "tc_cmo_snoop_deadlock": cmo_snoop_deadlock();
       "tc_replay_miss_same_line": replay_miss_same_line();
       "tc_walk_flush_bank": walk_flush();
+      "tc_walk_wb_live_bank": walk_wb_live();
       "tc_log_grow_bank": log_grow();
       "tc_notice_clears_bit_bank": notice_clears_bit();
       "tc_notice_cancel_bank": notice_cancel();
@@ -1594,6 +1595,105 @@ class pb_tb_tests;
                                 env.fabric.counted("push FREQ_WRITEBACK") + env.fabric.counted("push FREQ_EVICT") - pushes, env.walker.retries));
     end
     env.cycles(1000);
+    env.sweep();
+  endtask
+
+  // Pushes and completions of the flush under test
+  local int flush_pushes_base;
+  local int flush_comps_base;
+  local int flush_expected;
+
+  local function int flush_pushes();
+    return env.fabric.counted("push FREQ_WRITEBACK") + env.fabric.counted("push FREQ_EVICT") - flush_pushes_base;
+  endfunction
+
+  local function int flush_comps();
+    return env.fabric.counted("writeback completion") - flush_comps_base;
+  endfunction
+
+  // Run one cycle and check the walker write-back level against the flush's pushes and completions
+  local task flush_step();
+    int pushes;
+    int comps;
+    env.cycles(1);
+    pushes = flush_pushes();
+    comps = flush_comps();
+    if (pushes > comps && env.vif.o_walk_wb_live !== 1) begin
+      pb_tb_log::error($sformatf("walker write-back level low with %0d of %0d flushed lines not completed", pushes - comps, pushes));
+    end
+    if (env.walker.done() && env.walker.finished_at >= 0 && pb_tb_log::cycle > env.walker.finished_at &&
+        comps < flush_expected && env.vif.o_walk_wb_live !== 1) begin
+      pb_tb_log::error($sformatf("walker write-back level low after the last answer with %0d of %0d completions", comps, flush_expected));
+    end
+    if (comps == flush_expected && pushes == flush_expected && pb_tb_log::cycle >= env.fabric.last_wb_comp_at + 2 &&
+        env.vif.o_walk_wb_live !== 0) begin
+      pb_tb_log::error($sformatf("walker write-back level high %0d cycles after the last completion",
+                                 pb_tb_log::cycle - env.fabric.last_wb_comp_at));
+    end
+  endtask
+
+  // Flush every way of a set that holds a known number of lines
+  local task flush_start(int set, int expected);
+    flush_pushes_base = env.fabric.counted("push FREQ_WRITEBACK") + env.fabric.counted("push FREQ_EVICT");
+    flush_comps_base = env.fabric.counted("writeback completion");
+    flush_expected = expected;
+    if (env.vif.o_walk_wb_live !== 0) pb_tb_log::error("walker write-back level high before the flush");
+    for (int way = 0; way < pb_pkg::NUM_WAYS; way++) env.walker.add(pb_pkg::WALK_FLUSH, set, way);
+  endtask
+
+  // Wait for every answer, or with all_done also for every completion and the level's fall after it
+  local task flush_wait(bit all_done, string what, int limit = 20000);
+    longint start;
+    start = pb_tb_log::cycle;
+    while (!env.walker.done() ||
+           (all_done && (flush_comps() < flush_expected || pb_tb_log::cycle < env.fabric.last_wb_comp_at + 4))) begin
+      if (pb_tb_log::cycle - start > limit) begin
+        pb_tb_log::error($sformatf("%s not finished after %0d cycles: %0d of %0d answered, %0d of %0d completed", what, limit,
+                                   env.walker.answered, env.walker.expected, flush_comps(), flush_expected));
+        return;
+      end
+      flush_step();
+    end
+  endtask
+
+  // Walker write-back level: it shows each flushed line from its answer until the fabric completes it
+  task walk_wb_live();
+    pb_tb_req r;
+    pb_pkg::pb_line_addr_t in_l2;
+    pb_pkg::pb_line_addr_t owned;
+    pb_pkg::pb_line_addr_t shared;
+    setup();
+
+    // Hold both WriteBacks of a set in the buffer for 3,000 cycles after the last answer
+    in_l2 = line(40, 100);
+    owned = line(40, 101);
+    make_dirty(1, in_l2);
+    make_modified(2, owned);
+    env.drain();
+    env.fabric.hold_writebacks = 1;
+    pb_tb_log::info("flushing set 40 with its writebacks held");
+    flush_start(40, 2);
+    flush_wait(0, "flush of set 40");
+    repeat (3000) flush_step();
+    if (flush_pushes() != 2) pb_tb_log::error($sformatf("flush of set 40 pushed %0d lines, expected 2", flush_pushes()));
+    if (env.vif.o_walk_wb_live !== 1) pb_tb_log::error("walker write-back level low while both writebacks are held");
+    pb_tb_log::info($sformatf("walker answered at %0d, releasing the writebacks 3000 cycles later", env.walker.finished_at));
+    env.fabric.hold_writebacks = 0;
+    flush_wait(1, "completion of set 40");
+    pb_tb_log::info($sformatf("last writeback of set 40 completed at %0d", env.fabric.last_wb_comp_at));
+
+    // A WriteBack from the array and an Evict after a snoop, with the buffer sending at once
+    in_l2 = line(41, 102);
+    shared = line(41, 103);
+    make_dirty(1, in_l2);
+    r = env.cores[3].data_op(pb_pkg::RQ_READ_SHARED, shared);
+    env.wait_done(r);
+    env.drain();
+    pb_tb_log::info("flushing set 41");
+    flush_start(41, 2);
+    flush_wait(1, "flush of set 41");
+    if (flush_pushes() != 2) pb_tb_log::error($sformatf("flush of set 41 pushed %0d lines, expected 2", flush_pushes()));
+    if (env.fabric.counted("push FREQ_EVICT") == 0) pb_tb_log::error("the flush of a clean shared line pushed no Evict");
     env.sweep();
   endtask
 
