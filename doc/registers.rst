@@ -256,6 +256,8 @@ simulators of ``make test``. It keeps its own model of this guide and checks the
 - Three access cycles for every access, and zero ``PRDATA`` on writes.
 - Maintenance commands and their refusals (busy, before the engine reacts, before ``INIT_DONE``,
   unknown operations, ranges and log way limits), the command pulses, ``DONE`` and ``ERROR``.
+- A read of ``MAINT_STATUS`` in every cycle from the end of the accepted write until after
+  ``DONE``, for commands that end after one or two busy cycles, end without showing busy, or fail.
 - Every event counter under random pulses and with every event in every cycle, and a clear while
   events run, to the exact cycle. The writeback buffer level is driven with random values and
   with the full buffer.

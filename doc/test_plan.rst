@@ -959,6 +959,14 @@ under measured targets, and DR-14 by that test and ``tc_index_drop``.
      - Reset values of the identification registers, an unmapped address
        answered with PSLVERR
      - Passes
+   * - ``regs_full``, ``regs_small``
+     - regs
+     - ``MAINT_STATUS`` read back to back from the end of an accepted write,
+       starting in five consecutive cycles, so that every cycle around the
+       end of the command is read. The commands end after one or two busy
+       cycles, end without showing busy, or fail. Every read shows ``BUSY``
+       or ``DONE``, and ``ERROR`` with ``DONE`` when the command failed
+     - Both pass
    * - ``tc_svb_hit_latency``
      - stream
      - A stream fills the SVB, then isolated hits and hits every second cycle

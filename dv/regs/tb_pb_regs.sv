@@ -107,6 +107,7 @@ module tb_pb_regs;
   int            next_latency;
   int            next_duration;
   logic          next_fail;
+  longint        engine_done_cycle;
 
   // Register model, from the rules of the register guide
   class regs_model;
@@ -582,7 +583,8 @@ module tb_pb_regs;
   // Model the maintenance engine
   // It walks the tags for INIT_CYCLES after reset, showing busy only after INIT_QUIET cycles so
   // that a command early in the walk is refused for INIT_DONE alone. It runs a command after a
-  // set latency.
+  // set latency. A negative duration pulses done without showing busy, which is used with the
+  // flushes only, because the log ways change when busy rises.
   always @(negedge clk) begin
     if (!rst_n) begin
       maint_status  = '0;
@@ -605,7 +607,7 @@ module tb_pb_regs;
         engine_fail = next_fail;
       end else if (engine_active && engine_wait > 0) begin
         engine_wait = engine_wait - 1;
-      end else if (engine_active && !maint_status.busy) begin
+      end else if (engine_active && !maint_status.busy && engine_left >= 0) begin
         maint_status.busy = 1'b1;
         if (engine_cmd.op == MAINT_GROW_LOG) maint_status.log_pending = 1'b1;
         if (engine_cmd.op == MAINT_SHRINK_LOG) begin
@@ -626,6 +628,7 @@ module tb_pb_regs;
           model.config_check();
         end
         engine_active = 1'b0;
+        engine_done_cycle = apb.cycle;
         model.outstanding = 1'b0;
         model.done = 1'b1;
         model.error = model.error | engine_fail;
@@ -1010,6 +1013,75 @@ module tb_pb_regs;
     check_cfg();
   endtask
 
+  // Read MAINT_STATUS back to back from the end of an accepted write until DONE has shown
+  // A read whose first access cycle comes before the engine's done pulse reads BUSY alone, and
+  // every later one reads DONE, with ERROR when the command failed.
+  task automatic poll_command_end(input logic [2:0] op, input int latency, input int duration,
+                                  input logic fail, input int offset, input string what);
+    logic   [31:0] rdata;
+    logic          err;
+    logic   [31:0] expected;
+    longint        sampled;
+    int            reads;
+    engine_done_cycle = -1;
+    command(op, 0, 0, 0, latency, duration, fail);
+    wait_cycles(offset);
+    reads = 0;
+    do begin
+      sampled = apb.cycle + 1;
+      master.access(1'b0, R_MAINT_STATUS, $urandom, rdata, err);
+      reads++;
+      expected = 32'h1;
+      if (engine_done_cycle < 0 || sampled <= engine_done_cycle) begin
+        expected[1] = 1'b1;
+      end else begin
+        expected[2] = 1'b1;
+        expected[3] = fail;
+      end
+      if (err || rdata !== expected) begin
+        model.mismatch($sformatf(
+                       "%s, offset %0d, read %0d: MAINT_STATUS 0x%08x, expected 0x%08x",
+                       what,
+                       offset,
+                       reads,
+                       rdata,
+                       expected
+                       ));
+      end
+    end while ((engine_done_cycle < 0 ||
+                sampled <= engine_done_cycle + longint'(ACCESS_CYCLES) + 1) && reads < POLL_LIMIT);
+    if (engine_done_cycle < 0) model.mismatch($sformatf("%s: command never finished", what));
+    check_reg(R_MAINT_STATUS);
+  endtask
+
+  // MAINT_STATUS in every cycle around the end of short commands
+  task automatic test_command_end();
+    $display("[tb_pb_regs] MAINT_STATUS around the end of a command");
+    if (maint_status.log_ways == '0) begin
+      command(OP_GROW, 0, 0, 0, 1, 4, 1'b0);
+      wait_maint_done();
+    end
+    if (int'(maint_status.log_ways) == LOG_WAYS_MAX) begin
+      command(OP_SHRINK, 0, 0, 0, 1, 4, 1'b0);
+      wait_maint_done();
+    end
+    for (int offset = 0; offset <= ACCESS_CYCLES + 1; offset++) begin
+      poll_command_end(OP_GROW, 0, 0, 1'b0, offset, "GROW_LOG, busy for one cycle");
+      poll_command_end(OP_SHRINK, 0, 0, 1'b0, offset, "SHRINK_LOG, busy for one cycle");
+      poll_command_end(OP_FLUSH_ALL, 1, 1, 1'b0, offset, "FLUSH_ALL, busy for two cycles");
+      for (int latency = 0; latency <= 2; latency++) begin
+        poll_command_end(OP_FLUSH_SET_WAY, latency, -1, 1'b0, offset, $sformatf(
+                         "FLUSH_SET_WAY, done after %0d cycles without busy", latency + 1));
+      end
+      poll_command_end(OP_FLUSH_ALL, 0, 0, 1'b1, offset, "FLUSH_ALL failing after one busy cycle");
+      poll_command_end(OP_FLUSH_ALL, 0, -1, 1'b1, offset, "FLUSH_ALL failing without busy");
+      poll_command_end(OP_GROW, 1, 2, 1'b1, offset, "GROW_LOG failing");
+      poll_command_end(OP_SHRINK, 0, 0, 1'b1, offset, "SHRINK_LOG failing");
+    end
+    write_reg(R_MAINT_STATUS, 32'hC);
+    check_reg(R_MAINT_STATUS);
+  endtask
+
   // Counters under random traffic, and the clear
   task automatic test_counters();
     logic [31:0] ctrl;
@@ -1263,6 +1335,7 @@ module tb_pb_regs;
     test_write_access();
     test_read_write();
     test_maintenance();
+    test_command_end();
     test_counters();
     test_errors();
     test_count_saturation();

@@ -580,15 +580,15 @@ module pb_regs
     end
   end
 
-  // Track the engine until it answers, then hold its result
-  // The engine may take a few cycles to raise busy, so an accepted command counts as busy until
-  // the engine shows busy, done or error.
+  // Track the engine until it finishes, then hold its result
+  // An accepted command reads as busy until the engine pulses done or error, whether or not it has
+  // shown busy. The engine's busy has fallen in the pulse cycle and DONE shows one cycle later, so
+  // a wait that ended on busy would leave a cycle with neither BUSY nor DONE.
   always_comb begin
-    cmd_wait_nxt = maint_accept |
-        (cmd_wait_r & ~(i_maint_status.busy | i_maint_status.done | i_maint_status.error));
+    cmd_wait_nxt = maint_accept | (cmd_wait_r & ~(i_maint_status.done | i_maint_status.error));
     maint_done_nxt = ~maint_accept &
         ((maint_done_r & ~(maint_status_write & wdata_r[MAINT_STATUS_DONE_LSB])) |
-         i_maint_status.done);
+         i_maint_status.done | i_maint_status.error);
     maint_error_nxt = ~maint_accept &
         ((maint_error_r & ~(maint_status_write & wdata_r[MAINT_STATUS_ERROR_LSB])) |
          i_maint_status.error);
@@ -719,6 +719,10 @@ module pb_regs
 
   a_cmd_idle :
   assert property (o_maint_cmd_valid |-> $past(engine_idle));
+
+  // BUSY falls only with DONE set
+  a_busy_ends_done :
+  assert property (i_maint_status.init_done && maint_busy |=> maint_busy || maint_done_r);
 
   a_log_ways :
   assert property (int'(i_maint_status.log_ways) <= LOG_WAYS_MAX);
