@@ -284,12 +284,22 @@ A miss chooses its victim in the decision stage by RRIP. The eligible ways are
 those allowed by the requesting core's way mask, minus the log ways, the
 pending-log way, ways reserved by another MSHR in the set and ways whose line
 has an active tracker. If the mask leaves no way, all non-log ways except the
-pending one are used and ``ERR_WAY_MASK`` is reported. An invalid eligible way
+pending one are used, and the miss reports nothing. An invalid eligible way
 is taken first. Otherwise the lowest-numbered eligible way with the highest
 RRIP value is taken, and the values of the eligible ways are raised by the
 amount that brings the victim to 3. A fill is inserted at 2, and a hit by a
 fetch, data request or prefetch sets the value to 0. If no way is eligible,
 the request waits at the head of its queue.
+
+The register block reports a mask that leaves no way as ``ERR_WAY_MASK``,
+once each time the condition starts. Its check closes the same ways as the
+fallback, the log ways and, while ``log_pending`` is set, the pending-log way.
+A mask that names only the pending way and log ways is therefore reported when
+``GROW_LOG`` raises ``log_pending``, and the end of the grow changes nothing.
+A ``SHRINK_LOG`` or a mask write that opens a way ends the condition. The
+check reads only the mask registers and the engine's ``log_ways`` and
+``log_pending`` registers, and its result is registered before it reaches
+``CFG_STATUS`` and the error log.
 
 Pipelines
 ---------
@@ -1397,7 +1407,8 @@ Errors
      - Logging stopped for the core
    * - No way left by the way mask
      - ``ERR_WAY_MASK``
-     - All non-log ways except the pending one are used
+     - Reported by the register block when the condition starts. Misses use
+       all non-log ways except the pending one
 
 Each bank reports one record per cycle on ``o_err`` (``pb_err_rec_t``), and
 ``pb_regs`` keeps the first record, counts the rest and drives the interrupt.

@@ -265,6 +265,8 @@ simulators of ``make test``. It keeps its own model of this guide and checks the
   the interrupt status and enable, and ``o_irq``.
 - Both configuration checks, including a share that ends exactly at the capacity, a shrink that
   stops several cores at once, and one report per start of a condition.
+- Way masks that name only log ways, a ``GROW_LOG`` that starts the condition for the masks of the
+  way it adds, and a ``SHRINK_LOG`` or a mask write that ends it.
 
 The saturation of ``ERR_COUNT`` and the wrap of the event counters are not exercised, because they
 need 2\ :sup:`32` events.

@@ -432,7 +432,8 @@ under measured targets, and DR-14 by that test and ``tc_index_drop``.
    * - ``tc_log_grow_bank``
      - bank
      - DR-8. A way made pending-log under traffic with a core masked to that
-       way only, flushed, turned into a log way and never allocated again
+       way only, flushed, turned into a log way and never allocated again. The
+       bank reports no ``ERR_WAY_MASK`` for the fallback misses
      - Passes
    * - ``tc_log_grow_masked_core``
      - top
@@ -965,7 +966,11 @@ under measured targets, and DR-14 by that test and ``tc_index_drop``.
        starting in five consecutive cycles, so that every cycle around the
        end of the command is read. The commands end after one or two busy
        cycles, end without showing busy, or fail. Every read shows ``BUSY``
-       or ``DONE``, and ``ERROR`` with ``DONE`` when the command failed
+       or ``DONE``, and ``ERROR`` with ``DONE`` when the command failed.
+       Way masks that name only log ways are reported once per start of the
+       condition, which a mask write or a ``GROW_LOG`` of the way they name
+       starts and a mask write or a ``SHRINK_LOG`` ends, and
+       ``CFG_STATUS.WAY_MASK_EMPTY`` follows it
      - Both pass
    * - ``tc_svb_hit_latency``
      - stream

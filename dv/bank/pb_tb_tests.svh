@@ -1611,8 +1611,7 @@ class pb_tb_tests;
     env.traffic(1);
     env.cycles(2000);
 
-    // Mark the way pending: core 0's mask now leaves no way, so the fallback applies
-    env.allow_error(pb_pkg::ERR_WAY_MASK);
+    // Mark the way pending: core 0's mask now leaves no way, so the fallback applies without a report
     env.cfg.log_pending = 1;
     pb_tb_log::info($sformatf("way %0d pending, flushing it in %0d sets under traffic", way, knobs.pool_sets + 1));
     for (int s = 0; s < knobs.pool_sets; s++) env.walker.add(pb_pkg::WALK_FLUSH_WAY, knobs.pool_set_base + s * 7, way);
@@ -1625,7 +1624,7 @@ class pb_tb_tests;
     env.set_log_ways(1);
     knobs.log_rate = 40;
     env.cycles(4000);
-    if (env.errors_of(pb_pkg::ERR_WAY_MASK) == 0) pb_tb_log::error("no ERR_WAY_MASK while core 0's only way was pending");
+    if (env.errors_of(pb_pkg::ERR_WAY_MASK) != 0) pb_tb_log::error($sformatf("%0d ERR_WAY_MASK from the bank while core 0's only way was pending", env.errors_of(pb_pkg::ERR_WAY_MASK)));
     pb_tb_log::info($sformatf("log writes acknowledged %0d, walker retries %0d", env.cores[0].got.exists("LB_LOG_ACK") ?
                               env.cores[0].got["LB_LOG_ACK"] : 0, env.walker.retries));
     env.sweep();

@@ -9,6 +9,9 @@ module pb_tag_pipe_cover
     input logic             i_rst_n,
     input logic             decide,
     input logic             redo,
+    input logic             interlock,
+    input logic             t1_valid_r,
+    input logic             t1_mask_empty,
     input pb_bk_op_t        t2_op_r,
     input pb_tag_row_t      t2_row_r,
     input pb_way_mask_t     t2_hit_r,
@@ -16,16 +19,21 @@ module pb_tag_pipe_cover
     input logic             t2_hard_r,
     input logic             t2_victim_valid_r,
     input pb_way_t          t2_victim_way_r,
-    input logic             t2_mask_empty_r,
     input pb_bk_mshr_look_t t2_mshr_look_r
 );
 
   logic read_miss;
   pb_tag_entry_t victim;
   pb_tag_state_e hit_state;
+  logic fallback_r;
 
   assign read_miss = decide && pb_bk_is_read(t2_op_r.op) && (t2_hit_r == '0);
   assign victim = t2_row_r[t2_victim_way_r];
+
+  // Follow the empty-mask fallback of the T1 op into T2, as the pipeline moves it
+  always_ff @(posedge i_clk) begin
+    if (!redo && t1_valid_r && !interlock) fallback_r <= t1_mask_empty;
+  end
 
   // Take the state of the hit way, or invalid on a miss
   always_comb begin
@@ -41,7 +49,7 @@ module pb_tag_pipe_cover
   c_no_eligible_victim :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) read_miss && !t2_victim_valid_r);
   c_empty_mask_fallback :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) read_miss && t2_mask_empty_r);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) read_miss && fallback_r);
   c_victim_l1d_owned :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
       read_miss && t2_victim_valid_r && victim.state != TS_I && victim.owner);

@@ -86,7 +86,6 @@ module pb_coh_formal
   logic                              walk_rsp_valid;
   pb_walk_rsp_t                      walk_rsp;
   pb_bank_events_t                   dec_events;
-  logic                              mask_error;
   pb_lane_room_t                     lane_room        [NUM_CORES] [NUM_LANES];
 
   // Coherence engine
@@ -291,7 +290,6 @@ module pb_coh_formal
       .i_victim_valid    (victim_valid),
       .i_victim_way      (victim_way),
       .i_victim_rrip     (victim_rrip),
-      .i_mask_empty      (1'b0),
       .i_log_mask        ('0),
       .i_mem_fill_en     (1'b1),
       .i_mshr            (mshr_look),
@@ -321,8 +319,7 @@ module pb_coh_formal
       .o_dcmd            (dcmd),
       .o_walk_rsp_valid  (walk_rsp_valid),
       .o_walk_rsp        (walk_rsp),
-      .o_events          (dec_events),
-      .o_mask_error      (mask_error)
+      .o_events          (dec_events)
   );
 
   // Take one completion at a time

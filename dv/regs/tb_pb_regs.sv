@@ -131,7 +131,7 @@ module tb_pb_regs;
     logic             [         15:0] irq_status;
     logic             [         15:0] irq_enable;
     logic             [NUM_CORES-1:0] log_blocked;
-    logic             [NUM_CORES-1:0] mask_empty;
+    logic             [NUM_CORES-1:0] mask_closed;
     logic             [         31:0] core_count     [    NUM_CORES] [CORE_EVENTS];
     logic             [         31:0] bank_count     [    NUM_BANKS] [BANK_EVENTS];
     logic             [         31:0] fabric_count   [FABRIC_EVENTS];
@@ -153,6 +153,17 @@ module tb_pb_regs;
       capacity = int'(status.log_ways) * WAY_LINES;
       return share_lines[core] != '0 &&
           int'(share_base[core]) + int'(share_lines[core]) <= capacity;
+    endfunction
+
+    // A mask is closed when it names no way outside the log ways and the way being added
+    function logic closed(int core);
+      logic [15:0] ways;
+      ways = '0;
+      for (int way = 0; way < 16; way++) begin
+        if (way >= 16 - int'(status.log_ways)) ways[way] = 1'b1;
+        if (status.log_pending && way == 15 - int'(status.log_ways)) ways[way] = 1'b1;
+      end
+      return (way_mask[core] & ~ways) == '0;
     endfunction
 
     // Apply one cycle of error reports in priority order
@@ -189,19 +200,19 @@ module tb_pb_regs;
         logic blocked;
         logic empty;
         blocked = log_en[core] && !fits(core);
-        empty   = (way_mask[core] == '0);
+        empty   = closed(core);
         if (blocked && !log_blocked[core]) begin
           valid[NUM_BANKS+NUM_TOP_ERR+core] = 1'b1;
           rec[NUM_BANKS+NUM_TOP_ERR+core].kind = pb_err_kind_e'(KIND_LOG_SHARE);
           rec[NUM_BANKS+NUM_TOP_ERR+core].core = pb_core_t'(core);
         end
-        if (empty && !mask_empty[core]) begin
+        if (empty && !mask_closed[core]) begin
           valid[NUM_BANKS+NUM_TOP_ERR+NUM_CORES+core] = 1'b1;
           rec[NUM_BANKS+NUM_TOP_ERR+NUM_CORES+core].kind = pb_err_kind_e'(KIND_WAY_MASK);
           rec[NUM_BANKS+NUM_TOP_ERR+NUM_CORES+core].core = pb_core_t'(core);
         end
         log_blocked[core] = blocked;
-        mask_empty[core]  = empty;
+        mask_closed[core] = empty;
       end
       errors(valid, rec);
     endfunction
@@ -234,7 +245,7 @@ module tb_pb_regs;
       irq_status = '0;
       irq_enable = '0;
       log_blocked = '0;
-      mask_empty = '0;
+      mask_closed = '0;
       expected_cmds.delete();
     endfunction
 
@@ -260,7 +271,7 @@ module tb_pb_regs;
         R_CFG_STATUS: begin
           for (int core = 0; core < NUM_CORES; core++) begin
             value[core]   = !fits(core);
-            value[8+core] = (way_mask[core] == '0);
+            value[8+core] = closed(core);
           end
         end
         R_MAINT_CMD: begin
@@ -609,7 +620,11 @@ module tb_pb_regs;
         engine_wait = engine_wait - 1;
       end else if (engine_active && !maint_status.busy && engine_left >= 0) begin
         maint_status.busy = 1'b1;
-        if (engine_cmd.op == MAINT_GROW_LOG) maint_status.log_pending = 1'b1;
+        if (engine_cmd.op == MAINT_GROW_LOG) begin
+          maint_status.log_pending = 1'b1;
+          model.status = maint_status;
+          model.config_check();
+        end
         if (engine_cmd.op == MAINT_SHRINK_LOG) begin
           maint_status.log_ways = maint_status.log_ways - 1'b1;
           model.status = maint_status;
@@ -1277,6 +1292,87 @@ module tb_pb_regs;
     check_irq();
   endtask
 
+  // Check the reports made since a mark and the closed masks against the guide
+  task automatic expect_reports(input logic [31:0] mark, input int reports,
+                                input logic [NUM_CORES-1:0] closed, input string what);
+    logic [31:0] status;
+    wait_cycles(8);
+    if (model.err_count - mark != 32'(reports)) begin
+      model.mismatch($sformatf("%s: the model counts %0d reports, the guide %0d", what,
+                               model.err_count - mark, reports));
+    end
+    sweep_errors();
+    check_reg(R_CFG_STATUS);
+    read_reg(R_CFG_STATUS, status);
+    if (status[8+:NUM_CORES] !== closed) begin
+      model.mismatch($sformatf("%s: CFG_STATUS.WAY_MASK_EMPTY %b, expected %b", what,
+                               status[8+:NUM_CORES], closed));
+    end
+  endtask
+
+  task automatic write_mask(input int core, input logic [15:0] mask);
+    write_reg(12'(int'(R_WAY_MASK) + CORE_STRIDE * core), 32'(mask));
+  endtask
+
+  // Way masks that leave no way outside the log ways, started by writes and by GROW_LOG
+  task automatic test_mask_within_log_ways();
+    logic [31:0] mark;
+    $display("[tb_pb_regs] way masks within the log ways");
+    while (maint_status.log_ways != 2'd1) begin
+      command(maint_status.log_ways == '0 ? OP_GROW : OP_SHRINK, 0, 0, 0, 1, 4, 1'b0);
+      wait_maint_done();
+    end
+    write_reg(R_CTRL, '0);
+    for (int core = 0; core < NUM_CORES; core++) write_mask(core, 16'hFFFF);
+    clean_errors();
+
+    // The log way alone is reported once, and masks within it keep the condition
+    mark = model.err_count;
+    write_mask(1, 16'h8000);
+    expect_reports(mark, 1, 4'b0010, "core 1 masked to the log way");
+    write_mask(1, 16'h8000);
+    write_mask(1, 16'h0000);
+    expect_reports(mark, 1, 4'b0010, "core 1 masked again within the log way");
+
+    // A write that opens a way ends the condition, and the next start is reported
+    write_mask(1, 16'hC000);
+    expect_reports(mark, 1, 4'b0000, "core 1 given way 14");
+    write_mask(1, 16'h8000);
+    expect_reports(mark, 2, 4'b0010, "core 1 masked to the log way again");
+    clean_errors();
+
+    // GROW_LOG starts the condition for the masks of the way it adds, once
+    mark = model.err_count;
+    write_mask(0, 16'hC000);
+    write_mask(3, 16'h4000);
+    expect_reports(mark, 0, 4'b0010, "cores 0 and 3 on way 14 before the grow");
+    command(OP_GROW, 0, 0, 0, 2, 200, 1'b0);
+    wait (maint_status.busy);
+    check_reg(R_LOG_STATUS);
+    expect_reports(mark, 2, 4'b1011, "way 14 pending");
+    if (!maint_status.log_pending) model.mismatch("the grow ended before its check");
+    wait_maint_done();
+    expect_reports(mark, 2, 4'b1011, "way 14 a log way");
+
+    // A mask of both log ways is reported, and a write outside them ends it
+    write_mask(2, 16'hC000);
+    expect_reports(mark, 3, 4'b1111, "core 2 masked to both log ways");
+    write_mask(0, 16'h2000);
+    expect_reports(mark, 3, 4'b1110, "core 0 given way 13");
+
+    // SHRINK_LOG ends the condition of way 14, and the next GROW_LOG starts it anew
+    command(OP_SHRINK, 0, 0, 0, 1, 4, 1'b0);
+    wait_maint_done();
+    expect_reports(mark, 3, 4'b0010, "way 14 returned by the shrink");
+    command(OP_GROW, 0, 0, 0, 1, 10, 1'b0);
+    wait_maint_done();
+    expect_reports(mark, 5, 4'b1110, "way 14 grown again");
+
+    for (int core = 0; core < NUM_CORES; core++) write_mask(core, 16'hFFFF);
+    expect_reports(mark, 5, 4'b0000, "every mask open");
+    clean_errors();
+  endtask
+
   // Reset in the middle of an access and of traffic
   task automatic test_mid_reset();
     $display("[tb_pb_regs] reset under traffic");
@@ -1340,6 +1436,7 @@ module tb_pb_regs;
     test_errors();
     test_count_saturation();
     test_config_errors();
+    test_mask_within_log_ways();
     test_mid_reset();
     wait_init();
 

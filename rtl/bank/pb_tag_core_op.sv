@@ -13,7 +13,6 @@ module pb_tag_core_op
     input  pb_bk_mshr_look_t  i_mshr,
     input  pb_bk_trk_look_t   i_trk,
     input  logic              i_mem_fill_en,
-    input  logic              i_mask_empty,
     input  pb_way_mask_t      i_log_mask,
     input  logic              i_victim_valid,
     input  pb_way_t           i_victim_way,
@@ -42,8 +41,7 @@ module pb_tag_core_op
     output pb_bk_trk_alloc_t  o_trk_alloc,
     output logic              o_dcmd_valid,
     output pb_bk_dcmd_t       o_dcmd,
-    output pb_bank_events_t   o_events,
-    output logic              o_mask_error
+    output pb_bank_events_t   o_events
 );
 
   localparam pb_bank_t BANK = pb_bank_t'(BANK_ID);
@@ -119,7 +117,6 @@ module pb_tag_core_op
     o_dcmd_valid = 1'b0;
     o_dcmd = i_dcmd;
     o_events = '0;
-    o_mask_error = 1'b0;
 
     // Wait behind a tracker on the line
     if (i_trk.hit && !pb_bk_tagless(
@@ -229,7 +226,6 @@ module pb_tag_core_op
             FREQ_READ_SHARED;
         o_mshr_alloc.way = i_victim_way;
         o_mshr_alloc.answer = 1'b1;
-        o_mask_error = i_mask_empty;
         o_events.miss = !i_op.replay;
       end
 

@@ -13,7 +13,6 @@ module pb_tag_decide
     input  logic                           i_victim_valid,
     input  pb_way_t                        i_victim_way,
     input  logic              [RRIP_W-1:0] i_victim_rrip       [ NUM_WAYS],
-    input  logic                           i_mask_empty,
     input  pb_way_mask_t                   i_log_mask,
     input  logic                           i_mem_fill_en,
     input  pb_bk_mshr_look_t               i_mshr,
@@ -43,8 +42,7 @@ module pb_tag_decide
     output pb_bk_dcmd_t                    o_dcmd,
     output logic                           o_walk_rsp_valid,
     output pb_walk_rsp_t                   o_walk_rsp,
-    output pb_bank_events_t                o_events,
-    output logic                           o_mask_error
+    output pb_bank_events_t                o_events
 );
 
   localparam pb_bank_t BANK = pb_bank_t'(BANK_ID);
@@ -92,7 +90,6 @@ module pb_tag_decide
   logic core_dcmd_valid;
   pb_bk_dcmd_t core_dcmd;
   pb_bank_events_t core_events;
-  logic core_mask_error;
 
   // Outcome of a completion, fill or walker step
   pb_tag_row_t done_row;
@@ -227,7 +224,6 @@ module pb_tag_decide
       .i_mshr            (i_mshr),
       .i_trk             (i_trk),
       .i_mem_fill_en     (i_mem_fill_en),
-      .i_mask_empty      (i_mask_empty),
       .i_log_mask        (i_log_mask),
       .i_victim_valid    (i_victim_valid),
       .i_victim_way      (i_victim_way),
@@ -256,8 +252,7 @@ module pb_tag_decide
       .o_trk_alloc       (core_trk_alloc),
       .o_dcmd_valid      (core_dcmd_valid),
       .o_dcmd            (core_dcmd),
-      .o_events          (core_events),
-      .o_mask_error      (core_mask_error)
+      .o_events          (core_events)
   );
 
   // Decide
@@ -311,7 +306,6 @@ module pb_tag_decide
     o_walk_rsp_valid = 1'b0;
     o_walk_rsp = base_walk_rsp;
     o_events = '0;
-    o_mask_error = 1'b0;
 
     // Take the outcome of the op's own kind
     if (i_op.op inside {BOP_FILL, BOP_CMO_DONE, BOP_COH_DONE, BOP_WALK_INIT, BOP_WALK_CLEAR,
@@ -359,7 +353,6 @@ module pb_tag_decide
       o_dcmd_valid = core_dcmd_valid;
       o_dcmd = core_dcmd;
       o_events = core_events;
-      o_mask_error = core_mask_error;
     end
 
     // Allocate a miss with its victim
@@ -513,7 +506,6 @@ module pb_tag_decide
       o_lane_push.beats = '0;
       o_lane_push.data = 1'b0;
       o_events = '0;
-      o_mask_error = 1'b0;
     end
 
     // Leave nothing behind an idle cycle
@@ -527,7 +519,6 @@ module pb_tag_decide
       o_dcmd_valid = 1'b0;
       o_walk_rsp_valid = 1'b0;
       o_events = '0;
-      o_mask_error = 1'b0;
     end
 
     o_fb_valid = i_valid;

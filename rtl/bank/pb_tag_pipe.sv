@@ -78,7 +78,6 @@ module pb_tag_pipe
   logic t2_victim_valid_r;
   pb_way_t t2_victim_way_r;
   logic [RRIP_W-1:0] t2_victim_rrip_r[NUM_WAYS];
-  logic t2_mask_empty_r;
   logic t2_mem_fill_en_r;
 
   // T3 registers
@@ -197,7 +196,6 @@ module pb_tag_pipe
   logic dec_walk_rsp_valid;
   pb_walk_rsp_t dec_walk_rsp;
   pb_bank_events_t dec_events;
-  logic dec_mask_error;
 
   // Errors and events
   pb_bank_events_t events_nxt;
@@ -368,6 +366,8 @@ module pb_tag_pipe
     end
     t1_allowed = i_cfg.way_mask[t1_op_r.core] & ~t1_log_mask & ~t1_pending_mask;
     t1_mask_empty = (t1_allowed == '0);
+
+    // Fall back to every open way, because the register block reports the empty mask once
     if (t1_mask_empty) begin
       t1_allowed = ~t1_log_mask & ~t1_pending_mask;
     end
@@ -447,7 +447,6 @@ module pb_tag_pipe
       .i_victim_valid      (t2_victim_valid_r),
       .i_victim_way        (t2_victim_way_r),
       .i_victim_rrip       (t2_victim_rrip_r),
-      .i_mask_empty        (t2_mask_empty_r),
       .i_log_mask          (t2_log_mask_r),
       .i_mem_fill_en       (t2_mem_fill_en_r),
       .i_mshr              (mshr_look),
@@ -477,8 +476,7 @@ module pb_tag_pipe
       .o_dcmd              (dec_dcmd),
       .o_walk_rsp_valid    (dec_walk_rsp_valid),
       .o_walk_rsp          (dec_walk_rsp),
-      .o_events            (dec_events),
-      .o_mask_error        (dec_mask_error)
+      .o_events            (dec_events)
   );
 
   // Advance A1 and T1
@@ -550,7 +548,6 @@ module pb_tag_pipe
       t2_victim_valid_r <= t1_victim_valid;
       t2_victim_way_r <= t1_victim_way;
       t2_victim_rrip_r <= t1_victim_rrip;
-      t2_mask_empty_r <= t1_mask_empty;
       t2_mem_fill_en_r <= i_cfg.mem_fill_en;
     end
   end
@@ -695,9 +692,6 @@ module pb_tag_pipe
       err_valid_nxt = 1'b1;
       err_nxt.kind  = ERR_TAG_DOUBLE;
       err_nxt.way   = double_way;
-    end else if (dec_mask_error) begin
-      err_valid_nxt = 1'b1;
-      err_nxt.kind  = ERR_WAY_MASK;
     end
     events_nxt = dec_events;
     events_nxt.tag_corrected = ecc_fix;

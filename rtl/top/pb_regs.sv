@@ -128,7 +128,9 @@ module pb_regs
   logic          [       NUM_CORES-1:0] share_bad_r;
   logic          [       NUM_CORES-1:0] log_blocked_r;
   logic          [       NUM_CORES-1:0] log_reported_r;
-  logic          [       NUM_CORES-1:0] mask_empty;
+  pb_way_mask_t                         closed_ways;
+  logic          [       NUM_CORES-1:0] mask_empty_nxt;
+  logic          [       NUM_CORES-1:0] mask_empty_r;
   logic          [       NUM_CORES-1:0] mask_reported_r;
   logic          [     NUM_CFG_ERR-1:0] cfg_err_valid;
   pb_err_rec_t                          cfg_err            [           NUM_CFG_ERR];
@@ -228,7 +230,7 @@ module pb_regs
 
     cfg_status_value = '0;
     cfg_status_value[CFG_STATUS_LOG_SHARE_BAD_LSB+:CFG_STATUS_LOG_SHARE_BAD_W] = share_bad_r;
-    cfg_status_value[CFG_STATUS_WAY_MASK_EMPTY_LSB+:CFG_STATUS_WAY_MASK_EMPTY_W] = mask_empty;
+    cfg_status_value[CFG_STATUS_WAY_MASK_EMPTY_LSB+:CFG_STATUS_WAY_MASK_EMPTY_W] = mask_empty_r;
 
     for (int core = 0; core < NUM_CORES; core++) begin
       way_mask_value[core] = '0;
@@ -490,11 +492,25 @@ module pb_regs
     end
   end
 
+  // Mark the log ways and the pending way, which no miss allocates
+  // The pending way counts as taken, because the tag pipeline's fallback already leaves it out.
+  always_comb begin
+    closed_ways = '0;
+    for (int way = 0; way < NUM_WAYS; way++) begin
+      if (way >= NUM_WAYS - int'(i_maint_status.log_ways)) begin
+        closed_ways[way] = 1'b1;
+      end
+      if (i_maint_status.log_pending && way == NUM_WAYS - 1 - int'(i_maint_status.log_ways)) begin
+        closed_ways[way] = 1'b1;
+      end
+    end
+  end
+
   // Check the log shares and way masks
   always_comb begin
     for (int core = 0; core < NUM_CORES; core++) begin
       share_fits[core] = fits_capacity(log_share_r[core], i_maint_status.log_ways);
-      mask_empty[core] = (way_mask_r[core] == '0);
+      mask_empty_nxt[core] = ((way_mask_r[core] & ~closed_ways) == '0);
     end
   end
 
@@ -505,7 +521,7 @@ module pb_regs
       cfg_err[core] = '0;
       cfg_err[core].kind = ERR_LOG_SHARE;
       cfg_err[core].core = pb_core_t'(core);
-      cfg_err_valid[NUM_CORES+core] = mask_empty[core] & ~mask_reported_r[core];
+      cfg_err_valid[NUM_CORES+core] = mask_empty_r[core] & ~mask_reported_r[core];
       cfg_err[NUM_CORES+core] = '0;
       cfg_err[NUM_CORES+core].kind = ERR_WAY_MASK;
       cfg_err[NUM_CORES+core].core = pb_core_t'(core);
@@ -518,6 +534,7 @@ module pb_regs
       share_bad_r <= '1;
       log_blocked_r <= '0;
       log_reported_r <= '0;
+      mask_empty_r <= '0;
       mask_reported_r <= '0;
       cfg_stream_en_r <= '0;
       cfg_log_en_r <= '0;
@@ -530,7 +547,8 @@ module pb_regs
       share_bad_r <= ~share_fits;
       log_blocked_r <= log_en_r & ~share_fits;
       log_reported_r <= log_blocked_r;
-      mask_reported_r <= mask_empty;
+      mask_empty_r <= mask_empty_nxt;
+      mask_reported_r <= mask_empty_r;
       cfg_stream_en_r <= stream_en_r;
       cfg_log_en_r <= log_en_r & share_fits;
       cfg_mem_fill_en_r <= mem_fill_en_r;
@@ -723,6 +741,12 @@ module pb_regs
   // BUSY falls only with DONE set
   a_busy_ends_done :
   assert property (i_maint_status.init_done && maint_busy |=> maint_busy || maint_done_r);
+
+  // Each start of an empty way mask is reported once
+  for (genvar core = 0; core < NUM_CORES; core++) begin : g_mask_assert
+    a_mask_report_once :
+    assert property (cfg_err_valid[NUM_CORES+core] |=> !cfg_err_valid[NUM_CORES+core]);
+  end
 
   a_log_ways :
   assert property (int'(i_maint_status.log_ways) <= LOG_WAYS_MAX);
