@@ -257,6 +257,8 @@ simulators of ``make test``. It keeps its own model of this guide and checks the
 - Three access cycles for every access, and zero ``PRDATA`` on writes.
 - Maintenance commands and their refusals (busy, before the engine reacts, before ``INIT_DONE``,
   unknown operations, ranges and log way limits), the command pulses, ``DONE`` and ``ERROR``.
+- A read of ``MAINT_STATUS`` in every cycle from the end of the accepted write until after
+  ``DONE``, for commands that end after one or two busy cycles, end without showing busy, or fail.
 - Every event counter under random pulses and with every event in every cycle, and a clear while
   events run, to the exact cycle. The writeback buffer level is driven with random values and
   with the full buffer.
@@ -264,6 +266,8 @@ simulators of ``make test``. It keeps its own model of this guide and checks the
   the interrupt status and enable, and ``o_irq``.
 - Both configuration checks, including a share that ends exactly at the capacity, a shrink that
   stops several cores at once, and one report per start of a condition.
+- Way masks that name only log ways, a ``GROW_LOG`` that starts the condition for the masks of the
+  way it adds, and a ``SHRINK_LOG`` or a mask write that ends it.
 
 The saturation of ``ERR_COUNT`` and the wrap of the event counters are not exercised, because they
 need 2\ :sup:`32` events.
