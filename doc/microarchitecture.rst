@@ -820,6 +820,11 @@ fill buffer, and asks the fabric interface to send CompAck. The MSHR holds
 the line until the fabric interface reports that the CompAck has left on the
 fabric pins.
 
+A read data beat with poison is reported as ``ERR_POISON_FILL`` only if no beat
+of the same fill already in the fill buffer carries poison, so a line poisoned
+in both beats is reported once. Read data that matches no live read is
+reported as ``ERR_FABRIC_ID`` and never as a poisoned fill.
+
 A CMO entry first runs its local step through a tracker (snoops to the L1-Ds
 and instruction side as the operation requires). It then pushes a WriteClean
 (CboClean) or WriteBack (CboFlush) if modified data was found, waits for its
@@ -1382,7 +1387,8 @@ Errors
      - Granule returned as poison and carried into writebacks
    * - Poisoned fill
      - ``ERR_POISON_FILL``
-     - Stored as poison, returned as poison
+     - Stored as poison, returned as poison, reported once per fill at its
+       first poisoned beat
    * - Log line, uncorrectable
      - ``ERR_LOG_DOUBLE``
      - ``log_bad`` set, the stream ends silently

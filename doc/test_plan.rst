@@ -926,7 +926,9 @@ under measured targets, and DR-14 by that test and ``tc_index_drop``.
    * - ``tc_data_errors_bank``, ``tc_data_errors``
      - bank, top
      - Single and double-bit data errors and poisoned fills, poison on each
-       response path
+       response path. The bank test counts exactly one ``ERR_POISON_FILL`` for
+       a fill poisoned in both beats, and ``tb_pb_mshr`` checks the same rule
+       on its random fills
      - Both pass
    * - ``tc_error_log_capture``
      - top

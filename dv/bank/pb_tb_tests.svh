@@ -1105,7 +1105,7 @@ class pb_tb_tests;
     env.cycles(20);
     if (env.errors_of(pb_pkg::ERR_DATA_DOUBLE) == 0) pb_tb_log::error("no ERR_DATA_DOUBLE for two flipped bits in one granule");
 
-    // Poisoned fill: stored and returned as poison
+    // Poisoned fill in both beats: stored and returned as poison, and reported once
     env.allow_error(pb_pkg::ERR_POISON_FILL);
     addr = line(set, 11);
     want = env.fabric.get_memory(addr);
@@ -1118,7 +1118,7 @@ class pb_tb_tests;
     r = env.cores[2].data_op(pb_pkg::RQ_READ_SHARED, addr);
     env.wait_done(r);
     env.drain();
-    if (env.errors_of(pb_pkg::ERR_POISON_FILL) == 0) pb_tb_log::error("no ERR_POISON_FILL for a poisoned fill");
+    if (env.errors_of(pb_pkg::ERR_POISON_FILL) != 1) pb_tb_log::error($sformatf("%0d ERR_POISON_FILL for one fill poisoned in both beats", env.errors_of(pb_pkg::ERR_POISON_FILL)));
   endtask
 
   // Log reads and writes, with and without a log way

@@ -94,6 +94,7 @@ module pb_mshr
   entry_vec_t entry_ack_due;
   pb_core_t entry_core[ENTRIES];
   pb_line_t entry_fill_line[ENTRIES];
+  entry_vec_t entry_fill_poisoned;
   entry_vec_t entry_release;
 
   // Per-entry controls
@@ -263,6 +264,7 @@ module pb_mshr
         .o_ack_due           (entry_ack_due[entry]),
         .o_core              (entry_core[entry]),
         .o_fill_line         (entry_fill_line[entry]),
+        .o_fill_poisoned     (entry_fill_poisoned[entry]),
         .o_release           (entry_release[entry])
     );
   end
@@ -551,8 +553,11 @@ module pb_mshr
   // Serve the data pipeline from the fill buffers
   assign o_fill_line = entry_fill_line[i_fill_idx];
 
-  // Report stray IDs and poisoned fills, one record per cycle
-  assign poison_fill = data_taken && (i_fab_data.poison != '0);
+  // Report stray IDs and poisoned fills, one record per cycle. A fill is
+  // reported at its first poisoned beat only, so that a line poisoned in both
+  // beats counts once.
+  assign poison_fill = data_taken && (i_fab_data.poison != '0) &&
+      !entry_fill_poisoned[data_txn.mshr];
 
   always_comb begin
     err_nxt = '0;

@@ -50,6 +50,7 @@ module pb_mshr_entry
     output logic                    o_ack_due,
     output pb_core_t                o_core,
     output pb_line_t                o_fill_line,
+    output logic                    o_fill_poisoned,
     output logic                    o_release
 );
 
@@ -459,6 +460,8 @@ module pb_mshr_entry
   assign o_core = first_r.core;
   assign o_fill_line.data = {fill_data_r[1], fill_data_r[0]};
   assign o_fill_line.poison = {fill_poison_r[1], fill_poison_r[0]};
+  assign o_fill_poisoned = (beats_r[0] && (fill_poison_r[0] != '0)) ||
+      (beats_r[1] && (fill_poison_r[1] != '0));
   assign o_release = release_r;
 
 `ifndef SYNTHESIS

@@ -150,6 +150,7 @@ module tb_pb_mshr;
   int cmos_done;
   int acks_seen;
   int strays_sent;
+  int poisoned_twice;
   int promotions;
   int wb_comps;
   int look_checks;
@@ -800,12 +801,17 @@ module tb_pb_mshr;
           txn.slot == TXN_READ && prior[entry].valid && prior[entry].fill &&
           prior[entry].sent && !prior[entry].beats[fab_data.beat];
       if (taken) begin
+        bit poisoned_before;
+        poisoned_before = (prior[entry].line.poison != '0);
         model[entry].beats[fab_data.beat] = 1'b1;
         model[entry].line.data[fab_data.beat*BEAT_W+:BEAT_W] = fab_data.data;
         model[entry].line.poison[fab_data.beat*GRANULES_PER_BEAT+:GRANULES_PER_BEAT] =
             fab_data.poison;
         model[entry].state = fab_data.state;
-        if (fab_data.poison != '0) begin
+        // A fill is reported once, however many of its beats carry poison
+        if (fab_data.poison != '0 && poisoned_before) begin
+          poisoned_twice++;
+        end else if (fab_data.poison != '0) begin
           expect_err = 1'b1;
           expect_err_rec = '0;
           expect_err_rec.kind = ERR_POISON_FILL;
@@ -878,7 +884,12 @@ module tb_pb_mshr;
         beat1.due = beat0.due + $urandom_range(1, 6);
         beat1.beat = 1'b1;
         for (int word = 0; word < BEAT_W / 32; word++) beat1.data[word*32+:32] = $urandom;
-        beat1.poison = ($urandom_range(15) == 0) ? pb_beat_poison_t'($urandom) : '0;
+        // Poison beat 1 more often behind a poisoned beat 0, so that both beats carry it
+        if (beat0.poison != '0) begin
+          beat1.poison = ($urandom_range(1) == 0) ? pb_beat_poison_t'($urandom_range(1, 15)) : '0;
+        end else begin
+          beat1.poison = ($urandom_range(15) == 0) ? pb_beat_poison_t'($urandom) : '0;
+        end
         data_events.push_back(beat0);
         data_events.push_back(beat1);
       end else begin
@@ -1136,6 +1147,7 @@ module tb_pb_mshr;
     cmos_done = 0;
     acks_seen = 0;
     strays_sent = 0;
+    poisoned_twice = 0;
     promotions = 0;
     wb_comps = 0;
     look_checks = 0;
@@ -1229,8 +1241,9 @@ module tb_pb_mshr;
              allocs, merges, promotions, fills_done, replays_done, cmos_done);
     $display("%0d writeback completions, %0d CompAcks, %0d strays, %0d lookups checked", wb_comps,
              acks_seen, strays_sent, look_checks);
+    $display("%0d fills poisoned in both beats", poisoned_twice);
     if (errors == 0 && fills_done > 0 && replays_done > 0 && cmos_done > 0 && strays_sent > 0 &&
-        promotions > 0 && wb_comps > 0 && reset_done) begin
+        promotions > 0 && wb_comps > 0 && poisoned_twice > 0 && reset_done) begin
       $display("PASS tb_pb_mshr");
     end else if (errors == 0) begin
       $display("FAIL tb_pb_mshr: traffic too thin to check");
