@@ -1353,6 +1353,14 @@ before the reset. Valid outputs are not gated. They can still be high in the
 first cycle in reset, which the cores and the fabric endpoint ignore, and the
 units hold them low from the end of that cycle on.
 
+The units that take chip inputs (``pb_core_port``, ``pb_fabric_if`` and
+``pb_regs``) also get the pin itself as ``i_rst_pin_n``, which only their
+assertions read. An agent that is reset with the pin can drop a transfer in
+the pin's first low cycle, while the registered reset is still high, so the
+assertions that check chip inputs are off while the pin or the registered
+reset is low. The assertions on the units' own state are off only while the
+registered reset is low and in the cycle after it.
+
 The register keeps the reset's input delay off the unit paths. A bank queue's
 ready, for example, ANDs the reset with the queue's room and reaches the SVBs
 through the crossbar and the core ports. From the pin such paths missed the

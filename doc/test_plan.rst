@@ -619,6 +619,16 @@ under measured targets, and DR-14 by that test and ``tc_index_drop``.
      - A request in the first cycle it is allowed after each reset, on each
        channel
      - Both pass
+   * - ``tc_port_snoop_cut``, ``regs_full``, ``regs_small``,
+       ``tb_pb_fabric_if``
+     - port, registers, fabric
+     - The reset pin falls a cycle ahead of the registered reset, and the
+       agent reset with it drops a transfer in the pin's first low cycle: a
+       core's snoop answer after beat 0, an APB read in its first or second
+       access cycle, and a snoop, a read beat and a completion that wait
+       during the walk. No assertion fires, and the unit works normally after
+       the reset
+     - Passes
    * - ``tc_fetch_vs_store``
      - top
      - Fetch and ReadUnique of one line from two cores in each relative

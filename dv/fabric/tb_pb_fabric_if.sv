@@ -81,6 +81,7 @@ module tb_pb_fabric_if;
   // Clock, reset and phase controls
   logic                       clk;
   logic                       rst_n;
+  logic                       rst_pin_n;
   logic                       accept;
   int                         cycle;
   int                         errors;
@@ -222,6 +223,7 @@ module tb_pb_fabric_if;
   pb_fabric_if u_dut (
       .i_clk                (clk),
       .i_rst_n              (rst_n),
+      .i_rst_pin_n          (rst_pin_n),
       .i_accept             (accept),
       .i_bank_req_valid     (bank_req_valid),
       .o_bank_req_ready     (bank_req_ready),
@@ -1408,23 +1410,8 @@ module tb_pb_fabric_if;
     end
   endtask
 
-  // Reset with traffic in flight, a walk with fabric traffic waiting, then
-  // traffic in the first cycle of i_accept
-  task automatic reset_block(int reset_cycles, int walk_cycles, bit busy);
-    $display("tb_pb_fabric_if: reset for %0d cycles, walk %0d cycles (cycle %0d)", reset_cycles,
-             walk_cycles, cycle);
-    if (busy && (wbm.size() != 0 || sent_req.size() != 0 || snm.size() != 0)) begin
-      cov_reset_busy++;
-    end
-    @(negedge clk);
-    rst_n = 1'b0;
-    accept = 1'b0;
-    traffic_on = 0;
-    clear_models();
-    repeat (reset_cycles) @(negedge clk);
-    rst_n = 1'b1;
-
-    // Offer a snoop, a stray read beat and a stray completion during the walk
+  // Offer a snoop, a stray read beat and a stray completion during the walk
+  task automatic offer_in_walk();
     offer_snoop(0, FSNP_UNIQUE);
     fab_din = '0;
     fab_din.id = stray_id();
@@ -1440,6 +1427,27 @@ module tb_pb_fabric_if;
     end
     fab_comp_in = '{id: stray_id()};
     fab_comp_in_valid = 1'b1;
+  endtask
+
+  // Reset with traffic in flight, a walk with fabric traffic waiting, then
+  // traffic in the first cycle of i_accept
+  task automatic reset_block(int reset_cycles, int walk_cycles, bit busy);
+    $display("tb_pb_fabric_if: reset for %0d cycles, walk %0d cycles (cycle %0d)", reset_cycles,
+             walk_cycles, cycle);
+    if (busy && (wbm.size() != 0 || sent_req.size() != 0 || snm.size() != 0)) begin
+      cov_reset_busy++;
+    end
+    @(negedge clk);
+    rst_n = 1'b0;
+    rst_pin_n = 1'b0;
+    accept = 1'b0;
+    traffic_on = 0;
+    clear_models();
+    repeat (reset_cycles) @(negedge clk);
+    rst_n = 1'b1;
+    rst_pin_n = 1'b1;
+
+    offer_in_walk();
     repeat (walk_cycles) @(negedge clk);
 
     // Accept, with bank traffic in the same cycle
@@ -1456,6 +1464,34 @@ module tb_pb_fabric_if;
     end
     @(negedge clk);
     first_accept_cycle = 0;
+  endtask
+
+  // The reset pin falls during the walk while a snoop, read data and a
+  // completion wait for their readies, and the fabric, reset with the pin, drops
+  // all three in the pin's first low cycle. The registered reset follows a
+  // cycle later.
+  task automatic pin_drop_phase();
+    $display("tb_pb_fabric_if: fabric offers dropped in the first cycle of the reset pin (cycle %0d)",
+             cycle);
+    @(negedge clk);
+    rst_n = 1'b0;
+    rst_pin_n = 1'b0;
+    accept = 1'b0;
+    traffic_on = 0;
+    clear_models();
+    repeat (2) @(negedge clk);
+    rst_n = 1'b1;
+    rst_pin_n = 1'b1;
+    offer_in_walk();
+    repeat (5) @(negedge clk);
+    @(posedge clk);
+    #1;
+    rst_pin_n = 1'b0;
+    clear_models();
+    @(posedge clk);
+    #1;
+    rst_n = 1'b0;
+    reset_block(2, 10, 0);
   endtask
 
   // A prefetch and a writeback under continuous demand from the other banks
@@ -1601,6 +1637,7 @@ module tb_pb_fabric_if;
 
   initial begin
     rst_n = 1'b0;
+    rst_pin_n = 1'b0;
     accept = 1'b0;
     cycle = 0;
     errors = 0;
@@ -1661,6 +1698,7 @@ module tb_pb_fabric_if;
     aging_phase();
     full_phase();
     streaming_phase();
+    pin_drop_phase();
 
     set_traffic(50, 15, 10, 40, 25, 2, 60, 60, 60, 60);
     run_phase("traffic before reset", 2000);

@@ -72,6 +72,7 @@ module tb_pb_core_port;
   // Clock, reset and phase controls
   logic                                clk;
   logic                                rst_n;
+  logic                                rst_pin_n;
   logic                                accept;
   int                                  cycle;
   int                                  errors;
@@ -237,6 +238,7 @@ module tb_pb_core_port;
   ) u_dut (
       .i_clk                 (clk),
       .i_rst_n               (rst_n),
+      .i_rst_pin_n           (rst_pin_n),
       .i_accept              (accept),
       .i_fetch_valid         (fetch_valid),
       .i_fetch_req           (fetch_req),
@@ -1124,6 +1126,10 @@ module tb_pb_core_port;
   always @(negedge clk) begin
     if (!rst_n || !accept) begin
       drive_idle();
+    end else if (!rst_pin_n) begin
+      drive_core_reset();
+      drive_svb();
+      drive_xbar();
     end else begin
       drive_core();
       drive_svb();
@@ -1157,6 +1163,15 @@ module tb_pb_core_port;
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       lane_valid[lane] = 0;
     end
+  endtask
+
+  // A core reset with the pin sends nothing from the pin's first low cycle on
+  task automatic drive_core_reset();
+    fetch_valid = 0;
+    data_valid = 0;
+    snoop_credit = 0;
+    snoop_rsp_valid = 0;
+    retire_valid = 0;
   endtask
 
   task automatic drive_core();
@@ -1394,10 +1409,12 @@ module tb_pb_core_port;
   task automatic reset_block(int reset_cycles, int walk_cycles, bit noise);
     wait_cycles(1);
     rst_n = 0;
+    rst_pin_n = 0;
     accept = 0;
     garbage_on = noise;
     wait_cycles(reset_cycles);
     rst_n = 1;
+    rst_pin_n = 1;
     wait_cycles(walk_cycles);
     garbage_on = 0;
     accept_cycle = -1;
@@ -1722,6 +1739,48 @@ module tb_pb_core_port;
     phase_random("traffic after reset", 3000, 60);
   endtask
 
+  // The reset pin falls right after beat 0 of an answer with data, and the core,
+  // reset with it, never sends beat 1. The registered reset follows a cycle later.
+  task automatic phase_snoop_cut();
+    bit cut;
+    $display("cycle %0d: phase snoop answer cut by the reset pin", cycle);
+    traffic_on = 0;
+    answer_pct = 100;
+    lane_pct[LD] = 100;
+    cut = 0;
+    for (int step = 0; step < 400 && !cut; step++) begin
+      if (step % 8 == 0) begin
+        push_dsnoop(0);
+      end
+      wait_cycles(1);
+      cut = snoop_rsp_valid && snoop_rsp.has_data && !snoop_rsp.beat;
+    end
+    if (!cut) begin
+      fail("no snoop answer with data to cut");
+      return;
+    end
+    rst_pin_n = 0;
+    $display("cycle %0d: reset pin low after beat 0 of an answer to tracker %0d", cycle,
+             tag_tracker(snoop_rsp.tag));
+    wait_cycles(1);
+    rst_n = 0;
+    accept = 0;
+    wait_cycles(3);
+    rst_n = 1;
+    rst_pin_n = 1;
+    wait_cycles(10);
+    accept_cycle = -1;
+    first_fetch_credit = -1;
+    first_data_credit = -1;
+    fetch_credits_seen = 0;
+    data_credits_seen = 0;
+    accept = 1;
+    wait_cycles(20);
+
+    // The port takes whole answers again after the reset
+    phase_random("traffic after the cut", 2000, 50);
+  endtask
+
   // Fill an SVB slot of the model with a line in the given state
   function automatic void svb_place(pb_line_addr_t addr, int state);
     int slot;
@@ -1952,6 +2011,7 @@ module tb_pb_core_port;
       "tc_port_claim_victim": phase_claim_victim();
       "tc_port_victim_bank":  phase_victim_bank();
       "tc_port_promote_order": phase_promote_order();
+      "tc_port_snoop_cut":     phase_snoop_cut();
       default:                fail($sformatf("unknown test %s", name));
     endcase
     if (errors == 0) begin
@@ -1976,6 +2036,7 @@ module tb_pb_core_port;
     $display("tb_pb_core_port: seed %0d, core %0d, %0d banks", seed, CORE, NUM_BANKS);
 
     rst_n = 0;
+    rst_pin_n = 0;
     accept = 0;
     reset_seen = 0;
     garbage_on = 0;

@@ -55,6 +55,7 @@ module tb_pb_regs;
   // Design under test
   logic                                clk;
   logic                                rst_n;
+  logic                                rst_pin_n;
   pb_cfg_t                             cfg;
   logic                                maint_cmd_valid;
   pb_maint_cmd_t                       maint_cmd;
@@ -73,6 +74,7 @@ module tb_pb_regs;
   pb_regs u_dut (
       .i_clk(clk),
       .i_rst_n(rst_n),
+      .i_rst_pin_n(rst_pin_n),
       .i_psel(apb.psel),
       .i_penable(apb.penable),
       .i_pwrite(apb.pwrite),
@@ -827,6 +829,7 @@ module tb_pb_regs;
     logic        err;
     @(negedge clk);
     rst_n = 1'b0;
+    rst_pin_n = 1'b0;
     apb.psel = 1'b0;
     apb.penable = 1'b0;
     events_on = 1'b0;
@@ -836,6 +839,7 @@ module tb_pb_regs;
     model.reset();
     model.clear_from = -1;
     rst_n = 1'b1;
+    rst_pin_n = 1'b1;
     master.access(1'b0, R_ID, '0, rdata, err);
     if (rdata !== ID_VALUE || err)
       model.mismatch($sformatf("first read after reset: 0x%08x", rdata));
@@ -1227,6 +1231,47 @@ module tb_pb_regs;
     sweep("reset values after a reset under traffic");
   endtask
 
+  // The reset pin falls in the first or the second access cycle of a read of
+  // ID, and the master, reset with the pin, drops the read in that cycle. The
+  // registered reset follows a cycle later.
+  task automatic test_pin_drop();
+    logic [31:0] rdata;
+    logic        err;
+    $display("[tb_pb_regs] reads dropped in the first cycle of the reset pin");
+    for (int cycles_before = 1; cycles_before < ACCESS_CYCLES; cycles_before++) begin
+      @(negedge clk);
+      apb.psel = 1'b1;
+      apb.penable = 1'b0;
+      apb.pwrite = 1'b0;
+      apb.paddr = R_ID;
+      for (int index = 1; index < cycles_before; index++) begin
+        @(negedge clk);
+        apb.penable = 1'b1;
+      end
+      @(negedge clk);
+      rst_pin_n = 1'b0;
+      apb.psel = 1'b0;
+      apb.penable = 1'b0;
+      events_on = 1'b0;
+      bank_err_valid = '0;
+      top_err_valid = '0;
+      @(negedge clk);
+      rst_n = 1'b0;
+      repeat (3) @(negedge clk);
+      model.reset();
+      model.clear_from = -1;
+      rst_n = 1'b1;
+      rst_pin_n = 1'b1;
+      master.access(1'b0, R_ID, '0, rdata, err);
+      if (rdata !== ID_VALUE || err) begin
+        model.mismatch($sformatf("read after a read cut in cycle %0d: 0x%08x", cycles_before,
+                                 rdata));
+      end
+      check_cfg();
+      check_irq();
+    end
+  endtask
+
   // Stop a run that hangs
   initial begin
     repeat (WATCHDOG_CYCLES) @(posedge clk);
@@ -1247,6 +1292,7 @@ module tb_pb_regs;
     next_duration = 4;
     next_fail = 1'b0;
     rst_n = 1'b0;
+    rst_pin_n = 1'b0;
     apb.psel = 1'b0;
     apb.penable = 1'b0;
     apb.pwrite = 1'b0;
@@ -1268,6 +1314,7 @@ module tb_pb_regs;
     test_count_saturation();
     test_config_errors();
     test_mid_reset();
+    test_pin_drop();
     wait_init();
 
     if (model.expected_cmds.size() != 0) model.mismatch("accepted command never pulsed");

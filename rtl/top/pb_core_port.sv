@@ -8,6 +8,7 @@ module pb_core_port
 ) (
     input logic i_clk,
     input logic i_rst_n,
+    input logic i_rst_pin_n,
     input logic i_accept,
 
     // Core pins
@@ -120,6 +121,7 @@ module pb_core_port
   ) u_fetch (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
+      .i_rst_pin_n      (i_rst_pin_n),
       .i_open           (open_r),
       .i_start          (start),
       .i_fetch_valid    (i_fetch_valid),
@@ -236,6 +238,7 @@ module pb_core_port
   ) u_snoop (
       .i_clk                 (i_clk),
       .i_rst_n               (i_rst_n),
+      .i_rst_pin_n           (i_rst_pin_n),
       .i_open                (open_r),
       .i_inval_valid         (inval_valid),
       .i_inval               (inval),
@@ -308,7 +311,9 @@ module pb_core_port
     end
   end
 
-  // Nothing is taken before the block accepts, and then only with a credit
+  // Nothing is taken before the block accepts, and then only with a credit. The
+  // requests are not checked while the reset pin is low, because a core reset
+  // with the pin can send anything in the pin's first low cycle.
   a_closed_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
     !open_r |-> !o_fetch_credit && !o_data_credit && !o_fetch_rsp_valid && !o_data_rsp_valid &&
@@ -316,11 +321,11 @@ module pb_core_port
   else $error("pb_core_port %0d: output active before the block accepts", CORE_ID);
 
   a_fetch_credit_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) fetch_sent |-> fetch_held > 0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_rst_pin_n || !check_en_r) fetch_sent |-> fetch_held > 0)
   else $error("pb_core_port %0d: fetch sent without a credit", CORE_ID);
 
   a_data_credit_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) data_sent |-> data_held > 0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_rst_pin_n || !check_en_r) data_sent |-> data_held > 0)
   else $error("pb_core_port %0d: data request sent without a credit", CORE_ID);
 
   // The data lane carries data responses and L1-D snoops, and a line's beats together

@@ -6,6 +6,7 @@ module pb_fabric_if
 (
     input logic i_clk,
     input logic i_rst_n,
+    input logic i_rst_pin_n,
     input logic i_accept,
 
     // Reads and maintenance requests from the banks
@@ -609,7 +610,9 @@ module pb_fabric_if
 
   always_ff @(posedge i_clk) check_en_r <= i_rst_n;
 
-  // Fabric channels keep valid and payload until the transfer
+  // Fabric channels keep valid and payload until the transfer. The fabric's own
+  // channels are not checked while the reset pin is low, because a fabric
+  // endpoint reset with the pin can drop a transfer in the pin's first low cycle.
   a_req_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
     o_fab_req_valid && !i_fab_req_ready |=> o_fab_req_valid && $stable(
@@ -625,21 +628,21 @@ module pb_fabric_if
   else $error("pb_fabric_if: response out changed before it was taken");
 
   a_snp_in_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_rst_pin_n || !check_en_r)
     i_fab_snp_valid && !o_fab_snp_ready |=> i_fab_snp_valid && $stable(
       i_fab_snp
   ))
   else $error("pb_fabric_if: fabric dropped or changed a snoop before it was taken");
 
   a_din_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_rst_pin_n || !check_en_r)
     i_fab_din_valid && !o_fab_din_ready |=> i_fab_din_valid && $stable(
       i_fab_din
   ))
   else $error("pb_fabric_if: fabric dropped or changed read data before it was taken");
 
   a_comp_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_rst_pin_n || !check_en_r)
     i_fab_comp_valid && !o_fab_comp_ready |=> i_fab_comp_valid && $stable(
       i_fab_comp
   ))

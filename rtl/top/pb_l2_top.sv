@@ -169,7 +169,8 @@ module pb_l2_top
   logic               [NUM_TOP_ERR-1:0] top_err_valid;
   pb_err_rec_t                          top_err             [NUM_TOP_ERR];
 
-  // Register the reset pin, which resets every unit
+  // Register the reset pin, which resets every unit. The units that take chip
+  // ports also get the pin itself, which only their assertions read.
   pb_reset_reg u_reset_reg (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
@@ -253,6 +254,7 @@ module pb_l2_top
     ) u_port (
         .i_clk                 (i_clk),
         .i_rst_n               (rst_n),
+        .i_rst_pin_n           (i_rst_n),
         .i_accept              (init_done),
         .i_fetch_valid         (i_fetch_valid[core]),
         .i_fetch_req           (i_fetch_req[core]),
@@ -545,6 +547,7 @@ module pb_l2_top
   pb_fabric_if u_fabric_if (
       .i_clk                (i_clk),
       .i_rst_n              (rst_n),
+      .i_rst_pin_n          (i_rst_n),
       .i_accept             (init_done),
       .i_bank_req_valid     (fab_req_valid),
       .o_bank_req_ready     (fab_req_ready),
@@ -614,6 +617,7 @@ module pb_l2_top
   pb_regs u_regs (
       .i_clk            (i_clk),
       .i_rst_n          (rst_n),
+      .i_rst_pin_n      (i_rst_n),
       .i_psel           (i_psel),
       .i_penable        (i_penable),
       .i_pwrite         (i_pwrite),

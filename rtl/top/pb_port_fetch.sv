@@ -7,6 +7,7 @@ module pb_port_fetch
 ) (
     input logic i_clk,
     input logic i_rst_n,
+    input logic i_rst_pin_n,
     input logic i_open,
     input logic i_start,
 
@@ -385,7 +386,8 @@ module pb_port_fetch
   ))
   else $error("pb_port_fetch: SVB retry dropped or changed before it was taken");
 
-  // The L1-I set index holds the bank bits, so a victim shares its fetch's bank
+  // The L1-I set index holds the bank bits, so a victim shares its fetch's bank.
+  // The pins are not checked while the reset pin is low.
   logic victim_bank_match;
 
   assign victim_bank_match = !i_fetch_req.victim_valid || (pb_addr_bank(
@@ -395,7 +397,7 @@ module pb_port_fetch
   ));
 
   a_victim_bank :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_rst_pin_n || !check_en_r)
     i_open && i_fetch_valid |-> victim_bank_match)
   else
     $error(

@@ -8,6 +8,7 @@ module pb_port_snoop
 ) (
     input logic i_clk,
     input logic i_rst_n,
+    input logic i_rst_pin_n,
     input logic i_open,
 
     // Snoops offered by the ordered queue and the data lane
@@ -132,7 +133,7 @@ module pb_port_snoop
   else $error("pb_port_snoop: %0d snoop credits, more than %0d", credits_r, SNOOP_CREDITS);
 
   a_credit_return_owed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_rst_pin_n || !check_en_r)
     credit_in |-> int'(credits_r) < SNOOP_CREDITS)
   else $error("pb_port_snoop: snoop credit returned that the core did not hold");
 
@@ -147,9 +148,11 @@ module pb_port_snoop
     i_dsnoop_valid |-> i_dsnoop.kind inside {SNP_SHARED, SNP_INVALIDATE_D})
   else $error("pb_port_snoop: data lane offered snoop kind %0d", i_dsnoop.kind);
 
-  // An answer with data is beat 0 then beat 1 of the same tag in consecutive cycles
+  // An answer with data is beat 0 then beat 1 of the same tag in consecutive
+  // cycles. The checks of the pins skip the cycles in which the reset pin is
+  // low, because a core reset with the pin can cut an answer after beat 0.
   a_answer_beat1 :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_rst_pin_n || !check_en_r)
     rsp_first_half |=> rsp_in && i_snoop_rsp.has_data && i_snoop_rsp.beat &&
       i_snoop_rsp.tag == $past(
       i_snoop_rsp.tag
@@ -157,19 +160,19 @@ module pb_port_snoop
   else $error("pb_port_snoop: snoop answer beat 0 without beat 1 in the next cycle");
 
   a_answer_beat0 :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_rst_pin_n || !check_en_r)
     rsp_in && i_snoop_rsp.has_data && i_snoop_rsp.beat |-> $past(
       rsp_first_half
   ))
   else $error("pb_port_snoop: snoop answer beat 1 without beat 0 before it");
 
   a_answer_no_data_beat0 :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_rst_pin_n || !check_en_r)
     rsp_in && !i_snoop_rsp.has_data |-> !i_snoop_rsp.beat)
   else $error("pb_port_snoop: snoop answer without data marked beat 1");
 
   a_answer_bank :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_rst_pin_n || !check_en_r)
     rsp_in |-> int'(rsp_tag.bank) < NUM_BANKS)
   else $error("pb_port_snoop: snoop answer tag %h names no bank", i_snoop_rsp.tag);
 `endif

@@ -7,6 +7,7 @@ module pb_regs
 (
     input logic i_clk,
     input logic i_rst_n,
+    input logic i_rst_pin_n,
 
     // APB slave
     input  logic                  i_psel,
@@ -676,6 +677,7 @@ module pb_regs
   logic                           apb_setup;
   logic                           apb_access;
   logic [APB_ADDR_W+APB_DATA_W:0] apb_request;
+  logic                           apb_unchecked;
   logic                           cmd_op_legal;
   logic                           cmd_place_legal;
   logic                           engine_idle;
@@ -691,24 +693,30 @@ module pb_regs
       int'(o_maint_cmd.set) < SETS_PER_BANK;
   assign engine_idle = ~i_maint_status.busy & i_maint_status.init_done;
 
+  // Skip the APB checks while the pin is low as well, because a master reset
+  // with the pin can drop a transfer in the pin's first low cycle
+  assign apb_unchecked = !i_rst_n || !i_rst_pin_n || !check_en_r;
+
   // APB protocol
   a_enable_with_select :
-  assert property (i_penable |-> i_psel);
+  assert property (disable iff (apb_unchecked) i_penable |-> i_psel);
 
   a_setup_before_access :
-  assert property ($rose(i_penable) |-> $past(apb_setup));
+  assert property (disable iff (apb_unchecked) $rose(i_penable) |-> $past(apb_setup));
 
   a_setup_to_access :
-  assert property (apb_setup |=> apb_access && $stable(apb_request));
+  assert property (disable iff (apb_unchecked) apb_setup |=> apb_access && $stable(apb_request));
 
   a_stable_access :
-  assert property (apb_access && !o_pready |=> apb_access && $stable(apb_request));
+  assert property (disable iff (apb_unchecked) apb_access && !o_pready |=> apb_access && $stable(
+      apb_request
+  ));
 
   a_end_after_ready :
-  assert property (apb_access && o_pready |=> !i_penable);
+  assert property (disable iff (apb_unchecked) apb_access && o_pready |=> !i_penable);
 
   a_ready_in_access :
-  assert property (o_pready |-> apb_access);
+  assert property (disable iff (apb_unchecked) o_pready |-> apb_access);
 
   // Maintenance commands
   a_cmd_pulse :
