@@ -663,7 +663,8 @@ module tb_pb_mshr;
       end
     end
 
-    // A stray pair of read beats or a stray completion, never beside a poisoned beat
+    // A stray pair of read beats, poisoned now and then, or a stray completion. A
+    // stray is never sent beside a poisoned beat of a live read.
     if (traffic_on && !fab_data_valid && !fab_comp_valid && $urandom_range(199) == 0) begin
       int entry;
       entry = $urandom_range(ENTRIES - 1);
@@ -675,10 +676,11 @@ module tb_pb_mshr;
         stray.beat = 1'b1;
         stray.state = FST_SHARED;
         stray.data = '0;
-        stray.poison = '0;
+        stray.poison = pb_beat_poison_t'($urandom_range(1));
         fab_data_valid = 1'b1;
         fab_data.id = read_id(entry);
         fab_data.beat = 1'b0;
+        fab_data.poison = pb_beat_poison_t'($urandom_range(1));
         data_events.push_front(stray);
         strays_sent++;
       end else if (!model[entry].wb_live) begin
