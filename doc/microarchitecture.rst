@@ -830,6 +830,11 @@ fill buffer, and asks the fabric interface to send CompAck. The MSHR holds
 the line until the fabric interface reports that the CompAck has left on the
 fabric pins.
 
+A read data beat with poison is reported as ``ERR_POISON_FILL`` only if no beat
+of the same fill already in the fill buffer carries poison, so a line poisoned
+in both beats is reported once. Read data that matches no live read is
+reported as ``ERR_FABRIC_ID`` and never as a poisoned fill.
+
 A CMO entry first runs its local step through a tracker (snoops to the L1-Ds
 and instruction side as the operation requires). It then pushes a WriteClean
 (CboClean) or WriteBack (CboFlush) if modified data was found, waits for its
@@ -1380,6 +1385,14 @@ before the reset. Valid outputs are not gated. They can still be high in the
 first cycle in reset, which the cores and the fabric endpoint ignore, and the
 units hold them low from the end of that cycle on.
 
+The units that take chip inputs (``pb_core_port``, ``pb_fabric_if`` and
+``pb_regs``) also get the pin itself as ``i_rst_pin_n``, which only their
+assertions read. An agent that is reset with the pin can drop a transfer in
+the pin's first low cycle, while the registered reset is still high, so the
+assertions that check chip inputs are off while the pin or the registered
+reset is low. The assertions on the units' own state are off only while the
+registered reset is low and in the cycle after it.
+
 The register keeps the reset's input delay off the unit paths. A bank queue's
 ready, for example, ANDs the reset with the queue's room and reaches the SVBs
 through the crossbar and the core ports. From the pin such paths missed the
@@ -1414,7 +1427,8 @@ Errors
      - Granule returned as poison and carried into writebacks
    * - Poisoned fill
      - ``ERR_POISON_FILL``
-     - Stored as poison, returned as poison
+     - Stored as poison, returned as poison, reported once per fill at its
+       first poisoned beat
    * - Log line, uncorrectable
      - ``ERR_LOG_DOUBLE``
      - ``log_bad`` set, the stream ends silently
