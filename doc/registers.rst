@@ -240,8 +240,9 @@ the accepted write.
 
 The engine must show ``busy``, ``done`` or ``error`` some cycles after a command pulse, hold
 ``busy`` until the command ends, and pulse ``done`` (with ``error`` if it failed) for one cycle at
-the end. Until the engine shows one of them, ``BUSY`` reads 1 from the accepted write alone, so a
-second command cannot slip in before the engine has reacted.
+the end. ``BUSY`` reads 1 from the accepted write until that ``done`` or ``error`` pulse, whether or
+not the engine showed ``busy``, so a second command cannot slip in before the engine has reacted and
+no read falls between ``BUSY`` and ``DONE``. An ``error`` pulse sets ``DONE`` as well as ``ERROR``.
 
 Verification
 ------------

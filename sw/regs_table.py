@@ -50,7 +50,7 @@ ERROR_KINDS = Enum("pb_err_kind_e", "ERR_", [
     ("FABRIC_ID", 8, "Fabric data or completion with no live transaction"),
     ("CORE_ANSWER", 9, "Unexpected snoop answer from a core"),
     ("LOG_SHARE", 10, "Log share outside the log capacity"),
-    ("WAY_MASK", 11, "Empty way mask"),
+    ("WAY_MASK", 11, "Way mask with no way outside the log ways"),
 ])
 
 MAINT_OPS = Enum("pb_maint_op_e", "MAINT_", [
