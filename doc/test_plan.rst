@@ -620,6 +620,18 @@ under measured targets, and DR-14 by that test and ``tc_index_drop``.
      - A request in the first cycle it is allowed after each reset, on each
        channel
      - Both pass
+   * - ``tc_reset_cuts_transfers``
+     - top
+     - Fourteen resets, each with the pin falling in the middle of a transfer
+       and every agent reset with it: an APB read and an APB write after
+       their setup and after each access cycle, two snoop answers and a
+       WriteBack after beat 0, fabric read data after beat 0 with its beats
+       back to back and apart, a fabric snoop held without ready behind slow
+       SnoopUniques and during the walk, and a completion held during the
+       walk. No assertion fires, and after each reset an ID read in the first
+       cycle, each core's first fetch and data request and their answers
+       work, with ``ERR_COUNT`` at 0
+     - Passes
    * - ``tc_port_snoop_cut``, ``regs_full``, ``regs_small``,
        ``tb_pb_fabric_if``
      - port, registers, fabric
@@ -783,8 +795,7 @@ under measured targets, and DR-14 by that test and ``tc_index_drop``.
        flushed lines must have been completed by the fabric, memory must hold
        every stored value and no L1 may keep a copy. Once the fabric is free
        each line must have left exactly once
-     - Fails in both simulators: ``DONE`` is read 16 cycles after the write
-       of each FLUSH_SET_WAY, before the WriteBack or its data is taken
+     - Passes
    * - ``tc_maint_status_every_cycle``
      - top
      - ``MAINT_STATUS`` read back to back behind GROW_LOG, SHRINK_LOG,
@@ -793,8 +804,7 @@ under measured targets, and DR-14 by that test and ``tc_index_drop``.
        idle cycles between the write and the first read. Every read must show
        ``BUSY`` or ``DONE`` but not both, ``DONE`` must stay once read, and
        only the tag error may set ``ERROR``
-     - Fails in both simulators: reads between ``BUSY`` and ``DONE`` return
-       0x1, the first of them the read right behind SHRINK_LOG
+     - Passes
    * - ``tc_aging``
      - bank
      - Low queue starved by demand, head served after joining the demand round
@@ -998,6 +1008,25 @@ under measured targets, and DR-14 by that test and ``tc_index_drop``.
        completion, a snoop answer that no snoop asked for, an empty way mask,
        log enables whose shares do not fit, double-bit errors in log lines,
        and a stuck tag bit reported as hard
+     - Passes
+   * - ``tc_way_mask_report_once``
+     - top
+     - Way masks that leave no way outside the log ways: a zero mask written
+       twice, a full mask then zero again, masks of log ways only with two
+       log ways, a SHRINK_LOG and a GROW_LOG under such a mask, and a mask
+       whose one normal way a GROW_LOG turns into a log way. Each start of
+       the condition reports ``WAY_MASK`` once and sets ``WAY_MASK_EMPTY``,
+       misses under it report nothing and raise no interrupt after a clear,
+       and their data is correct and kept in the L2
+     - Passes
+   * - ``tc_poison_fill_once``
+     - top
+     - Fills poisoned in both beats (back to back and apart), in beat 0 or
+       beat 1 alone, a fetch with every granule poisoned, a ReadUnique, and
+       two pairs of lines filled back to back. Each fill with poison reports
+       ``POISON_FILL`` once with its line's bank, set, way and address, the
+       cores receive the poison bits, and a read-back by another core
+       reports nothing
      - Passes
    * - ``tc_error_interrupt``
      - top
