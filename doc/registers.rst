@@ -201,6 +201,9 @@ interface.
    * - ``i_clk``, ``i_rst_n``
      - in
      - Clock and synchronous active-low reset
+   * - ``i_rst_pin_n``
+     - in
+     - The block's reset pin, which only turns off the checks of the APB inputs
    * - ``i_psel``, ``i_penable``, ``i_pwrite``, ``i_paddr[11:0]``, ``i_pwdata[31:0]``
      - in
      - APB request
