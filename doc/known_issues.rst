@@ -291,6 +291,15 @@ CI
        are limited by processor time, with a wall clock stop at four times
        that
      - A run that passes its limit fails; it is never counted as a pass
+   * - On a machine at a load of 25 to 40, the second simulator printed an
+       internal fault and started anew at a slower level in
+       ``tc_maint_busy`` and ``tc_flush_all_streaming`` (before and after the
+       walker write-back wait), in ``tc_error_log_capture``, and once in
+       ``tc_svb_full_rate``. The slowed runs passed their processor time
+       limit, and Verilator builds of the top passed the 1,800 s build limit
+     - On a lighter load ``tc_maint_busy`` passes in 185 s of processor time
+       in that simulator. The fault has not been reproduced on demand, and
+       the runner counts such a run as failed
 
 Mutants
 -------
@@ -499,3 +508,22 @@ Limitations
        ``toctree``, and the repository holds no configuration for one
      - The documents are checked one by one with docutils, which ignores the
        index
+   * - A flushing command waits for the WriteBacks and Evicts that it sent
+       itself. A victim or Cbo write-back that left its bank before the walk
+       reached that set can still be in the writeback buffer when ``DONE``
+       reads 1
+     - This is the rule of *Registers*. Before you remove power with traffic
+       stopped, read ``FABRIC_COUNT`` event ``WB_LINES`` twice. A difference
+       of zero shows that the buffer held no line in between
+   * - A bank sends one error record a cycle, and a stray read beat or
+       completion takes that cycle before a poisoned fill. If the two meet at
+       a fill's first poisoned beat, that fill's ``POISON_FILL`` is not
+       reported, and a poisoned second beat does not report it either
+     - The collision needs a stray transfer, itself an error of the fabric,
+       in the same cycle as the poisoned beat. ``tb_pb_mshr`` avoids it, so
+       it is not tested
+   * - The CompAck that a bank owes for stray read data waits in a
+       two-entry queue and is dropped when that queue is full, while
+       *Interface*, Reset, says that the block still sends one CompAck
+     - The stray data is still reported and counted as ``FABRIC_ID``. The
+       documents and the design have not yet been brought together on this
