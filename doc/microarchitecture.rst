@@ -284,12 +284,22 @@ A miss chooses its victim in the decision stage by RRIP. The eligible ways are
 those allowed by the requesting core's way mask, minus the log ways, the
 pending-log way, ways reserved by another MSHR in the set and ways whose line
 has an active tracker. If the mask leaves no way, all non-log ways except the
-pending one are used and ``ERR_WAY_MASK`` is reported. An invalid eligible way
+pending one are used, and the miss reports nothing. An invalid eligible way
 is taken first. Otherwise the lowest-numbered eligible way with the highest
 RRIP value is taken, and the values of the eligible ways are raised by the
 amount that brings the victim to 3. A fill is inserted at 2, and a hit by a
 fetch, data request or prefetch sets the value to 0. If no way is eligible,
 the request waits at the head of its queue.
+
+The register block reports a mask that leaves no way as ``ERR_WAY_MASK``,
+once each time the condition starts. Its check closes the same ways as the
+fallback, the log ways and, while ``log_pending`` is set, the pending-log way.
+A mask that names only the pending way and log ways is therefore reported when
+``GROW_LOG`` raises ``log_pending``, and the end of the grow changes nothing.
+A ``SHRINK_LOG`` or a mask write that opens a way ends the condition. The
+check reads only the mask registers and the engine's ``log_ways`` and
+``log_pending`` registers, and its result is registered before it reaches
+``CFG_STATUS`` and the error log.
 
 Pipelines
 ---------
@@ -820,6 +830,11 @@ fill buffer, and asks the fabric interface to send CompAck. The MSHR holds
 the line until the fabric interface reports that the CompAck has left on the
 fabric pins.
 
+A read data beat with poison is reported as ``ERR_POISON_FILL`` only if no beat
+of the same fill already in the fill buffer carries poison, so a line poisoned
+in both beats is reported once. Read data that matches no live read is
+reported as ``ERR_FABRIC_ID`` and never as a poisoned fill.
+
 A CMO entry first runs its local step through a tracker (snoops to the L1-Ds
 and instruction side as the operation requires). It then pushes a WriteClean
 (CboClean) or WriteBack (CboFlush) if modified data was found, waits for its
@@ -828,6 +843,16 @@ the core is answered. A CboInval of a line present in the cluster drops any
 modified data, from the array or from the owner's answer, and pushes an Evict
 in place of the WriteBack. Core requests to the line wait throughout, and
 external snoops are answered from the present state.
+
+A maintenance entry owns the WriteBack or Evict of one flushed line until the
+fabric completes it. Each bank shows its maintenance entries to the
+maintenance engine as one registered level, ``o_walk_wb_live``, which is high
+from the cycle after an entry is allocated until the cycle after the
+completion that frees it. A walker answer leaves T3 in the cycle of the
+allocation when the line has no L1 or SVB copy, and with the tracker's push
+after it otherwise, so the level is high in the cycle after every answer that
+sent a line. The assertions ``a_walk_answer_shown`` in ``pb_bank`` and
+``a_walk_wb_shown`` in ``pb_mshr`` check this.
 
 An MSHR that is allocated for a line while another MSHR of that line still
 owes its CompAck holds its fabric request until that CompAck has left on the
@@ -1265,8 +1290,9 @@ buffers while the other is being written. A full line goes to log line
 ``BASE + write pointer`` as ``RQ_LOG_WRITE`` through the low queue of its
 bank, with the core number in bits [493:492] and the lap bit in bit 494. The
 pointer wraps at ``LINES``, and the lap bit toggles on each wrap. When both
-buffers are busy, new reports are dropped and counted. Reset and a change of
-the share restart the writer at pointer 0 with lap bit 0.
+buffers are busy, new reports are dropped and counted. Reset, a change of
+the share and a stop of logging restart the writer at pointer 0 with lap
+bit 0.
 
 A line becomes readable when the bank acknowledges its write
 (``LB_LOG_ACK``), and stays readable until the writer starts packing into it
@@ -1322,13 +1348,24 @@ An answer is ``WALK_DONE``, ``WALK_RETRY`` when the way is reserved for a fill
 (the engine sends the operation again later), or ``WALK_ERROR`` when the row
 has an uncorrectable error.
 
+A flush is answered when its line has been pushed toward the writeback
+buffer, not when the fabric has completed the WriteBack or Evict. The engine
+therefore ends a command only when every operation has been answered and no
+bank shows ``o_walk_wb_live`` (see *MSHRs*), and only then sets ``done``. The
+engine registers each answer and counts it a cycle later, one cycle after the
+bank's level has risen for it, so a line answered last is never missed. Only
+the end of the command waits. The walk keeps sending at its own rate, which
+the two maintenance MSHRs of each bank bound through ``WALK_RETRY``. The
+initialization walk sends no line, and the engine does not wait for the level
+there.
+
 To grow the logs, the engine sets ``log_pending``, which makes way
 ``15 - log_ways`` the pending-log way and removes it from all allocation,
 including the empty-mask fallback. Its first flush leaves at least
 ``SETTLE_CYCLES`` = 4 cycles after ``log_pending`` rises, so that the
 pending-log way has reached every tag pipeline and no allocation decided
-before it can still land in that way. It then flushes that way in all sets of all banks, and only then
-raises ``log_ways`` and clears ``log_pending``. To
+before it can still land in that way. It then flushes that way in all sets of all banks, and when
+the command ends, after the last completion, it raises ``log_ways`` and clears ``log_pending``. To
 shrink the logs, ``log_ways`` is lowered at once. The way's tag entries are
 already invalid, so it simply becomes allocatable. A log read or write that
 reaches a bank for a way that is no longer a log way is answered without
@@ -1347,6 +1384,14 @@ and the first cycle in reset, in which the units still run on their state from
 before the reset. Valid outputs are not gated. They can still be high in the
 first cycle in reset, which the cores and the fabric endpoint ignore, and the
 units hold them low from the end of that cycle on.
+
+The units that take chip inputs (``pb_core_port``, ``pb_fabric_if`` and
+``pb_regs``) also get the pin itself as ``i_rst_pin_n``, which only their
+assertions read. An agent that is reset with the pin can drop a transfer in
+the pin's first low cycle, while the registered reset is still high, so the
+assertions that check chip inputs are off while the pin or the registered
+reset is low. The assertions on the units' own state are off only while the
+registered reset is low and in the cycle after it.
 
 The register keeps the reset's input delay off the unit paths. A bank queue's
 ready, for example, ANDs the reset with the queue's room and reaches the SVBs
@@ -1382,7 +1427,8 @@ Errors
      - Granule returned as poison and carried into writebacks
    * - Poisoned fill
      - ``ERR_POISON_FILL``
-     - Stored as poison, returned as poison
+     - Stored as poison, returned as poison, reported once per fill at its
+       first poisoned beat
    * - Log line, uncorrectable
      - ``ERR_LOG_DOUBLE``
      - ``log_bad`` set, the stream ends silently
@@ -1397,7 +1443,8 @@ Errors
      - Logging stopped for the core
    * - No way left by the way mask
      - ``ERR_WAY_MASK``
-     - All non-log ways except the pending one are used
+     - Reported by the register block when the condition starts. Misses use
+       all non-log ways except the pending one
 
 Each bank reports one record per cycle on ``o_err`` (``pb_err_rec_t``), and
 ``pb_regs`` keeps the first record, counts the rest and drives the interrupt.
@@ -1496,6 +1543,11 @@ ports. Arrays are indexed by core ``c`` and lane ``l`` (``pb_lane_e``).
      - out
      - ``pb_walk_rsp_t``
      - Walker answer
+   * - ``o_walk_wb_live``
+     - out
+     - 1
+     - A maintenance MSHR still owns the WriteBack or Evict of a flushed
+       line, registered
    * - ``o_events``
      - out
      - ``pb_bank_events_t``

@@ -27,9 +27,10 @@ An access is answered with ``PSLVERR`` in these cases:
 - The address is unaligned or is not in the map.
 - A write to ``MAINT_CMD`` is refused (see Maintenance commands).
 
-An unmapped read returns zero, and an unmapped or refused write changes nothing. ``PRDATA`` is zero
-for every write. Writes to read-only registers and to reserved bits are ignored without an error,
-and reserved bits read as zero.
+Offsets of a counter block past its last event are not in the map. An unmapped read returns zero,
+and an unmapped or refused write changes nothing. ``PRDATA`` is zero for every write. Writes to
+read-only registers and to reserved bits are ignored without an error, and reserved bits read as
+zero.
 
 Register map
 ------------
@@ -111,7 +112,7 @@ every core. If a core's ``LOG_EN`` is set and its share does not fit, the block 
 logging and reports ``LOG_SHARE`` once in the error log. The report is made when the condition
 starts, which can be a write to ``CTRL`` or ``LOG_SHARE`` or a shrink of the logs, and it is made
 again only after the condition has ended and started anew. ``CTRL.LOG_EN`` keeps reading the value
-you wrote.
+you wrote. The core's retire reports are then ignored, as with ``LOG_EN`` clear.
 
 A way mask that leaves no way outside the log ways is reported once as ``WAY_MASK`` when that
 condition starts (a write of ``WAY_MASK`` or a ``GROW_LOG``), and ``CFG_STATUS.WAY_MASK_EMPTY``
@@ -200,6 +201,9 @@ interface.
    * - ``i_clk``, ``i_rst_n``
      - in
      - Clock and synchronous active-low reset
+   * - ``i_rst_pin_n``
+     - in
+     - The block's reset pin, which only turns off the checks of the APB inputs
    * - ``i_psel``, ``i_penable``, ``i_pwrite``, ``i_paddr[11:0]``, ``i_pwdata[31:0]``
      - in
      - APB request
@@ -239,8 +243,9 @@ the accepted write.
 
 The engine must show ``busy``, ``done`` or ``error`` some cycles after a command pulse, hold
 ``busy`` until the command ends, and pulse ``done`` (with ``error`` if it failed) for one cycle at
-the end. Until the engine shows one of them, ``BUSY`` reads 1 from the accepted write alone, so a
-second command cannot slip in before the engine has reacted.
+the end. ``BUSY`` reads 1 from the accepted write until that ``done`` or ``error`` pulse, whether or
+not the engine showed ``busy``, so a second command cannot slip in before the engine has reacted and
+no read falls between ``BUSY`` and ``DONE``. An ``error`` pulse sets ``DONE`` as well as ``ERROR``.
 
 Verification
 ------------
@@ -256,6 +261,8 @@ simulators of ``make test``. It keeps its own model of this guide and checks the
 - Three access cycles for every access, and zero ``PRDATA`` on writes.
 - Maintenance commands and their refusals (busy, before the engine reacts, before ``INIT_DONE``,
   unknown operations, ranges and log way limits), the command pulses, ``DONE`` and ``ERROR``.
+- A read of ``MAINT_STATUS`` in every cycle from the end of the accepted write until after
+  ``DONE``, for commands that end after one or two busy cycles, end without showing busy, or fail.
 - Every event counter under random pulses and with every event in every cycle, and a clear while
   events run, to the exact cycle. The writeback buffer level is driven with random values and
   with the full buffer.
@@ -263,6 +270,8 @@ simulators of ``make test``. It keeps its own model of this guide and checks the
   the interrupt status and enable, and ``o_irq``.
 - Both configuration checks, including a share that ends exactly at the capacity, a shrink that
   stops several cores at once, and one report per start of a condition.
+- Way masks that name only log ways, a ``GROW_LOG`` that starts the condition for the masks of the
+  way it adds, and a ``SHRINK_LOG`` or a mask write that ends it.
 
 The saturation of ``ERR_COUNT`` and the wrap of the event counters are not exercised, because they
 need 2\ :sup:`32` events.

@@ -432,7 +432,8 @@ under measured targets, and DR-14 by that test and ``tc_index_drop``.
    * - ``tc_log_grow_bank``
      - bank
      - DR-8. A way made pending-log under traffic with a core masked to that
-       way only, flushed, turned into a log way and never allocated again
+       way only, flushed, turned into a log way and never allocated again. The
+       bank reports no ``ERR_WAY_MASK`` for the fallback misses
      - Passes
    * - ``tc_log_grow_masked_core``
      - top
@@ -619,6 +620,28 @@ under measured targets, and DR-14 by that test and ``tc_index_drop``.
      - A request in the first cycle it is allowed after each reset, on each
        channel
      - Both pass
+   * - ``tc_reset_cuts_transfers``
+     - top
+     - Fourteen resets, each with the pin falling in the middle of a transfer
+       and every agent reset with it: an APB read and an APB write after
+       their setup and after each access cycle, two snoop answers and a
+       WriteBack after beat 0, fabric read data after beat 0 with its beats
+       back to back and apart, a fabric snoop held without ready behind slow
+       SnoopUniques and during the walk, and a completion held during the
+       walk. No assertion fires, and after each reset an ID read in the first
+       cycle, each core's first fetch and data request and their answers
+       work, with ``ERR_COUNT`` at 0
+     - Passes
+   * - ``tc_port_snoop_cut``, ``regs_full``, ``regs_small``,
+       ``tb_pb_fabric_if``
+     - port, registers, fabric
+     - The reset pin falls a cycle ahead of the registered reset, and the
+       agent reset with it drops a transfer in the pin's first low cycle: a
+       core's snoop answer after beat 0, an APB read in its first or second
+       access cycle, and a snoop, a read beat and a completion that wait
+       during the walk. No assertion fires, and the unit works normally after
+       the reset
+     - Passes
    * - ``tc_fetch_vs_store``
      - top
      - Fetch and ReadUnique of one line from two cores in each relative
@@ -706,6 +729,30 @@ under measured targets, and DR-14 by that test and ``tc_index_drop``.
      - Set flushes under traffic, every line of the set leaves the cluster
        once and modified ones are written back
      - Passes
+   * - ``tc_walk_wb_live_bank``
+     - bank
+     - The writeback buffer holds the WriteBacks of two flushed lines of one
+       set, one from the array and one from an L1-D owner, for 3,000 cycles
+       after the last walker answer. ``o_walk_wb_live`` must be high while a
+       pushed line is not completed and from the cycle after the last answer
+       until the last completion, and low from the second cycle after it. A
+       second set, holding a modified line and a line shared by a core, is
+       then flushed with the buffer sending at once
+     - Passes
+   * - ``maint_full``, ``maint_small``
+     - unit
+     - The bank models show a flushed line's write-back from the cycle after
+       its answer for 1 to 3,000 cycles, in FLUSH_SET_WAY, FLUSH_ALL and
+       GROW_LOG and across a reset. ``done`` and the raised ``log_ways`` must
+       come after the last shown write-back has completed, and ``done``
+       within 12 cycles of it
+     - Both pass
+   * - ``tb_pb_mshr``
+     - unit
+     - ``o_walk_wb_live`` against the model's maintenance entries in every
+       cycle, high from the cycle after an allocation until the cycle after
+       the completion that frees the entry
+     - Passes
    * - ``tc_flush_all``
      - top
      - Set/way flush of the whole cache after traffic, memory checked line
@@ -735,6 +782,28 @@ under measured targets, and DR-14 by that test and ``tc_index_drop``.
      - Commands written under traffic while a FLUSH_ALL or a GROW_LOG runs
        are refused with PSLVERR and leave ``MAINT_CMD`` as it was. The grow
        then ends with ``PENDING`` seen, and every core logs and streams again
+     - Passes
+   * - ``tc_flush_done_after_writeback``
+     - top
+     - FLUSH_SET_WAY of a line modified in the L2 alone, first with the
+       fabric's request ready held low for 3,000 cycles, then with its data
+       out ready held. Two FLUSH_ALL commands over six modified and nine
+       clean lines in several states, each ready held in turn from the
+       request of a line sixteen sets before the end of the walk, and a
+       GROW_LOG over three lines of way 15 with the request held. When
+       ``MAINT_STATUS`` first reads ``DONE``, every WriteBack and Evict of the
+       flushed lines must have been completed by the fabric, memory must hold
+       every stored value and no L1 may keep a copy. Once the fabric is free
+       each line must have left exactly once
+     - Passes
+   * - ``tc_maint_status_every_cycle``
+     - top
+     - ``MAINT_STATUS`` read back to back behind GROW_LOG, SHRINK_LOG,
+       FLUSH_SET_WAY of an invalid entry and of a modified line, FLUSH_ALL,
+       and FLUSH_SET_WAY of an entry with a double-bit tag error, with 0 to 3
+       idle cycles between the write and the first read. Every read must show
+       ``BUSY`` or ``DONE`` but not both, ``DONE`` must stay once read, and
+       only the tag error may set ``ERROR``
      - Passes
    * - ``tc_aging``
      - bank
@@ -926,7 +995,9 @@ under measured targets, and DR-14 by that test and ``tc_index_drop``.
    * - ``tc_data_errors_bank``, ``tc_data_errors``
      - bank, top
      - Single and double-bit data errors and poisoned fills, poison on each
-       response path
+       response path. The bank test counts exactly one ``ERR_POISON_FILL`` for
+       a fill poisoned in both beats, and ``tb_pb_mshr`` checks the same rule
+       on its random fills
      - Both pass
    * - ``tc_error_log_capture``
      - top
@@ -937,6 +1008,25 @@ under measured targets, and DR-14 by that test and ``tc_index_drop``.
        completion, a snoop answer that no snoop asked for, an empty way mask,
        log enables whose shares do not fit, double-bit errors in log lines,
        and a stuck tag bit reported as hard
+     - Passes
+   * - ``tc_way_mask_report_once``
+     - top
+     - Way masks that leave no way outside the log ways: a zero mask written
+       twice, a full mask then zero again, masks of log ways only with two
+       log ways, a SHRINK_LOG and a GROW_LOG under such a mask, and a mask
+       whose one normal way a GROW_LOG turns into a log way. Each start of
+       the condition reports ``WAY_MASK`` once and sets ``WAY_MASK_EMPTY``,
+       misses under it report nothing and raise no interrupt after a clear,
+       and their data is correct and kept in the L2
+     - Passes
+   * - ``tc_poison_fill_once``
+     - top
+     - Fills poisoned in both beats (back to back and apart), in beat 0 or
+       beat 1 alone, a fetch with every granule poisoned, a ReadUnique, and
+       two pairs of lines filled back to back. Each fill with poison reports
+       ``POISON_FILL`` once with its line's bank, set, way and address, the
+       cores receive the poison bits, and a read-back by another core
+       reports nothing
      - Passes
    * - ``tc_error_interrupt``
      - top
@@ -959,6 +1049,18 @@ under measured targets, and DR-14 by that test and ``tc_index_drop``.
      - Reset values of the identification registers, an unmapped address
        answered with PSLVERR
      - Passes
+   * - ``regs_full``, ``regs_small``
+     - regs
+     - ``MAINT_STATUS`` read back to back from the end of an accepted write,
+       starting in five consecutive cycles, so that every cycle around the
+       end of the command is read. The commands end after one or two busy
+       cycles, end without showing busy, or fail. Every read shows ``BUSY``
+       or ``DONE``, and ``ERROR`` with ``DONE`` when the command failed.
+       Way masks that name only log ways are reported once per start of the
+       condition, which a mask write or a ``GROW_LOG`` of the way they name
+       starts and a mask write or a ``SHRINK_LOG`` ends, and
+       ``CFG_STATUS.WAY_MASK_EMPTY`` follows it
+     - Both pass
    * - ``tc_svb_hit_latency``
      - stream
      - A stream fills the SVB, then isolated hits and hits every second cycle

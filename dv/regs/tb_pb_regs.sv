@@ -55,6 +55,7 @@ module tb_pb_regs;
   // Design under test
   logic                                clk;
   logic                                rst_n;
+  logic                                rst_pin_n;
   pb_cfg_t                             cfg;
   logic                                maint_cmd_valid;
   pb_maint_cmd_t                       maint_cmd;
@@ -73,6 +74,7 @@ module tb_pb_regs;
   pb_regs u_dut (
       .i_clk(clk),
       .i_rst_n(rst_n),
+      .i_rst_pin_n(rst_pin_n),
       .i_psel(apb.psel),
       .i_penable(apb.penable),
       .i_pwrite(apb.pwrite),
@@ -107,6 +109,7 @@ module tb_pb_regs;
   int            next_latency;
   int            next_duration;
   logic          next_fail;
+  longint        engine_done_cycle;
 
   // Register model, from the rules of the register guide
   class regs_model;
@@ -130,7 +133,7 @@ module tb_pb_regs;
     logic             [         15:0] irq_status;
     logic             [         15:0] irq_enable;
     logic             [NUM_CORES-1:0] log_blocked;
-    logic             [NUM_CORES-1:0] mask_empty;
+    logic             [NUM_CORES-1:0] mask_closed;
     logic             [         31:0] core_count     [    NUM_CORES] [CORE_EVENTS];
     logic             [         31:0] bank_count     [    NUM_BANKS] [BANK_EVENTS];
     logic             [         31:0] fabric_count   [FABRIC_EVENTS];
@@ -152,6 +155,17 @@ module tb_pb_regs;
       capacity = int'(status.log_ways) * WAY_LINES;
       return share_lines[core] != '0 &&
           int'(share_base[core]) + int'(share_lines[core]) <= capacity;
+    endfunction
+
+    // A mask is closed when it names no way outside the log ways and the way being added
+    function logic closed(int core);
+      logic [15:0] ways;
+      ways = '0;
+      for (int way = 0; way < 16; way++) begin
+        if (way >= 16 - int'(status.log_ways)) ways[way] = 1'b1;
+        if (status.log_pending && way == 15 - int'(status.log_ways)) ways[way] = 1'b1;
+      end
+      return (way_mask[core] & ~ways) == '0;
     endfunction
 
     // Apply one cycle of error reports in priority order
@@ -188,19 +202,19 @@ module tb_pb_regs;
         logic blocked;
         logic empty;
         blocked = log_en[core] && !fits(core);
-        empty   = (way_mask[core] == '0);
+        empty   = closed(core);
         if (blocked && !log_blocked[core]) begin
           valid[NUM_BANKS+NUM_TOP_ERR+core] = 1'b1;
           rec[NUM_BANKS+NUM_TOP_ERR+core].kind = pb_err_kind_e'(KIND_LOG_SHARE);
           rec[NUM_BANKS+NUM_TOP_ERR+core].core = pb_core_t'(core);
         end
-        if (empty && !mask_empty[core]) begin
+        if (empty && !mask_closed[core]) begin
           valid[NUM_BANKS+NUM_TOP_ERR+NUM_CORES+core] = 1'b1;
           rec[NUM_BANKS+NUM_TOP_ERR+NUM_CORES+core].kind = pb_err_kind_e'(KIND_WAY_MASK);
           rec[NUM_BANKS+NUM_TOP_ERR+NUM_CORES+core].core = pb_core_t'(core);
         end
         log_blocked[core] = blocked;
-        mask_empty[core]  = empty;
+        mask_closed[core] = empty;
       end
       errors(valid, rec);
     endfunction
@@ -233,7 +247,7 @@ module tb_pb_regs;
       irq_status = '0;
       irq_enable = '0;
       log_blocked = '0;
-      mask_empty = '0;
+      mask_closed = '0;
       expected_cmds.delete();
     endfunction
 
@@ -259,7 +273,7 @@ module tb_pb_regs;
         R_CFG_STATUS: begin
           for (int core = 0; core < NUM_CORES; core++) begin
             value[core]   = !fits(core);
-            value[8+core] = (way_mask[core] == '0);
+            value[8+core] = closed(core);
           end
         end
         R_MAINT_CMD: begin
@@ -582,7 +596,8 @@ module tb_pb_regs;
   // Model the maintenance engine
   // It walks the tags for INIT_CYCLES after reset, showing busy only after INIT_QUIET cycles so
   // that a command early in the walk is refused for INIT_DONE alone. It runs a command after a
-  // set latency.
+  // set latency. A negative duration pulses done without showing busy, which is used with the
+  // flushes only, because the log ways change when busy rises.
   always @(negedge clk) begin
     if (!rst_n) begin
       maint_status  = '0;
@@ -605,9 +620,13 @@ module tb_pb_regs;
         engine_fail = next_fail;
       end else if (engine_active && engine_wait > 0) begin
         engine_wait = engine_wait - 1;
-      end else if (engine_active && !maint_status.busy) begin
+      end else if (engine_active && !maint_status.busy && engine_left >= 0) begin
         maint_status.busy = 1'b1;
-        if (engine_cmd.op == MAINT_GROW_LOG) maint_status.log_pending = 1'b1;
+        if (engine_cmd.op == MAINT_GROW_LOG) begin
+          maint_status.log_pending = 1'b1;
+          model.status = maint_status;
+          model.config_check();
+        end
         if (engine_cmd.op == MAINT_SHRINK_LOG) begin
           maint_status.log_ways = maint_status.log_ways - 1'b1;
           model.status = maint_status;
@@ -626,6 +645,7 @@ module tb_pb_regs;
           model.config_check();
         end
         engine_active = 1'b0;
+        engine_done_cycle = apb.cycle;
         model.outstanding = 1'b0;
         model.done = 1'b1;
         model.error = model.error | engine_fail;
@@ -827,6 +847,7 @@ module tb_pb_regs;
     logic        err;
     @(negedge clk);
     rst_n = 1'b0;
+    rst_pin_n = 1'b0;
     apb.psel = 1'b0;
     apb.penable = 1'b0;
     events_on = 1'b0;
@@ -836,6 +857,7 @@ module tb_pb_regs;
     model.reset();
     model.clear_from = -1;
     rst_n = 1'b1;
+    rst_pin_n = 1'b1;
     master.access(1'b0, R_ID, '0, rdata, err);
     if (rdata !== ID_VALUE || err)
       model.mismatch($sformatf("first read after reset: 0x%08x", rdata));
@@ -1008,6 +1030,75 @@ module tb_pb_regs;
     check_reg(R_MAINT_STATUS);
     wait_maint_done();
     check_cfg();
+  endtask
+
+  // Read MAINT_STATUS back to back from the end of an accepted write until DONE has shown
+  // A read whose first access cycle comes before the engine's done pulse reads BUSY alone, and
+  // every later one reads DONE, with ERROR when the command failed.
+  task automatic poll_command_end(input logic [2:0] op, input int latency, input int duration,
+                                  input logic fail, input int offset, input string what);
+    logic   [31:0] rdata;
+    logic          err;
+    logic   [31:0] expected;
+    longint        sampled;
+    int            reads;
+    engine_done_cycle = -1;
+    command(op, 0, 0, 0, latency, duration, fail);
+    wait_cycles(offset);
+    reads = 0;
+    do begin
+      sampled = apb.cycle + 1;
+      master.access(1'b0, R_MAINT_STATUS, $urandom, rdata, err);
+      reads++;
+      expected = 32'h1;
+      if (engine_done_cycle < 0 || sampled <= engine_done_cycle) begin
+        expected[1] = 1'b1;
+      end else begin
+        expected[2] = 1'b1;
+        expected[3] = fail;
+      end
+      if (err || rdata !== expected) begin
+        model.mismatch($sformatf(
+                       "%s, offset %0d, read %0d: MAINT_STATUS 0x%08x, expected 0x%08x",
+                       what,
+                       offset,
+                       reads,
+                       rdata,
+                       expected
+                       ));
+      end
+    end while ((engine_done_cycle < 0 ||
+                sampled <= engine_done_cycle + longint'(ACCESS_CYCLES) + 1) && reads < POLL_LIMIT);
+    if (engine_done_cycle < 0) model.mismatch($sformatf("%s: command never finished", what));
+    check_reg(R_MAINT_STATUS);
+  endtask
+
+  // MAINT_STATUS in every cycle around the end of short commands
+  task automatic test_command_end();
+    $display("[tb_pb_regs] MAINT_STATUS around the end of a command");
+    if (maint_status.log_ways == '0) begin
+      command(OP_GROW, 0, 0, 0, 1, 4, 1'b0);
+      wait_maint_done();
+    end
+    if (int'(maint_status.log_ways) == LOG_WAYS_MAX) begin
+      command(OP_SHRINK, 0, 0, 0, 1, 4, 1'b0);
+      wait_maint_done();
+    end
+    for (int offset = 0; offset <= ACCESS_CYCLES + 1; offset++) begin
+      poll_command_end(OP_GROW, 0, 0, 1'b0, offset, "GROW_LOG, busy for one cycle");
+      poll_command_end(OP_SHRINK, 0, 0, 1'b0, offset, "SHRINK_LOG, busy for one cycle");
+      poll_command_end(OP_FLUSH_ALL, 1, 1, 1'b0, offset, "FLUSH_ALL, busy for two cycles");
+      for (int latency = 0; latency <= 2; latency++) begin
+        poll_command_end(OP_FLUSH_SET_WAY, latency, -1, 1'b0, offset, $sformatf(
+                         "FLUSH_SET_WAY, done after %0d cycles without busy", latency + 1));
+      end
+      poll_command_end(OP_FLUSH_ALL, 0, 0, 1'b1, offset, "FLUSH_ALL failing after one busy cycle");
+      poll_command_end(OP_FLUSH_ALL, 0, -1, 1'b1, offset, "FLUSH_ALL failing without busy");
+      poll_command_end(OP_GROW, 1, 2, 1'b1, offset, "GROW_LOG failing");
+      poll_command_end(OP_SHRINK, 0, 0, 1'b1, offset, "SHRINK_LOG failing");
+    end
+    write_reg(R_MAINT_STATUS, 32'hC);
+    check_reg(R_MAINT_STATUS);
   endtask
 
   // Counters under random traffic, and the clear
@@ -1205,6 +1296,87 @@ module tb_pb_regs;
     check_irq();
   endtask
 
+  // Check the reports made since a mark and the closed masks against the guide
+  task automatic expect_reports(input logic [31:0] mark, input int reports,
+                                input logic [NUM_CORES-1:0] closed, input string what);
+    logic [31:0] status;
+    wait_cycles(8);
+    if (model.err_count - mark != 32'(reports)) begin
+      model.mismatch($sformatf("%s: the model counts %0d reports, the guide %0d", what,
+                               model.err_count - mark, reports));
+    end
+    sweep_errors();
+    check_reg(R_CFG_STATUS);
+    read_reg(R_CFG_STATUS, status);
+    if (status[8+:NUM_CORES] !== closed) begin
+      model.mismatch($sformatf("%s: CFG_STATUS.WAY_MASK_EMPTY %b, expected %b", what,
+                               status[8+:NUM_CORES], closed));
+    end
+  endtask
+
+  task automatic write_mask(input int core, input logic [15:0] mask);
+    write_reg(12'(int'(R_WAY_MASK) + CORE_STRIDE * core), 32'(mask));
+  endtask
+
+  // Way masks that leave no way outside the log ways, started by writes and by GROW_LOG
+  task automatic test_mask_within_log_ways();
+    logic [31:0] mark;
+    $display("[tb_pb_regs] way masks within the log ways");
+    while (maint_status.log_ways != 2'd1) begin
+      command(maint_status.log_ways == '0 ? OP_GROW : OP_SHRINK, 0, 0, 0, 1, 4, 1'b0);
+      wait_maint_done();
+    end
+    write_reg(R_CTRL, '0);
+    for (int core = 0; core < NUM_CORES; core++) write_mask(core, 16'hFFFF);
+    clean_errors();
+
+    // The log way alone is reported once, and masks within it keep the condition
+    mark = model.err_count;
+    write_mask(1, 16'h8000);
+    expect_reports(mark, 1, 4'b0010, "core 1 masked to the log way");
+    write_mask(1, 16'h8000);
+    write_mask(1, 16'h0000);
+    expect_reports(mark, 1, 4'b0010, "core 1 masked again within the log way");
+
+    // A write that opens a way ends the condition, and the next start is reported
+    write_mask(1, 16'hC000);
+    expect_reports(mark, 1, 4'b0000, "core 1 given way 14");
+    write_mask(1, 16'h8000);
+    expect_reports(mark, 2, 4'b0010, "core 1 masked to the log way again");
+    clean_errors();
+
+    // GROW_LOG starts the condition for the masks of the way it adds, once
+    mark = model.err_count;
+    write_mask(0, 16'hC000);
+    write_mask(3, 16'h4000);
+    expect_reports(mark, 0, 4'b0010, "cores 0 and 3 on way 14 before the grow");
+    command(OP_GROW, 0, 0, 0, 2, 200, 1'b0);
+    wait (maint_status.busy);
+    check_reg(R_LOG_STATUS);
+    expect_reports(mark, 2, 4'b1011, "way 14 pending");
+    if (!maint_status.log_pending) model.mismatch("the grow ended before its check");
+    wait_maint_done();
+    expect_reports(mark, 2, 4'b1011, "way 14 a log way");
+
+    // A mask of both log ways is reported, and a write outside them ends it
+    write_mask(2, 16'hC000);
+    expect_reports(mark, 3, 4'b1111, "core 2 masked to both log ways");
+    write_mask(0, 16'h2000);
+    expect_reports(mark, 3, 4'b1110, "core 0 given way 13");
+
+    // SHRINK_LOG ends the condition of way 14, and the next GROW_LOG starts it anew
+    command(OP_SHRINK, 0, 0, 0, 1, 4, 1'b0);
+    wait_maint_done();
+    expect_reports(mark, 3, 4'b0010, "way 14 returned by the shrink");
+    command(OP_GROW, 0, 0, 0, 1, 10, 1'b0);
+    wait_maint_done();
+    expect_reports(mark, 5, 4'b1110, "way 14 grown again");
+
+    for (int core = 0; core < NUM_CORES; core++) write_mask(core, 16'hFFFF);
+    expect_reports(mark, 5, 4'b0000, "every mask open");
+    clean_errors();
+  endtask
+
   // Reset in the middle of an access and of traffic
   task automatic test_mid_reset();
     $display("[tb_pb_regs] reset under traffic");
@@ -1227,6 +1399,47 @@ module tb_pb_regs;
     sweep("reset values after a reset under traffic");
   endtask
 
+  // The reset pin falls in the first or the second access cycle of a read of
+  // ID, and the master, reset with the pin, drops the read in that cycle. The
+  // registered reset follows a cycle later.
+  task automatic test_pin_drop();
+    logic [31:0] rdata;
+    logic        err;
+    $display("[tb_pb_regs] reads dropped in the first cycle of the reset pin");
+    for (int cycles_before = 1; cycles_before < ACCESS_CYCLES; cycles_before++) begin
+      @(negedge clk);
+      apb.psel = 1'b1;
+      apb.penable = 1'b0;
+      apb.pwrite = 1'b0;
+      apb.paddr = R_ID;
+      for (int index = 1; index < cycles_before; index++) begin
+        @(negedge clk);
+        apb.penable = 1'b1;
+      end
+      @(negedge clk);
+      rst_pin_n = 1'b0;
+      apb.psel = 1'b0;
+      apb.penable = 1'b0;
+      events_on = 1'b0;
+      bank_err_valid = '0;
+      top_err_valid = '0;
+      @(negedge clk);
+      rst_n = 1'b0;
+      repeat (3) @(negedge clk);
+      model.reset();
+      model.clear_from = -1;
+      rst_n = 1'b1;
+      rst_pin_n = 1'b1;
+      master.access(1'b0, R_ID, '0, rdata, err);
+      if (rdata !== ID_VALUE || err) begin
+        model.mismatch($sformatf("read after a read cut in cycle %0d: 0x%08x", cycles_before,
+                                 rdata));
+      end
+      check_cfg();
+      check_irq();
+    end
+  endtask
+
   // Stop a run that hangs
   initial begin
     repeat (WATCHDOG_CYCLES) @(posedge clk);
@@ -1247,6 +1460,7 @@ module tb_pb_regs;
     next_duration = 4;
     next_fail = 1'b0;
     rst_n = 1'b0;
+    rst_pin_n = 1'b0;
     apb.psel = 1'b0;
     apb.penable = 1'b0;
     apb.pwrite = 1'b0;
@@ -1263,11 +1477,14 @@ module tb_pb_regs;
     test_write_access();
     test_read_write();
     test_maintenance();
+    test_command_end();
     test_counters();
     test_errors();
     test_count_saturation();
     test_config_errors();
+    test_mask_within_log_ways();
     test_mid_reset();
+    test_pin_drop();
     wait_init();
 
     if (model.expected_cmds.size() != 0) model.mismatch("accepted command never pulsed");

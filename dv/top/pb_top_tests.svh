@@ -154,6 +154,7 @@ class pb_top_tests;
 
   `include "pb_top_stream_tests.svh"
   `include "pb_top_maint_tests.svh"
+  `include "pb_top_maint_done_tests.svh"
   `include "pb_top_log_tests.svh"
   `include "pb_top_error_tests.svh"
   `include "pb_top_snoop_tests.svh"
@@ -162,6 +163,7 @@ class pb_top_tests;
   `include "pb_top_presence_tests.svh"
   `include "pb_top_notice_tests.svh"
   `include "pb_top_retire_tests.svh"
+  `include "pb_top_report_tests.svh"
 
   // Dispatch on the test name
   task run();
@@ -204,6 +206,7 @@ class pb_top_tests;
       "tc_loaded_latency": loaded_latency();
       default: begin
         if (maint_test(name)) run_maint_test();
+        else if (maint_done_test(name)) run_maint_done_test();
         else if (log_test(name)) run_log_test();
         else if (error_test(name)) run_error_test();
         else if (snoop_test(name)) run_snoop_test();
@@ -212,6 +215,7 @@ class pb_top_tests;
         else if (presence_test(name)) run_presence_test();
         else if (notice_test(name)) run_notice_test();
         else if (retire_test(name)) run_retire_test();
+        else if (report_test(name)) run_report_test();
         else fail($sformatf("no test named %s", name));
       end
     endcase

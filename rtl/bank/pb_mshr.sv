@@ -39,6 +39,7 @@ module pb_mshr
     input  pb_mshr_t          i_fill_idx,
     output pb_line_t          o_fill_line,
     output logic              o_release,
+    output logic              o_walk_wb_live,
     output pb_bank_events_t   o_events,
     output logic              o_err_valid,
     output pb_err_rec_t       o_err
@@ -94,6 +95,7 @@ module pb_mshr
   entry_vec_t entry_ack_due;
   pb_core_t entry_core[ENTRIES];
   pb_line_t entry_fill_line[ENTRIES];
+  entry_vec_t entry_fill_poisoned;
   entry_vec_t entry_release;
 
   // Per-entry controls
@@ -124,6 +126,7 @@ module pb_mshr
   logic maint_room_r[2];
   logic alloc_prefetch;
   logic alloc_maint;
+  logic walk_wb_live_r;
   entry_vec_t taken;
   entry_vec_t spare;
   entry_vec_t spare_rest;
@@ -263,6 +266,7 @@ module pb_mshr
         .o_ack_due           (entry_ack_due[entry]),
         .o_core              (entry_core[entry]),
         .o_fill_line         (entry_fill_line[entry]),
+        .o_fill_poisoned     (entry_fill_poisoned[entry]),
         .o_release           (entry_release[entry])
     );
   end
@@ -322,6 +326,19 @@ module pb_mshr
       maint_room_r[1] <= int'(maint_count) + 1 < MSHR_MAINT_MAX;
     end
   end
+
+  // Show the walker's write-backs from the cycle after their allocation until
+  // the cycle after their completion. T3 answers a flush with its allocation or
+  // later, and the maintenance engine counts the answer two cycles after T3.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      walk_wb_live_r <= 1'b0;
+    end else begin
+      walk_wb_live_r <= (maint_count != '0);
+    end
+  end
+
+  assign o_walk_wb_live = walk_wb_live_r;
 
   // Register the two lowest entries that are neither live nor being
   // allocated, for the next decision. An entry live now stays taken next
@@ -551,8 +568,11 @@ module pb_mshr
   // Serve the data pipeline from the fill buffers
   assign o_fill_line = entry_fill_line[i_fill_idx];
 
-  // Report stray IDs and poisoned fills, one record per cycle
-  assign poison_fill = data_taken && (i_fab_data.poison != '0);
+  // Report stray IDs and poisoned fills, one record per cycle. A fill is
+  // reported at its first poisoned beat only, so that a line poisoned in both
+  // beats counts once.
+  assign poison_fill = data_taken && (i_fab_data.poison != '0) &&
+      !entry_fill_poisoned[data_txn.mshr];
 
   always_comb begin
     err_nxt = '0;
@@ -669,6 +689,12 @@ module pb_mshr
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
       o_look.maint_ok |-> int'(maint_count) < MSHR_MAINT_MAX)
   else $error("pb_mshr: maintenance room judged from a stale count");
+
+  // A live maintenance entry shows in the level, since it was counted a cycle ago
+  a_walk_wb_shown :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+      (maint_count != count_t'(alloc_maint)) |-> o_walk_wb_live)
+  else $error("pb_mshr: a maintenance entry is live while the walker write-back level is low");
 
   a_maint_alloc_ok :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)

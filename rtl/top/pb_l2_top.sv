@@ -161,6 +161,7 @@ module pb_l2_top
   pb_walk_req_t                         walk                [  NUM_BANKS];
   logic               [  NUM_BANKS-1:0] walk_rsp_valid;
   pb_walk_rsp_t                         walk_rsp            [  NUM_BANKS];
+  logic               [  NUM_BANKS-1:0] walk_wb_live;
 
   // Events and errors
   pb_bank_events_t                      bank_events         [  NUM_BANKS];
@@ -169,7 +170,8 @@ module pb_l2_top
   logic               [NUM_TOP_ERR-1:0] top_err_valid;
   pb_err_rec_t                          top_err             [NUM_TOP_ERR];
 
-  // Register the reset pin, which resets every unit
+  // Register the reset pin, which resets every unit. The units that take chip
+  // ports also get the pin itself, which only their assertions read.
   pb_reset_reg u_reset_reg (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
@@ -253,6 +255,7 @@ module pb_l2_top
     ) u_port (
         .i_clk                 (i_clk),
         .i_rst_n               (rst_n),
+        .i_rst_pin_n           (i_rst_n),
         .i_accept              (init_done),
         .i_fetch_valid         (i_fetch_valid[core]),
         .i_fetch_req           (i_fetch_req[core]),
@@ -535,6 +538,7 @@ module pb_l2_top
         .i_walk               (walk[bank]),
         .o_walk_rsp_valid     (walk_rsp_valid[bank]),
         .o_walk_rsp           (walk_rsp[bank]),
+        .o_walk_wb_live       (walk_wb_live[bank]),
         .o_events             (bank_events[bank]),
         .o_err_valid          (bank_err_valid[bank]),
         .o_err                (bank_err[bank])
@@ -545,6 +549,7 @@ module pb_l2_top
   pb_fabric_if u_fabric_if (
       .i_clk                (i_clk),
       .i_rst_n              (rst_n),
+      .i_rst_pin_n          (i_rst_n),
       .i_accept             (init_done),
       .i_bank_req_valid     (fab_req_valid),
       .o_bank_req_ready     (fab_req_ready),
@@ -602,7 +607,8 @@ module pb_l2_top
       .i_walk_ready    (walk_ready),
       .o_walk          (walk),
       .i_walk_rsp_valid(walk_rsp_valid),
-      .i_walk_rsp      (walk_rsp)
+      .i_walk_rsp      (walk_rsp),
+      .i_walk_wb_live  (walk_wb_live)
   );
 
   // Route top-level errors. Unexpected snoop answers are caught by the
@@ -614,6 +620,7 @@ module pb_l2_top
   pb_regs u_regs (
       .i_clk            (i_clk),
       .i_rst_n          (rst_n),
+      .i_rst_pin_n      (i_rst_n),
       .i_psel           (i_psel),
       .i_penable        (i_penable),
       .i_pwrite         (i_pwrite),

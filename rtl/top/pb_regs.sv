@@ -7,6 +7,7 @@ module pb_regs
 (
     input logic i_clk,
     input logic i_rst_n,
+    input logic i_rst_pin_n,
 
     // APB slave
     input  logic                  i_psel,
@@ -128,7 +129,9 @@ module pb_regs
   logic          [       NUM_CORES-1:0] share_bad_r;
   logic          [       NUM_CORES-1:0] log_blocked_r;
   logic          [       NUM_CORES-1:0] log_reported_r;
-  logic          [       NUM_CORES-1:0] mask_empty;
+  pb_way_mask_t                         closed_ways;
+  logic          [       NUM_CORES-1:0] mask_empty_nxt;
+  logic          [       NUM_CORES-1:0] mask_empty_r;
   logic          [       NUM_CORES-1:0] mask_reported_r;
   logic          [     NUM_CFG_ERR-1:0] cfg_err_valid;
   pb_err_rec_t                          cfg_err            [           NUM_CFG_ERR];
@@ -228,7 +231,7 @@ module pb_regs
 
     cfg_status_value = '0;
     cfg_status_value[CFG_STATUS_LOG_SHARE_BAD_LSB+:CFG_STATUS_LOG_SHARE_BAD_W] = share_bad_r;
-    cfg_status_value[CFG_STATUS_WAY_MASK_EMPTY_LSB+:CFG_STATUS_WAY_MASK_EMPTY_W] = mask_empty;
+    cfg_status_value[CFG_STATUS_WAY_MASK_EMPTY_LSB+:CFG_STATUS_WAY_MASK_EMPTY_W] = mask_empty_r;
 
     for (int core = 0; core < NUM_CORES; core++) begin
       way_mask_value[core] = '0;
@@ -490,11 +493,25 @@ module pb_regs
     end
   end
 
+  // Mark the log ways and the pending way, which no miss allocates
+  // The pending way counts as taken, because the tag pipeline's fallback already leaves it out.
+  always_comb begin
+    closed_ways = '0;
+    for (int way = 0; way < NUM_WAYS; way++) begin
+      if (way >= NUM_WAYS - int'(i_maint_status.log_ways)) begin
+        closed_ways[way] = 1'b1;
+      end
+      if (i_maint_status.log_pending && way == NUM_WAYS - 1 - int'(i_maint_status.log_ways)) begin
+        closed_ways[way] = 1'b1;
+      end
+    end
+  end
+
   // Check the log shares and way masks
   always_comb begin
     for (int core = 0; core < NUM_CORES; core++) begin
       share_fits[core] = fits_capacity(log_share_r[core], i_maint_status.log_ways);
-      mask_empty[core] = (way_mask_r[core] == '0);
+      mask_empty_nxt[core] = ((way_mask_r[core] & ~closed_ways) == '0);
     end
   end
 
@@ -505,7 +522,7 @@ module pb_regs
       cfg_err[core] = '0;
       cfg_err[core].kind = ERR_LOG_SHARE;
       cfg_err[core].core = pb_core_t'(core);
-      cfg_err_valid[NUM_CORES+core] = mask_empty[core] & ~mask_reported_r[core];
+      cfg_err_valid[NUM_CORES+core] = mask_empty_r[core] & ~mask_reported_r[core];
       cfg_err[NUM_CORES+core] = '0;
       cfg_err[NUM_CORES+core].kind = ERR_WAY_MASK;
       cfg_err[NUM_CORES+core].core = pb_core_t'(core);
@@ -518,6 +535,7 @@ module pb_regs
       share_bad_r <= '1;
       log_blocked_r <= '0;
       log_reported_r <= '0;
+      mask_empty_r <= '0;
       mask_reported_r <= '0;
       cfg_stream_en_r <= '0;
       cfg_log_en_r <= '0;
@@ -530,7 +548,8 @@ module pb_regs
       share_bad_r <= ~share_fits;
       log_blocked_r <= log_en_r & ~share_fits;
       log_reported_r <= log_blocked_r;
-      mask_reported_r <= mask_empty;
+      mask_empty_r <= mask_empty_nxt;
+      mask_reported_r <= mask_empty_r;
       cfg_stream_en_r <= stream_en_r;
       cfg_log_en_r <= log_en_r & share_fits;
       cfg_mem_fill_en_r <= mem_fill_en_r;
@@ -580,15 +599,15 @@ module pb_regs
     end
   end
 
-  // Track the engine until it answers, then hold its result
-  // The engine may take a few cycles to raise busy, so an accepted command counts as busy until
-  // the engine shows busy, done or error.
+  // Track the engine until it finishes, then hold its result
+  // An accepted command reads as busy until the engine pulses done or error, whether or not it has
+  // shown busy. The engine's busy has fallen in the pulse cycle and DONE shows one cycle later, so
+  // a wait that ended on busy would leave a cycle with neither BUSY nor DONE.
   always_comb begin
-    cmd_wait_nxt = maint_accept |
-        (cmd_wait_r & ~(i_maint_status.busy | i_maint_status.done | i_maint_status.error));
+    cmd_wait_nxt = maint_accept | (cmd_wait_r & ~(i_maint_status.done | i_maint_status.error));
     maint_done_nxt = ~maint_accept &
         ((maint_done_r & ~(maint_status_write & wdata_r[MAINT_STATUS_DONE_LSB])) |
-         i_maint_status.done);
+         i_maint_status.done | i_maint_status.error);
     maint_error_nxt = ~maint_accept &
         ((maint_error_r & ~(maint_status_write & wdata_r[MAINT_STATUS_ERROR_LSB])) |
          i_maint_status.error);
@@ -676,6 +695,7 @@ module pb_regs
   logic                           apb_setup;
   logic                           apb_access;
   logic [APB_ADDR_W+APB_DATA_W:0] apb_request;
+  logic                           apb_unchecked;
   logic                           cmd_op_legal;
   logic                           cmd_place_legal;
   logic                           engine_idle;
@@ -691,24 +711,30 @@ module pb_regs
       int'(o_maint_cmd.set) < SETS_PER_BANK;
   assign engine_idle = ~i_maint_status.busy & i_maint_status.init_done;
 
+  // Skip the APB checks while the pin is low as well, because a master reset
+  // with the pin can drop a transfer in the pin's first low cycle
+  assign apb_unchecked = !i_rst_n || !i_rst_pin_n || !check_en_r;
+
   // APB protocol
   a_enable_with_select :
-  assert property (i_penable |-> i_psel);
+  assert property (disable iff (apb_unchecked) i_penable |-> i_psel);
 
   a_setup_before_access :
-  assert property ($rose(i_penable) |-> $past(apb_setup));
+  assert property (disable iff (apb_unchecked) $rose(i_penable) |-> $past(apb_setup));
 
   a_setup_to_access :
-  assert property (apb_setup |=> apb_access && $stable(apb_request));
+  assert property (disable iff (apb_unchecked) apb_setup |=> apb_access && $stable(apb_request));
 
   a_stable_access :
-  assert property (apb_access && !o_pready |=> apb_access && $stable(apb_request));
+  assert property (disable iff (apb_unchecked) apb_access && !o_pready |=> apb_access && $stable(
+      apb_request
+  ));
 
   a_end_after_ready :
-  assert property (apb_access && o_pready |=> !i_penable);
+  assert property (disable iff (apb_unchecked) apb_access && o_pready |=> !i_penable);
 
   a_ready_in_access :
-  assert property (o_pready |-> apb_access);
+  assert property (disable iff (apb_unchecked) o_pready |-> apb_access);
 
   // Maintenance commands
   a_cmd_pulse :
@@ -719,6 +745,16 @@ module pb_regs
 
   a_cmd_idle :
   assert property (o_maint_cmd_valid |-> $past(engine_idle));
+
+  // BUSY falls only with DONE set
+  a_busy_ends_done :
+  assert property (i_maint_status.init_done && maint_busy |=> maint_busy || maint_done_r);
+
+  // Each start of an empty way mask is reported once
+  for (genvar core = 0; core < NUM_CORES; core++) begin : g_mask_assert
+    a_mask_report_once :
+    assert property (cfg_err_valid[NUM_CORES+core] |=> !cfg_err_valid[NUM_CORES+core]);
+  end
 
   a_log_ways :
   assert property (int'(i_maint_status.log_ways) <= LOG_WAYS_MAX);

@@ -105,6 +105,7 @@ module tb_pb_mshr;
   pb_mshr_t fill_idx;
   pb_line_t fill_line;
   logic release_pulse;
+  logic walk_wb_live;
   pb_bank_events_t events;
   pb_bank_events_t pipe_events;
   logic err_valid;
@@ -118,6 +119,7 @@ module tb_pb_mshr;
   flight_t flights[$];
   pb_fab_id_t stray_acks[$];
   bit expect_release;
+  bit expect_wb_live;
   bit expect_full;
   bit expect_err;
   pb_err_rec_t expect_err_rec;
@@ -150,8 +152,10 @@ module tb_pb_mshr;
   int cmos_done;
   int acks_seen;
   int strays_sent;
+  int poisoned_twice;
   int promotions;
   int wb_comps;
+  int wb_live_cycles;
   int look_checks;
   bit reset_done;
 
@@ -191,6 +195,7 @@ module tb_pb_mshr;
       .i_fill_idx           (fill_idx),
       .o_fill_line          (fill_line),
       .o_release            (release_pulse),
+      .o_walk_wb_live       (walk_wb_live),
       .o_events             (events),
       .o_err_valid          (err_valid),
       .o_err                (err)
@@ -662,7 +667,8 @@ module tb_pb_mshr;
       end
     end
 
-    // A stray pair of read beats or a stray completion, never beside a poisoned beat
+    // A stray pair of read beats, poisoned now and then, or a stray completion. A
+    // stray is never sent beside a poisoned beat of a live read.
     if (traffic_on && !fab_data_valid && !fab_comp_valid && $urandom_range(199) == 0) begin
       int entry;
       entry = $urandom_range(ENTRIES - 1);
@@ -674,10 +680,11 @@ module tb_pb_mshr;
         stray.beat = 1'b1;
         stray.state = FST_SHARED;
         stray.data = '0;
-        stray.poison = '0;
+        stray.poison = pb_beat_poison_t'($urandom_range(1));
         fab_data_valid = 1'b1;
         fab_data.id = read_id(entry);
         fab_data.beat = 1'b0;
+        fab_data.poison = pb_beat_poison_t'($urandom_range(1));
         data_events.push_front(stray);
         strays_sent++;
       end else if (!model[entry].wb_live) begin
@@ -800,12 +807,17 @@ module tb_pb_mshr;
           txn.slot == TXN_READ && prior[entry].valid && prior[entry].fill &&
           prior[entry].sent && !prior[entry].beats[fab_data.beat];
       if (taken) begin
+        bit poisoned_before;
+        poisoned_before = (prior[entry].line.poison != '0);
         model[entry].beats[fab_data.beat] = 1'b1;
         model[entry].line.data[fab_data.beat*BEAT_W+:BEAT_W] = fab_data.data;
         model[entry].line.poison[fab_data.beat*GRANULES_PER_BEAT+:GRANULES_PER_BEAT] =
             fab_data.poison;
         model[entry].state = fab_data.state;
-        if (fab_data.poison != '0) begin
+        // A fill is reported once, however many of its beats carry poison
+        if (fab_data.poison != '0 && poisoned_before) begin
+          poisoned_twice++;
+        end else if (fab_data.poison != '0) begin
           expect_err = 1'b1;
           expect_err_rec = '0;
           expect_err_rec.kind = ERR_POISON_FILL;
@@ -878,7 +890,12 @@ module tb_pb_mshr;
         beat1.due = beat0.due + $urandom_range(1, 6);
         beat1.beat = 1'b1;
         for (int word = 0; word < BEAT_W / 32; word++) beat1.data[word*32+:32] = $urandom;
-        beat1.poison = ($urandom_range(15) == 0) ? pb_beat_poison_t'($urandom) : '0;
+        // Poison beat 1 more often behind a poisoned beat 0, so that both beats carry it
+        if (beat0.poison != '0) begin
+          beat1.poison = ($urandom_range(1) == 0) ? pb_beat_poison_t'($urandom_range(1, 15)) : '0;
+        end else begin
+          beat1.poison = ($urandom_range(15) == 0) ? pb_beat_poison_t'($urandom) : '0;
+        end
         data_events.push_back(beat0);
         data_events.push_back(beat1);
       end else begin
@@ -930,6 +947,12 @@ module tb_pb_mshr;
       end
     end
     expect_release = released;
+
+    // Walker write-backs show from the allocation until the completion, a cycle late
+    expect_wb_live = alloc_valid && (alloc.kind == MK_MAINT);
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      if (prior[entry].valid && prior[entry].kind == MK_MAINT) expect_wb_live = 1'b1;
+    end
   endtask
 
   // Check a request presented on the fabric port for the first time
@@ -979,6 +1002,10 @@ module tb_pb_mshr;
     if (release_pulse != expect_release) begin
       fail($sformatf("release %0b, want %0b", release_pulse, expect_release));
     end
+    if (walk_wb_live != expect_wb_live) begin
+      fail($sformatf("walker write-back level %0b, want %0b", walk_wb_live, expect_wb_live));
+    end
+    if (walk_wb_live) wb_live_cycles++;
     if (events.mshr_full != expect_full) begin
       fail($sformatf("full-cycle count %0b, want %0b", events.mshr_full, expect_full));
     end
@@ -1107,6 +1134,7 @@ module tb_pb_mshr;
     flights.delete();
     stray_acks.delete();
     expect_release = 1'b0;
+    expect_wb_live = 1'b0;
     expect_full = 1'b0;
     expect_err = 1'b0;
     check_fill = 1'b0;
@@ -1136,8 +1164,10 @@ module tb_pb_mshr;
     cmos_done = 0;
     acks_seen = 0;
     strays_sent = 0;
+    poisoned_twice = 0;
     promotions = 0;
     wb_comps = 0;
+    wb_live_cycles = 0;
     look_checks = 0;
     rst_n = 1'b0;
     cfg = '0;
@@ -1162,6 +1192,7 @@ module tb_pb_mshr;
     comp_ack_ready = 1'b0;
     fill_idx = '0;
     expect_release = 1'b0;
+    expect_wb_live = 1'b0;
     expect_full = 1'b0;
     expect_err = 1'b0;
     check_fill = 1'b0;
@@ -1229,8 +1260,10 @@ module tb_pb_mshr;
              allocs, merges, promotions, fills_done, replays_done, cmos_done);
     $display("%0d writeback completions, %0d CompAcks, %0d strays, %0d lookups checked", wb_comps,
              acks_seen, strays_sent, look_checks);
+    $display("walker write-backs shown in %0d cycles", wb_live_cycles);
+    $display("%0d fills poisoned in both beats", poisoned_twice);
     if (errors == 0 && fills_done > 0 && replays_done > 0 && cmos_done > 0 && strays_sent > 0 &&
-        promotions > 0 && wb_comps > 0 && reset_done) begin
+        promotions > 0 && wb_comps > 0 && wb_live_cycles > 0 && poisoned_twice > 0 && reset_done) begin
       $display("PASS tb_pb_mshr");
     end else if (errors == 0) begin
       $display("FAIL tb_pb_mshr: traffic too thin to check");
