@@ -49,12 +49,12 @@ set unit_budgets [dict create \
 set chip_ports [dict create \
   pb_core_port {i_fetch_valid i_fetch_req o_fetch_credit o_fetch_rsp_valid o_fetch_rsp i_data_valid
     i_data_req o_data_credit o_data_rsp_valid o_data_rsp o_snoop_valid o_snoop i_snoop_credit
-    i_snoop_rsp_valid i_snoop_rsp i_retire_valid i_retire} \
+    i_snoop_rsp_valid i_snoop_rsp i_retire_valid i_retire i_rst_pin_n} \
   pb_fabric_if {o_fab_req_valid i_fab_req_ready o_fab_req o_fab_dout_valid o_fab_dout
     i_fab_dout_ready i_fab_snp_valid i_fab_snp o_fab_snp_ready o_fab_rsp_valid o_fab_rsp
     i_fab_rsp_ready i_fab_din_valid i_fab_din o_fab_din_ready i_fab_comp_valid i_fab_comp
-    o_fab_comp_ready} \
-  pb_regs {i_psel i_penable i_pwrite i_paddr i_pwdata o_prdata o_pready o_pslverr o_irq}]
+    o_fab_comp_ready i_rst_pin_n} \
+  pb_regs {i_psel i_penable i_pwrite i_paddr i_pwdata o_prdata o_pready o_pslverr o_irq i_rst_pin_n}]
 
 # Outputs that stay inside one core's group (the core port, its SVB, stream engine, log writer and
 # low channel arbiter), which drive the shorter wire
