@@ -20,12 +20,14 @@ Layout and netlist checks
    * - Issue
      - Reason
    * - ``make pnr`` lays out the two-bank build unit by unit. Under the
-       constraints of commit ``f5c4947``, the core port, the SVB, the
-       stream engine, the log writer, the low channel arbiter and the
-       fabric interface meet every sign-off figure, and ``make equiv``
-       proves both netlists of each equal to their RTL. The crossbar
-       misses setup, as the next row gives. The maintenance engine and the
-       registers have not been laid out under these constraints. The bank has no sign-off figures. Its third layout keeps the pins
+       constraints of commits ``f5c4947`` to ``55c48ea``, the core port, the
+       SVB, the stream engine, the log writer, the low channel arbiter, the
+       fabric interface, the maintenance engine and the registers meet
+       every sign-off figure, the core port, the fabric interface, the
+       maintenance engine and the registers also on the merged RTL of
+       ``cce0ebf``, and ``make equiv`` proves both netlists of each equal
+       to their RTL. The crossbar misses setup, as the next row gives. The
+       bank has no sign-off figures. Its third layout keeps the pins
        between the macro columns on a core of 1,046.52 um. Global routing
        left 2,544 tracks over the adjusted capacity, detailed routing
        failed with 12,554 violations, 12,406 of them at the M4 pins of the
@@ -103,28 +105,29 @@ Timing
        layout. 44 run from the chip's ``i_fab_req_ready`` into a bank's MSHR
        request register (the fabric request ready chain below). No path
        from the reset register is among the 1,000 worst
-   * - Synthesis of the two-bank top misses 450 MHz by 120.7 ps, with a total
-       negative slack of -9,700.9 ps on 245 of the 1,000 reported endpoints
-       (``make synth-small`` on commit ``54d8666``, constraints of
-       ``f5c4947``, peak memory 5.3 GB). The layout estimate meets the
-       clock with 16 ps to spare
-     - 122 failing endpoints lie in the stream engines, on the prefetch beat
+   * - Synthesis of the two-bank top misses 450 MHz by 195.6 ps, with a total
+       negative slack of -30,280.8 ps on 409 of the 1,000 reported endpoints
+       (``make synth-small`` on commit ``55c48ea``, merged RTL of
+       ``cce0ebf``, peak memory 5.1 GB), and the layout estimate misses by
+       93 ps. On ``54d8666``, before the merge, it missed by 120.7 ps
+     - 404 failing endpoints lie in the stream engines, on the prefetch beat
        chain from a crossbar lane register through the core port's lane
        decode and fetch pointer into the stream engine's lookup setup, with
-       nets of up to 43 loads on small drivers. 119 lie inside bank 0 and
-       start at its reservation register. No path from the reset register
-       is among the 1,000 worst
-   * - One full-size bank misses its budgets by 100.4 ps, with a total
-       negative slack of -4,621.5 ps on 76 endpoints (``make synth-bank`` on
-       commit ``f62fc70``). On ``f5c4947`` it missed by 81.3 ps, with the
-       snoop answers failing as well, which ``f62fc70`` gives more time
-     - Every failing endpoint starts at a crossing port. 44 run from the
-       fabric interface's request ready into the MSHR request register, 24
-       from the lane readies into the lanes' room registers and 8 from the
-       log ways of ``i_cfg`` into the T2 victim choice. Each of the three
-       chains needs more than the period by the units' own times (below).
-       The bank's figure has moved by up to 300 ps between runs of nearly
-       the same RTL
+       nets of up to 43 loads on small drivers. No path from the reset
+       register is among the 1,000 worst
+   * - One full-size bank misses its budgets by 91.9 ps, with a total
+       negative slack of -9,081.0 ps on 397 endpoints (``make synth-bank``
+       on commit ``55c48ea``, merged RTL of ``cce0ebf``). On ``f62fc70`` it
+       missed by 100.4 ps and on ``f5c4947`` by 81.3 ps
+     - Every failing endpoint starts at a crossing port: 336 at the low
+       queue valids into the sources, 32 at the fabric interface's request
+       ready into the MSHR request register, 24 at the lane readies into the
+       lanes' room registers and four at the log ways of ``i_cfg`` into the
+       T2 victim choice. The last three chains need more than the period by
+       the units' own times (below). The low channel chain fits the period
+       (2,184 ps by its budgets), but the bank took more than its 633 ps in
+       this run, and its figure has moved by up to 300 ps between runs of
+       nearly the same RTL
    * - The lane ready chain needs about 2,234 ps: a crossbar lane register
        (322 ps into its load), the core port's lane ready from the beat,
        the crossbar's lane arbiter and the bank's lane room, with three
@@ -152,7 +155,9 @@ Timing
        and the low channel arbiter by 1.9 ps (``make synth-small
        PNR_UNIT=<unit>`` as run by ``make pnr`` on ``54d8666``)
      - Every miss lies on a crossing port. The layouts of all four meet
-       every sign-off figure after repair
+       every sign-off figure after repair. On the merged RTL of ``cce0ebf``
+       the core port missed by 83.0 ps and the fabric interface by 8.1 ps,
+       and their layouts met again
 
 Missed targets
 --------------
