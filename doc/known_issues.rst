@@ -95,15 +95,17 @@ Timing
 
    * - Issue
      - Reason
-   * - The full-size top misses 450 MHz by 155.6 ps, with a total negative
-       slack of -24,466.4 ps on 466 of the 1,000 reported endpoints (``make
-       synth`` on commit ``f62fc70``, peak memory 2.9 GB). The layout
-       estimate misses by 109 ps
-     - 406 failing endpoints lie in the stream engines, on the prefetch beat
+   * - The full-size top misses 450 MHz by 164.3 ps, with a total negative
+       slack of -35,253.7 ps on 489 of the 1,000 reported endpoints (``make
+       synth`` on commit ``3391eb7``, merged RTL of ``cce0ebf``, peak memory
+       3.0 GB). The layout estimate misses by 143 ps. On ``f62fc70``, before
+       the merge, it missed by 155.6 ps
+     - 396 failing endpoints lie in the stream engines, on the prefetch beat
        chain from a crossbar lane register through the core port into the
        stream engine's lookup setup, which the stream engine alone meets in
-       layout. 44 run from the chip's ``i_fab_req_ready`` into a bank's MSHR
-       request register (the fabric request ready chain below). No path
+       layout, and 83 inside a bank from its reservation register. On
+       ``f62fc70`` 44 ran from the chip's ``i_fab_req_ready`` into a bank's
+       MSHR request register (the fabric request ready chain below). No path
        from the reset register is among the 1,000 worst
    * - Synthesis of the two-bank top misses 450 MHz by 195.6 ps, with a total
        negative slack of -30,280.8 ps on 409 of the 1,000 reported endpoints
