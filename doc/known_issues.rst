@@ -315,17 +315,23 @@ CI
 
    * - Issue
      - Reason
-   * - The last two-core run of ``.ci/run`` was on commit ``7cf1eba``:
-       4,433 s (74 minutes) and 8,116 s of processor time. The runs on eight
-       cores of commits ``e06ad79`` and ``352e570``, beside synthesis and
-       layout runs, took 1,466 s and 1,235 s, with 7,962 s and 7,393 s of
-       processor time, about the same processor time, so a two-core run is expected
-       near 70 minutes but has not been measured on it
-     - On two cores the test step dominates. In the run of ``e06ad79`` it used
-       Verilator builds of 2,376 s, Verilator runs of 3,909 s and second
-       simulator runs of 822 s of processor time. A full-top Verilator cycle
-       costs about four times a second-simulator cycle, because Verilator
-       evaluates every bank each cycle, and coverage adds about 30 % to it
+   * - ``.ci/run`` misses its time budget on the host of its latest run.
+       On eight cores the run of commit ``d3093fa`` took 3,048 s (51
+       minutes, against 30) and 17,852 s of processor time, so a two-core
+       run on that host would take about 150 minutes, against 100. The last
+       two-core run, on commit ``7cf1eba`` and a faster host, took 4,433 s
+       with 8,116 s of processor time
+     - The same Verilator model of the full top, built from commit
+       ``e5bb9df`` before this round's RTL changes, ran ``tc_log_disable_live``
+       in 233 s of processor time on the idle host, against 89 s recorded
+       in ``dv/test_times.txt`` on the earlier host, and the model of
+       ``d3093fa`` ran it in 245 s. The test step dominates: Verilator builds
+       of 3,428 s, Verilator runs of 11,148 s and second simulator runs of
+       1,736 s. A full-top Verilator cycle costs about four times a
+       second-simulator cycle, because Verilator evaluates every bank each
+       cycle, and coverage adds about 30 % to it. The runner's time table
+       now holds the figures of this host, where ``tc_log_traffic`` uses
+       946 s of the 1,200 s processor time limit of a run
    * - The streaming tests that moved to the two-bank build place their
        L1-I conflict loops in two L2 sets there, so they pass with less
        margin against the stream model than on the full top

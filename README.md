@@ -49,7 +49,7 @@ SystemVerilog for ASAP7 at 450 MHz with one clock and one synchronous active-low
 |---|---|---|
 | Common cells (FIFO, round-robin arbiter, LRU, SECDED with poison, RAM wrappers and macro models) | Built | Unit tests pass |
 | Registers and register header, with core, bank and fabric interface counters | Built | Unit test passes; error log, interrupt and counters tested at the top |
-| Maintenance engine (initialization walk, set/way flush, log resizing) | Built | Unit test passes; Cbo races, flushes and log resizing under streaming tested at the top |
+| Maintenance engine (initialization walk, set/way flush, log resizing) | Built | Unit test passes; Cbo races, flushes and log resizing under streaming tested at the top, and a flushing command ends only after the fabric has completed its write-backs (`tc_flush_done_after_writeback`) |
 | Fabric interface and 32-line writeback buffer | Built | Unit test passes |
 | Core ports and crossbar, with the L1-I victim of each fetch and the notice-only transfer of an SVB hit | Built | Unit tests pass |
 | Bank: input queues (`pb_bank_sources`) and their candidate ops (`pb_bank_candidates`), a start queue per core for new streams (`pb_bank_low_order`), the L1-I victim notice queue, an arbiter with a registered issue stage, two demand tiers, two heads per fetch queue and an urgent class for a promoted prefetch, tag pipeline with a registered stall and the prefetch skip, data pipeline, MSHRs, coherence engine, response lanes | Built, meets 450 MHz alone | Unit tests and the bank testbench pass |
@@ -77,7 +77,9 @@ synthesis the full-size top misses 450 MHz by 164.3 ps and the two-bank top by 1
 from a crossbar lane register through the core port into the stream engine, which the stream engine
 alone meets in layout, and three chains between units need more than the period (see
 [doc/known_issues.rst](doc/known_issues.rst)). The RISC-V traces miss their coverage target (78.5 %
-in Verilator and 78.0 % in the second simulator, against 80 %).
+in Verilator and 78.0 % in the second simulator, against 80 %). `.ci/run` passes, but on the host
+of its latest run it takes 51 minutes on eight cores, past its 30-minute aim, and its processor time
+would take about 150 minutes on two.
 
 ## Measured results
 
@@ -106,11 +108,11 @@ with the cores it ran on.
 | Units of the two-bank build, routed, setup and hold slack at both corners | Constraints of `f5c4947` to `55c48ea`: core port, SVB, stream engine, log writer, low channel arbiter, fabric interface, maintenance engine and registers meet every figure, the core port, fabric interface, maintenance engine and registers also on the merged RTL of `cce0ebf`; the crossbar misses setup at the slow corner by 51.4 ps (missed); the bank was not laid out again, and its third layout (`b85ae1d`) failed detailed routing with 12,554 violations at its tag RAM pins (missed); see *Constraints and layout*, section Results | 0 ps or more, all nets routed, no DRC | `make pnr` (`PNR_UNIT=<module>`) |
 | Netlists equal to the RTL | synthesized and routed netlists of all nine units laid out equal under the constraints of `f5c4947` to `55c48ea`; the synthesized bank equal (261 s, `b85ae1d`), the routed bank not run | equal | `make equiv` |
 | Gate-level netlist leaves reset with every control output known | `tc_reset_alone` and `tc_unloaded_latency` pass on the two-bank netlist of commit `410f3b4`, before the registered reset, every control output known after reset | every listed test | `make gatesim` |
-| Line and branch coverage of the RTL, every model, the full top included | 99.4 % of lines, 98.8 % of branches (`e06ad79`) | 90 % | `make coverage` |
-| Cover points of the test plan | 149 of 152 hit, the other 3 listed with their reasons (`e06ad79`) | every point | `make coverage` |
-| Mutants killed | 85 of 87 killed, M11 proved equivalent, M91 waived (`e06ad79`) | every row, at most two waived | `make mutants` |
-| `.ci/run` on two cores (`taskset -c 0,1`) | 4,433 s wall, 8,116 s processor time, commit `7cf1eba`; one check failed (a cover point, since fixed) | within 100 minutes | `.ci/run` |
-| `.ci/run` on eight cores, beside unit layouts | 1,235 s wall, 7,393 s processor time, commit `352e570`, 205 passed, 0 failed | within 30 minutes on eight | `.ci/run` |
+| Line and branch coverage of the RTL, every model, the full top included | 99.5 % of lines, 98.9 % of branches (`d3093fa`) | 90 % | `make coverage` |
+| Cover points of the test plan | 150 of 153 hit, the other 3 listed with their reasons (`d3093fa`) | every point | `make coverage` |
+| Mutants killed | 85 of 87 killed, M11 proved equivalent, M91 waived (`d3093fa`) | every row, at most two waived | `make mutants` |
+| `.ci/run` on two cores (`taskset -c 0,1`) | 4,433 s wall, 8,116 s processor time, commit `7cf1eba`, on a faster host; on the host of the latest run the processor time is 17,852 s, about 150 minutes on two cores (missed, not measured on two cores, see the known issues) | within 100 minutes | `.ci/run` |
+| `.ci/run` on eight cores | 3,048 s wall, 17,852 s processor time, commit `d3093fa`, 212 passed, 0 failed (missed) | within 30 minutes on eight | `.ci/run` |
 
 The traces come from two sources kept in `dv/cases`: a call-graph generator with hammocks, traps
 and detours, and three C programs (a query loop, a request dispatcher and an interpreter) built
