@@ -160,6 +160,24 @@ package pb_pkg;
     return pb_way_t'(NUM_WAYS - 1) - pb_way_t'(line[$clog2(NUM_BANKS)+SET_W]);
   endfunction
 
+  // Log ways fill the way index from the top down
+  function automatic pb_way_mask_t pb_log_way_mask(logic [1:0] log_ways);
+    pb_way_mask_t mask;
+    for (int way = 0; way < NUM_WAYS; way++) begin
+      mask[way] = (way >= NUM_WAYS - int'(log_ways));
+    end
+    return mask;
+  endfunction
+
+  // The way that a GROW_LOG turns into the next log way
+  function automatic pb_way_mask_t pb_pending_way_mask(logic [1:0] log_ways, logic log_pending);
+    pb_way_mask_t mask;
+    for (int way = 0; way < NUM_WAYS; way++) begin
+      mask[way] = log_pending && (way == NUM_WAYS - 1 - int'(log_ways));
+    end
+    return mask;
+  endfunction
+
   // Core port: fetch channel
   typedef struct packed {
     logic [FETCH_ID_W-1:0] id;

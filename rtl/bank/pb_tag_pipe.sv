@@ -354,16 +354,8 @@ module pb_tag_pipe
 
   // Mask the ways that a miss of the T1 op may take
   always_comb begin
-    t1_log_mask = '0;
-    t1_pending_mask = '0;
-    for (int way = 0; way < NUM_WAYS; way++) begin
-      if (way >= NUM_WAYS - int'(i_cfg.log_ways)) begin
-        t1_log_mask[way] = 1'b1;
-      end
-      if (i_cfg.log_pending && way == NUM_WAYS - 1 - int'(i_cfg.log_ways)) begin
-        t1_pending_mask[way] = 1'b1;
-      end
-    end
+    t1_log_mask = pb_log_way_mask(i_cfg.log_ways);
+    t1_pending_mask = pb_pending_way_mask(i_cfg.log_ways, i_cfg.log_pending);
     t1_allowed = i_cfg.way_mask[t1_op_r.core] & ~t1_log_mask & ~t1_pending_mask;
     t1_mask_empty = (t1_allowed == '0);
 

@@ -495,17 +495,11 @@ module pb_regs
 
   // Mark the log ways and the pending way, which no miss allocates
   // The pending way counts as taken, because the tag pipeline's fallback already leaves it out.
-  always_comb begin
-    closed_ways = '0;
-    for (int way = 0; way < NUM_WAYS; way++) begin
-      if (way >= NUM_WAYS - int'(i_maint_status.log_ways)) begin
-        closed_ways[way] = 1'b1;
-      end
-      if (i_maint_status.log_pending && way == NUM_WAYS - 1 - int'(i_maint_status.log_ways)) begin
-        closed_ways[way] = 1'b1;
-      end
-    end
-  end
+  assign closed_ways = pb_log_way_mask(
+      i_maint_status.log_ways
+  ) | pb_pending_way_mask(
+      i_maint_status.log_ways, i_maint_status.log_pending
+  );
 
   // Check the log shares and way masks
   always_comb begin
