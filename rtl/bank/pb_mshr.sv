@@ -34,6 +34,7 @@ module pb_mshr
     output logic              o_comp_ack_valid,
     input  logic              i_comp_ack_ready,
     output pb_fab_id_t        o_comp_ack,
+    output logic              o_stray_hold,
     input  logic              i_comp_ack_done_valid,
     input  pb_mshr_t          i_comp_ack_done,
     input  pb_mshr_t          i_fill_idx,
@@ -47,8 +48,15 @@ module pb_mshr
 
   localparam int ENTRIES = MSHRS_PER_BANK;
   localparam int COUNT_W = $clog2(ENTRIES + 1);
-  localparam int STRAY_DEPTH = 2;
+  // Size the stray CompAck queue. A beat taken at the fabric pins in cycle t is pushed in t+1 from
+  // the fabric interface's register, and the hold registered from that push closes the pins from
+  // t+2, so one more beat, taken in t+1, can still arrive after the hold is decided. One entry
+  // beyond that lets a lone stray pass without stalling the read data.
+  localparam int STRAY_LATE = 1;
+  localparam int STRAY_DEPTH = STRAY_LATE + 2;
   localparam int STRAY_COUNT_W = $clog2(STRAY_DEPTH + 1);
+  localparam int STRAY_USED_W = $clog2(STRAY_DEPTH + 2);
+  localparam logic [STRAY_USED_W-1:0] STRAY_HOLD_AT = STRAY_USED_W'(STRAY_DEPTH - STRAY_LATE);
 
   typedef logic [ENTRIES-1:0] entry_vec_t;
   typedef logic [COUNT_W-1:0] count_t;
@@ -185,6 +193,8 @@ module pb_mshr
   logic stray_empty;
   pb_fab_id_t stray_id;
   logic [STRAY_COUNT_W-1:0] stray_count;
+  logic [STRAY_USED_W-1:0] stray_used;
+  logic stray_hold_r;
 
   // Errors
   logic err_valid_r;
@@ -516,9 +526,8 @@ module pb_mshr
                                      entry_wb_comp_expected[comp_txn.mshr]);
   assign comp_stray = i_fab_comp_valid && !comp_taken;
 
-  // Queue a CompAck for stray read data after its beat 1. A full queue drops
-  // the CompAck, and the error record still goes out.
-  assign stray_push = data_stray && i_fab_data.beat && !stray_full;
+  // Queue a CompAck for stray read data after its beat 1
+  assign stray_push = data_stray && i_fab_data.beat;
 
   pb_fifo #(
       .WIDTH(FAB_ID_W),
@@ -534,6 +543,20 @@ module pb_mshr
       .o_empty(stray_empty),
       .o_count(stray_count)
   );
+
+  // Hold the fabric's read data while the free room after this cycle's push is no more than the
+  // beats still on their way. Pops are left out, which can keep the hold one cycle longer.
+  assign stray_used = STRAY_USED_W'(stray_count) + STRAY_USED_W'(stray_push);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stray_hold_r <= 1'b0;
+    end else begin
+      stray_hold_r <= (stray_used >= STRAY_HOLD_AT);
+    end
+  end
+
+  assign o_stray_hold = stray_hold_r;
 
   // Load a CompAck, entries first, never the one already waiting
   assign ack_accept = ack_valid_r && i_comp_ack_ready;
@@ -800,6 +823,11 @@ module pb_mshr
   a_stray_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) int'(stray_count) <= STRAY_DEPTH)
   else $error("pb_mshr: stray CompAck queue overrun");
+
+  // The hold keeps every owed stray CompAck
+  a_stray_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) stray_push |-> !stray_full)
+  else $error("pb_mshr: stray read data %h with its CompAck queue full", i_fab_data.id);
 `endif
 
 endmodule

@@ -39,6 +39,7 @@ module pb_fabric_if
     input  pb_fab_id_t                 i_comp_ack           [NUM_BANKS],
     output logic       [NUM_BANKS-1:0] o_comp_ack_done_valid,
     output pb_mshr_t                   o_comp_ack_done      [NUM_BANKS],
+    input  logic       [NUM_BANKS-1:0] i_bank_stray_hold,
 
     // Fabric port
     output logic             o_fab_req_valid,
@@ -363,8 +364,9 @@ module pb_fabric_if
   end
 
   // Take read data and completions. A stray read beat 1 owes a CompAck, and
-  // the port waits while one is owed so that a second cannot be lost.
-  assign o_fab_din_ready = i_accept && !stray_ack_r;
+  // the port waits while one is owed so that a second cannot be lost. It
+  // also waits while a bank's queue of stray CompAcks is nearly full.
+  assign o_fab_din_ready = i_accept && !stray_ack_r && !(|i_bank_stray_hold);
   assign o_fab_comp_ready = i_accept && !comp_error_held_r;
   assign din_fire = i_fab_din_valid && o_fab_din_ready;
   assign comp_fire = i_fab_comp_valid && o_fab_comp_ready;
@@ -674,6 +676,11 @@ module pb_fabric_if
   a_stray_ack_single :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) din_error |-> !stray_ack_r)
   else $error("pb_fabric_if: second stray CompAck while one is owed");
+
+  a_bank_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+    (|i_bank_stray_hold) |-> !o_fab_din_ready)
+  else $error("pb_fabric_if: read data taken while stray holds %b are high", i_bank_stray_hold);
 
   a_comp_error_single :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) comp_error |-> !comp_error_held_r)

@@ -149,6 +149,7 @@ module pb_l2_top
   logic               [  NUM_BANKS-1:0] comp_ack_valid;
   logic               [  NUM_BANKS-1:0] comp_ack_ready;
   pb_fab_id_t                           comp_ack            [  NUM_BANKS];
+  logic               [  NUM_BANKS-1:0] stray_hold;
   logic               [  NUM_BANKS-1:0] comp_ack_done_valid;
   pb_mshr_t                             comp_ack_done       [  NUM_BANKS];
   pb_fabric_events_t                    fabric_events;
@@ -531,6 +532,7 @@ module pb_l2_top
         .o_comp_ack_valid     (comp_ack_valid[bank]),
         .i_comp_ack_ready     (comp_ack_ready[bank]),
         .o_comp_ack           (comp_ack[bank]),
+        .o_stray_hold         (stray_hold[bank]),
         .i_comp_ack_done_valid(comp_ack_done_valid[bank]),
         .i_comp_ack_done      (comp_ack_done[bank]),
         .i_walk_valid         (walk_valid[bank]),
@@ -572,6 +574,7 @@ module pb_l2_top
       .i_comp_ack           (comp_ack),
       .o_comp_ack_done_valid(comp_ack_done_valid),
       .o_comp_ack_done      (comp_ack_done),
+      .i_bank_stray_hold    (stray_hold),
       .o_fab_req_valid      (o_fab_req_valid),
       .i_fab_req_ready      (i_fab_req_ready),
       .o_fab_req            (o_fab_req),
