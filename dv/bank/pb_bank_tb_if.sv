@@ -56,6 +56,7 @@ interface pb_bank_tb_if;
   logic o_comp_ack_valid;
   logic i_comp_ack_ready;
   pb_fab_id_t o_comp_ack;
+  logic o_stray_hold;
 
   // Maintenance walker
   logic i_walk_valid;

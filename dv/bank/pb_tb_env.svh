@@ -248,6 +248,7 @@ class pb_tb_env;
     if (vif.o_ext_snoop_ready !== 0) high = {high, " o_ext_snoop_ready"};
     if (vif.o_ext_snoop_rsp_valid !== 0) high = {high, " o_ext_snoop_rsp_valid"};
     if (vif.o_comp_ack_valid !== 0) high = {high, " o_comp_ack_valid"};
+    if (vif.o_stray_hold !== 0) high = {high, " o_stray_hold"};
     if (vif.o_walk_ready !== 0) high = {high, " o_walk_ready"};
     if (vif.o_walk_rsp_valid !== 0) high = {high, " o_walk_rsp_valid"};
     if (vif.o_err_valid !== 0) high = {high, " o_err_valid"};

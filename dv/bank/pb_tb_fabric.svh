@@ -97,6 +97,10 @@ class pb_tb_fabric;
   // Backpressure bursts
   int stall_left[4];
 
+  // The fabric interface takes no read data in a cycle with the bank's stray hold high, so no beat
+  // reaches the bank in the cycle after
+  bit data_held = 0;
+
   // Poison injected into reads of a line
   pb_pkg::pb_line_t poison_reads[pb_pkg::pb_line_addr_t];
 
@@ -572,10 +576,11 @@ class pb_tb_fabric;
     vif.i_ext_snoop_rsp_ready = !stall(2, knobs.ext_rsp_stall);
     vif.i_comp_ack_ready = !stall(3, knobs.comp_ack_stall);
 
-    // Read data, always accepted; beats of different reads may interleave
+    // Read data, none in the cycle after a stray hold; beats of different reads may interleave
     vif.i_fab_data_valid = 0;
     vif.i_fab_data = '0;
-    if (data_out.size() > 0 && $urandom_range(99) >= knobs.data_gap) begin
+    if (data_held && data_out.size() > 0) count["read data held"]++;
+    if (!data_held && data_out.size() > 0 && $urandom_range(99) >= knobs.data_gap) begin
       int pick_index;
       pick_index = 0;
       if (knobs.data_interleave && data_out.size() > 1) begin
@@ -638,6 +643,7 @@ class pb_tb_fabric;
     if (vif.o_ext_snoop_rsp_valid === 1 && vif.i_ext_snoop_rsp_ready) snoop_answer(vif.o_ext_snoop_rsp);
     if (vif.o_fab_req_valid === 1 && vif.i_fab_req_ready) request(vif.o_fab_req);
     if (vif.i_ext_snoop_valid && vif.o_ext_snoop_ready === 1) void'(snoop_drive.pop_front());
+    data_held = vif.o_stray_hold === 1;
   endfunction
 
   // Watchdog on the home's own transactions
@@ -662,6 +668,7 @@ class pb_tb_fabric;
     snoop_open.delete();
     stray_acks.delete();
     dir.delete();
+    data_held = 0;
     foreach (stall_left[i]) stall_left[i] = 0;
   endfunction
 endclass

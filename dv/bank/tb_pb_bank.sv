@@ -62,6 +62,7 @@ module tb_pb_bank #(
       .o_comp_ack_valid     (bank_if.o_comp_ack_valid),
       .i_comp_ack_ready     (bank_if.i_comp_ack_ready),
       .o_comp_ack           (bank_if.o_comp_ack),
+      .o_stray_hold         (bank_if.o_stray_hold),
       .i_comp_ack_done_valid(bank_if.o_comp_ack_valid && bank_if.i_comp_ack_ready),
       .i_comp_ack_done      (comp_ack_txn.mshr),
       .i_walk_valid         (bank_if.i_walk_valid),

@@ -104,6 +104,7 @@ module tb_pb_fabric_if;
   bit                         aging_mode;
   bit                         streaming;
   int                         demand_banks_from;
+  int                         hold_pct;
 
   // DUT ports
   logic              [NB-1:0] bank_req_valid;
@@ -127,6 +128,7 @@ module tb_pb_fabric_if;
   pb_fab_id_t                 comp_ack             [NB];
   logic              [NB-1:0] comp_ack_done_valid;
   pb_mshr_t                   comp_ack_done        [NB];
+  logic              [NB-1:0] stray_hold;
   logic                       fab_req_valid;
   logic                       fab_req_ready;
   pb_fab_req_t                fab_req;
@@ -164,6 +166,7 @@ module tb_pb_fabric_if;
   bit                         wb_taken             [NB];
   bit                         answer_taken         [NB];
   bit                         comp_ack_taken       [NB];
+  int                         hold_left            [NB];
 
   // Home model
   wb_model_t                  wbm                  [int];
@@ -212,6 +215,7 @@ module tb_pb_fabric_if;
   int                         cov_reads;
   int                         cov_writes;
   int                         cov_snoop_data;
+  int                         cov_hold_wait;
 
   // Measurements of the aging phase
   int                         prefetch_wait_max;
@@ -246,6 +250,7 @@ module tb_pb_fabric_if;
       .i_comp_ack           (comp_ack),
       .o_comp_ack_done_valid(comp_ack_done_valid),
       .o_comp_ack_done      (comp_ack_done),
+      .i_bank_stray_hold    (stray_hold),
       .o_fab_req_valid      (fab_req_valid),
       .i_fab_req_ready      (fab_req_ready),
       .o_fab_req            (fab_req),
@@ -380,6 +385,8 @@ module tb_pb_fabric_if;
       wb_taken[bank]       = 0;
       answer_taken[bank]   = 0;
       comp_ack_taken[bank] = 0;
+      stray_hold[bank]     = 1'b0;
+      hold_left[bank]      = 0;
       for (int mshr = 0; mshr < MSHRS; mshr++) begin
         read_state[bank][mshr] = R_FREE;
         wb_state[bank][mshr]   = W_FREE;
@@ -430,6 +437,7 @@ module tb_pb_fabric_if;
       if (!accept) begin
         check_walk_readies();
       end
+      check_stray_hold();
       check_events();
       watch_pins();
       resolve_cancels();
@@ -452,6 +460,20 @@ module tb_pb_fabric_if;
     end
     if (fab_data_valid != '0 || fab_comp_valid != '0 || ext_snoop_valid != '0) begin
       fail("bank output valid during reset");
+    end
+  endtask
+
+  // A bank's stray hold keeps read data out, and nothing else does once the
+  // block accepts and owes no stray CompAck of its own
+  task automatic check_stray_hold();
+    if (stray_hold != '0 && fab_din_ready) begin
+      fail($sformatf("read data ready while the bank stray holds are %b", stray_hold));
+    end
+    if (stray_hold != '0 && fab_din_valid) begin
+      cov_hold_wait++;
+    end
+    if (accept && stray_hold == '0 && !u_dut.stray_ack_r && !fab_din_ready) begin
+      fail("read data ready low with no stray hold and no stray CompAck owed");
     end
   endtask
 
@@ -1074,6 +1096,14 @@ module tb_pb_fabric_if;
         offer_answer(bank);
       end
 
+      // Stray CompAck hold, in bursts
+      if (hold_left[bank] > 0) begin
+        hold_left[bank]--;
+      end else if (traffic_on && hold_pct != 0 && chance(hold_pct) != 0) begin
+        hold_left[bank] = $urandom_range(1, 24);
+      end
+      stray_hold[bank] = hold_left[bank] > 0;
+
       // CompAcks
       if (comp_ack_taken[bank]) begin
         comp_ack_valid[bank] = 1'b0;
@@ -1609,6 +1639,20 @@ module tb_pb_fabric_if;
     drain("snoop against a writeback");
   endtask
 
+  // Random traffic while the banks raise their stray holds in bursts. Read
+  // data waits out each hold and every beat still reaches its bank once.
+  task automatic hold_phase();
+    int waits_before;
+    waits_before = cov_hold_wait;
+    set_traffic(50, 10, 10, 30, 20, 4, 70, 70, 70, 60);
+    hold_pct = 1;
+    run_phase("bank stray holds", 4000);
+    hold_pct = 0;
+    drain("bank stray holds");
+    $display("tb_pb_fabric_if: read data waited on a stray hold in %0d cycles",
+             cov_hold_wait - waits_before);
+  endtask
+
   // Write streaming: every bank pushes WriteBacks and the fabric is always
   // ready, so data out should be busy nearly every cycle
   task automatic streaming_phase();
@@ -1648,6 +1692,7 @@ module tb_pb_fabric_if;
     streaming = 0;
     dout_beats = 0;
     demand_banks_from = NB;
+    hold_pct = 0;
     hold_wb_comp = 0;
     force_answer = 0;
     force_src = SNRSP_NO_DATA;
@@ -1676,6 +1721,7 @@ module tb_pb_fabric_if;
     cov_reads = 0;
     cov_writes = 0;
     cov_snoop_data = 0;
+    cov_hold_wait = 0;
     clear_models();
     set_traffic(0, 0, 0, 0, 0, 0, 0, 0, 0, 0);
     fab_req_ready  = 1'b0;
@@ -1698,6 +1744,7 @@ module tb_pb_fabric_if;
     aging_phase();
     full_phase();
     streaming_phase();
+    hold_phase();
     pin_drop_phase();
 
     set_traffic(50, 15, 10, 40, 25, 2, 60, 60, 60, 60);
@@ -1727,7 +1774,8 @@ module tb_pb_fabric_if;
         cov_cancel_sent == 0 || cov_shared_unsent == 0 || cov_stray_data == 0 ||
         cov_stray_comp == 0 || cov_routed == 0 || cov_aged_prefetch == 0 ||
         cov_aged_wb == 0 || cov_reset_busy == 0 || cov_first_cycle < 10 ||
-        cov_reads < 500 || cov_writes < 200 || cov_snoop_data < 100) begin
+        cov_reads < 500 || cov_writes < 200 || cov_snoop_data < 100 ||
+        cov_hold_wait < 100) begin
       fail("a required scenario was not reached");
     end
     if (NB * MSHRS >= WB_LINES && cov_full_stall == 0) begin

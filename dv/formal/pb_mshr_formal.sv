@@ -70,6 +70,7 @@ module pb_mshr_formal
   pb_fab_req_t                          fab_req;
   logic                                 comp_ack_valid;
   pb_fab_id_t                           comp_ack;
+  logic                                 stray_hold;
   pb_line_t                             fill_line;
   logic                                 release_pulse;
   logic                                 walk_wb_live;
@@ -125,6 +126,7 @@ module pb_mshr_formal
       .o_comp_ack_valid     (comp_ack_valid),
       .i_comp_ack_ready     (i_comp_ack_ready),
       .o_comp_ack           (comp_ack),
+      .o_stray_hold         (stray_hold),
       .i_comp_ack_done_valid(i_comp_ack_done_valid),
       .i_comp_ack_done      (i_comp_ack_done),
       .i_fill_idx           ('0),

@@ -14,6 +14,8 @@ module tb_pb_mshr;
   localparam int POOL_SETS = 3;
   localparam int CYCLES = 12000;
   localparam int MAX_REPORTS = 20;
+  localparam int BURST_MESSAGES = 8;
+  localparam int BURST_BLOCKED = 40;
 
   // Reference state of one MSHR
   typedef struct {
@@ -99,6 +101,7 @@ module tb_pb_mshr;
   logic comp_ack_ready;
   pb_fab_id_t comp_ack;
   pb_txn_id_t comp_ack_txn;
+  logic stray_hold;
 
   // The CompAck leaves the pins as the testbench takes it
   assign comp_ack_txn = pb_txn_id_t'(comp_ack[TXN_ID_W-1:0]);
@@ -144,6 +147,10 @@ module tb_pb_mshr;
   int fab_ready_percent;
   int ack_ready_percent;
 
+  // The fabric interface takes no read data in a cycle with the hold high, so
+  // no beat reaches the MSHRs in the cycle after
+  bit data_held;
+
   // Counts for the summary
   int allocs;
   int merges;
@@ -158,6 +165,8 @@ module tb_pb_mshr;
   int wb_live_cycles;
   int look_checks;
   bit reset_done;
+  int hold_cycles;
+  int held_data_cycles;
 
   pb_mshr #(
       .BANK_ID(BANK_ID)
@@ -190,6 +199,7 @@ module tb_pb_mshr;
       .o_comp_ack_valid     (comp_ack_valid),
       .i_comp_ack_ready     (comp_ack_ready),
       .o_comp_ack           (comp_ack),
+      .o_stray_hold         (stray_hold),
       .i_comp_ack_done_valid(comp_ack_valid && comp_ack_ready),
       .i_comp_ack_done      (comp_ack_txn.mshr),
       .i_fill_idx           (fill_idx),
@@ -640,7 +650,8 @@ module tb_pb_mshr;
     end
   endtask
 
-  // Send read data beats and completions whose time has come, and now and then a stray
+  // Send read data beats and completions whose time has come, and now and then a stray. Read
+  // data waits in the cycle after a hold.
   task automatic drive_fabric();
     fab_data_valid = 1'b0;
     fab_comp_valid = 1'b0;
@@ -648,6 +659,10 @@ module tb_pb_mshr;
     fab_comp = '0;
     foreach (data_events[index]) begin
       if (data_events[index].due <= cycle) begin
+        if (data_held) begin
+          held_data_cycles++;
+          break;
+        end
         fab_data_valid = 1'b1;
         fab_data.id = data_events[index].id;
         fab_data.beat = data_events[index].beat;
@@ -669,7 +684,8 @@ module tb_pb_mshr;
 
     // A stray pair of read beats, poisoned now and then, or a stray completion. A
     // stray is never sent beside a poisoned beat of a live read.
-    if (traffic_on && !fab_data_valid && !fab_comp_valid && $urandom_range(199) == 0) begin
+    if (traffic_on && !data_held && !fab_data_valid && !fab_comp_valid &&
+        $urandom_range(199) == 0) begin
       int entry;
       entry = $urandom_range(ENTRIES - 1);
       if (!model[entry].valid) begin
@@ -1088,6 +1104,8 @@ module tb_pb_mshr;
     end
     fab_shown = fab_req_valid && !fab_req_ready;
     update_model();
+    data_held = stray_hold;
+    if (stray_hold) hold_cycles++;
   endtask
 
   function automatic bit reads_outstanding();
@@ -1139,6 +1157,7 @@ module tb_pb_mshr;
     expect_err = 1'b0;
     check_fill = 1'b0;
     fab_shown = 1'b0;
+    data_held = 1'b0;
 
     // Read data for the orphaned reads, arriving after the reset
     foreach (orphans[index]) begin
@@ -1152,6 +1171,60 @@ module tb_pb_mshr;
       data_events.push_back(beat);
     end
     $display("%0d orphaned reads answered after the reset", orphans.size());
+  endtask
+
+  // Send stray read messages, every beat 0 first and then every beat 1 back to back, while the
+  // CompAck channel is shut or slow. The hold must stop the read data before a CompAck is lost,
+  // and every CompAck must leave, in order, once the channel opens.
+  task automatic stray_burst(int messages, int ack_percent, bit must_hold);
+    int first_hold;
+    int held_data_before;
+    int waited;
+    $display("stray burst at cycle %0d: %0d messages, CompAck ready %0d%% for %0d cycles", cycle,
+             messages, ack_percent, BURST_BLOCKED);
+    for (int beat = 0; beat < BEATS_PER_LINE; beat++) begin
+      for (int message = 0; message < messages; message++) begin
+        fabric_event_t stray;
+        stray = '0;
+        stray.due = cycle + 1;
+        stray.id = read_id(message % ENTRIES);
+        stray.beat = beat[0];
+        data_events.push_back(stray);
+        if (beat == 1) strays_sent++;
+      end
+    end
+    ack_ready_percent = ack_percent;
+    first_hold = -1;
+    held_data_before = held_data_cycles;
+    for (int index = 0; index < BURST_BLOCKED; index++) begin
+      step();
+      if (stray_hold && first_hold < 0) first_hold = cycle;
+      if (must_hold && first_hold >= 0 && !stray_hold) begin
+        fail("the stray hold fell while the CompAck channel was shut");
+      end
+    end
+    if (must_hold && first_hold < 0) begin
+      fail($sformatf("the stray hold never rose in %0d cycles with the CompAck channel shut",
+                     BURST_BLOCKED));
+    end
+    if (must_hold && held_data_cycles == held_data_before) begin
+      fail("the stray hold stopped no read data");
+    end
+
+    // Open the channel and wait for every CompAck
+    ack_ready_percent = 100;
+    waited = 0;
+    while ((stray_acks.size() != 0 || data_events.size() != 0 || stray_hold) && waited < 200) begin
+      step();
+      waited++;
+    end
+    if (stray_acks.size() != 0) begin
+      fail($sformatf("%0d stray CompAcks never sent, the first for ID %h", stray_acks.size(),
+                     stray_acks[0]));
+    end
+    if (stray_hold) fail("the stray hold stays high with every CompAck sent");
+    $display("stray burst: hold from cycle %0d, read data held back in %0d cycles, done at %0d",
+             first_hold, held_data_cycles - held_data_before, cycle);
   endtask
 
   initial begin
@@ -1169,6 +1242,9 @@ module tb_pb_mshr;
     wb_comps = 0;
     wb_live_cycles = 0;
     look_checks = 0;
+    hold_cycles = 0;
+    held_data_cycles = 0;
+    data_held = 1'b0;
     rst_n = 1'b0;
     cfg = '0;
     cfg.mem_fill_en = 1'b1;
@@ -1256,14 +1332,21 @@ module tb_pb_mshr;
       fail("the MSHRs are not idle after the drain");
     end
 
+    // More stray reads than the CompAck queue holds, with the channel shut and then slow
+    stray_burst(BURST_MESSAGES, 0, 1'b1);
+    stray_burst(2 * BURST_MESSAGES, 30, 1'b0);
+
     $display("%0d allocations, %0d merges, %0d promotions, %0d fills, %0d replays, %0d CMOs",
              allocs, merges, promotions, fills_done, replays_done, cmos_done);
     $display("%0d writeback completions, %0d CompAcks, %0d strays, %0d lookups checked", wb_comps,
              acks_seen, strays_sent, look_checks);
     $display("walker write-backs shown in %0d cycles", wb_live_cycles);
     $display("%0d fills poisoned in both beats", poisoned_twice);
+    $display("stray hold high in %0d cycles, read data held back in %0d", hold_cycles,
+             held_data_cycles);
     if (errors == 0 && fills_done > 0 && replays_done > 0 && cmos_done > 0 && strays_sent > 0 &&
-        promotions > 0 && wb_comps > 0 && wb_live_cycles > 0 && poisoned_twice > 0 && reset_done) begin
+        promotions > 0 && wb_comps > 0 && wb_live_cycles > 0 && poisoned_twice > 0 && reset_done &&
+        hold_cycles > 0 && held_data_cycles > 0) begin
       $display("PASS tb_pb_mshr");
     end else if (errors == 0) begin
       $display("FAIL tb_pb_mshr: traffic too thin to check");
