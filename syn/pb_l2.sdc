@@ -397,6 +397,12 @@ port_budget pb_fabric_if output o_fab_comp 0.625
 port_budget pb_fabric_if output o_fab_comp_valid 0.67
 port_budget pb_fabric_if output o_wb_ready 0.5
 
+# A bank's stray CompAck hold leaves a register and passes only the fabric interface's read data
+# ready gates to the chip pin, so the bank keeps its clock-to-Q into the wire's load and the fabric
+# interface those gates ahead of the pin's output share.
+port_budget pb_bank output o_stray_hold 0.62
+port_budget pb_fabric_if input i_bank_stray_hold 0.45
+
 # The log ways pass from the maintenance engine's state through the register block as wires into the
 # configuration of the banks and the streaming units, and the walk and log windows come from read
 # selects and share checks.
