@@ -751,9 +751,11 @@ inputs.
 The block takes read data, completions and snoops without depending on its
 own outstanding requests. ``o_fab_din_ready`` and ``o_fab_comp_ready`` can be
 low only during reset, during the tag initialization walk, or for a bounded
-number of cycles of internal contention. ``o_fab_snp_ready`` can also be low
-while the bank that owns the line is working on earlier snoops, which depends
-only on the answers of the cores.
+number of cycles of internal contention. ``o_fab_din_ready`` can also be low
+while the block owes CompAcks for stray read data (see Reset) that the
+response channel has not yet taken, so read data waits until the fabric takes
+them. ``o_fab_snp_ready`` can also be low while the bank that owns the line
+is working on earlier snoops, which depends only on the answers of the cores.
 
 Transaction IDs
 ~~~~~~~~~~~~~~~

@@ -574,8 +574,3 @@ Limitations
      - The collision needs a stray transfer, itself an error of the fabric,
        in the same cycle as the poisoned beat. ``tb_pb_mshr`` avoids it, so
        it is not tested
-   * - The CompAck that a bank owes for stray read data waits in a
-       two-entry queue and is dropped when that queue is full, while
-       *Interface*, Reset, says that the block still sends one CompAck
-     - The stray data is still reported and counted as ``FABRIC_ID``. The
-       documents and the design have not yet been brought together on this

@@ -777,7 +777,10 @@ finishes without help:
 * Cores answer snoops and return snoop credits without waiting for their
   requests, and the block takes snoop answers without backpressure.
 * Read data and completions are always accepted by the banks. Each MSHR has a
-  two-beat fill buffer, and a completion only frees state.
+  two-beat fill buffer, and a completion only frees state. The fabric
+  interface stops taking read data only while a stray CompAck is owed and
+  has no room to wait (see MSHRs), and the home takes CompAcks without
+  waiting for the block.
 * Writeback buffer entries are freed by completions, which the home gives
   without waiting for the block.
 * Log lines are pinned, so log reads and writes need no MSHR and no tracker.
@@ -834,6 +837,22 @@ A read data beat with poison is reported as ``ERR_POISON_FILL`` only if no beat
 of the same fill already in the fill buffer carries poison, so a line poisoned
 in both beats is reported once. Read data that matches no live read is
 reported as ``ERR_FABRIC_ID`` and never as a poisoned fill.
+
+Beat 1 of stray read data still owes a CompAck, which waits in a three-entry
+queue behind the CompAcks of the MSHRs. The queue never drops one. Instead
+the bank raises ``o_stray_hold``, a registered level, once two entries are in
+use after the cycle's push, and the fabric interface keeps
+``o_fab_din_ready`` low while any bank's level is high. A beat taken at the
+pins reaches the bank one cycle later, from the fabric interface's input
+register, and the level closes the pins one cycle after the push it counts.
+One more beat can therefore arrive after the level is decided, so the level
+rises one entry short of full. The third entry lets a lone stray pass without
+stalling the read data. The level falls once the queue has passed its
+CompAcks on toward the pins, which needs the fabric to take CompAcks, and
+the home takes them without waiting for the block. The assertion
+``a_stray_room`` checks that no stray push meets a full queue. Stray read
+data whose ID names no bank is handled in the fabric interface, which holds
+``o_fab_din_ready`` low while its single CompAck register is occupied.
 
 A CMO entry first runs its local step through a tracker (snoops to the L1-Ds
 and instruction side as the operation requires). It then pushes a WriteClean
@@ -1531,6 +1550,11 @@ ports. Arrays are indexed by core ``c`` and lane ``l`` (``pb_lane_e``).
      - out, in, out
      - ``pb_fab_id_t``
      - CompAck to send
+   * - ``o_stray_hold``
+     - out
+     - 1
+     - The stray CompAck queue is nearly full, registered. No read data may
+       reach the bank in the cycle after a cycle in which it is high
    * - ``i_comp_ack_done_valid``, ``i_comp_ack_done``
      - in
      - 1, ``pb_mshr_t``

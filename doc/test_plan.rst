@@ -460,6 +460,17 @@ under measured targets, and DR-14 by that test and ``tc_index_drop``.
      - DR-9. Reset with reads outstanding, then read data and completions for
        IDs with no live MSHR
      - Passes
+   * - ``tb_pb_mshr``, ``tb_pb_fabric_if``
+     - unit, fabric
+     - More stray reads than the stray CompAck queue holds, every beat 1 back
+       to back. With the CompAck channel shut the stray hold rises, stops the
+       read data before a CompAck is lost and stays high, and every CompAck
+       leaves once and in order when the channel opens. Sixteen more follow
+       with the channel open in 30 % of cycles. In the fabric interface the
+       banks raise their holds in bursts under random traffic, and
+       ``o_fab_din_ready`` stays low while any is high, so read data waits and
+       reaches its bank once
+     - Both pass
    * - ``tc_stream_allowance``
      - top
      - DR-10. The four blocks ahead of a stream are written by another core,
