@@ -10,6 +10,7 @@ class pb_top_cfg;
   // Fabric latency in cycles and readiness in percent
   int read_latency_min = 20;
   int read_latency_max = 70;
+  int beat_gap_min = 0;
   int beat_gap_max = 2;
   int comp_latency_min = 4;
   int comp_latency_max = 30;

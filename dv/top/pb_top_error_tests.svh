@@ -226,20 +226,10 @@
   // Two read data beats for an ID that has no live transaction, owed one CompAck
   function void stray_read_data(int bank, int mshr);
     pb_txn_id_t id;
-    pb_fab_data_in_t beat;
     id.bank = pb_bank_t'(bank);
     id.mshr = pb_mshr_t'(mshr);
     id.slot = TXN_READ;
-    beat = '0;
-    beat.id = pb_fab_id_t'(id);
-    beat.state = FST_SHARED;
-    for (int b = 0; b < BEATS_PER_LINE; b++) begin
-      beat.beat = b[0];
-      beat.data = {8{$urandom()}};
-      env.fabric.push_din(beat, env.cycle + 2);
-    end
-    if (env.fabric.stray_acks.exists(int'(beat.id))) env.fabric.stray_acks[int'(beat.id)]++;
-    else env.fabric.stray_acks[int'(beat.id)] = 1;
+    env.fabric.push_stray_read(pb_fab_id_t'(id), env.cycle + 2);
   endfunction
 
   // A snoop answer from a core that no snoop asked for

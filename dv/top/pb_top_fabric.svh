@@ -70,6 +70,15 @@ class pb_top_fabric;
     longint due;
   } snoop_job_t;
 
+  // A completion sent a number of cycles before or after one read data beat
+  typedef struct {
+    pb_fab_id_t din_id;
+    bit beat;
+    int offset;
+    pb_fab_id_t comp_id;
+    bit comp_sent;
+  } tie_t;
+
   pb_top_cfg cfg;
   pb_top_ref ref_model;
   virtual pb_l2_fab_if vif;
@@ -106,6 +115,7 @@ class pb_top_fabric;
   din_job_t din_q[$];
   comp_job_t comp_q[$];
   snoop_job_t snoop_q[$];
+  tie_t ties[$];
   bit din_valid;
   pb_fab_data_in_t din;
   bit comp_valid;
@@ -120,6 +130,7 @@ class pb_top_fabric;
   // Readies held low by a test until these cycles, or from the request of one line on
   longint req_held_until;
   longint dout_held_until;
+  longint rsp_held_until;
   bit hold_armed;
   pb_line_addr_t hold_line;
   bit hold_request;
@@ -199,6 +210,7 @@ class pb_top_fabric;
     din_q.delete();
     comp_q.delete();
     snoop_q.delete();
+    ties.delete();
     din_valid = 0;
     comp_valid = 0;
     snp_valid = 0;
@@ -215,7 +227,8 @@ class pb_top_fabric;
 
   function bit idle();
     return txns.size() == 0 && ext.size() == 0 && ext_asked.size() == 0 && din_q.size() == 0 && comp_q.size() == 0
-        && snoop_q.size() == 0 && !din_valid && !comp_valid && !snp_valid && stray_acks.size() == 0;
+        && snoop_q.size() == 0 && !din_valid && !comp_valid && !snp_valid && stray_acks.size() == 0
+        && ties.size() == 0;
   endfunction
 
   // Queue an outbound item in order of its due cycle
@@ -243,23 +256,51 @@ class pb_top_fabric;
     return now + longint'($urandom_range(high, low));
   endfunction
 
+  // Two read data beats for an ID with no live transaction, which the block owes one CompAck
+  function void push_stray_read(pb_fab_id_t id, longint due);
+    pb_fab_data_in_t beat;
+    beat = '0;
+    beat.id = id;
+    beat.state = FST_SHARED;
+    for (int b = 0; b < BEATS_PER_LINE; b++) begin
+      beat.beat = b[0];
+      beat.data = {8{$urandom()}};
+      push_din(beat, due);
+    end
+    if (stray_acks.exists(int'(id))) stray_acks[int'(id)]++;
+    else stray_acks[int'(id)] = 1;
+  endfunction
+
+  // Send a completion some cycles from the transfer of one read data beat, before it when the
+  // offset is negative. The beat's ID is matched when the beat is about to be driven.
+  function void tie_comp(pb_fab_id_t din_id, bit beat, int offset, pb_fab_id_t comp_id);
+    tie_t tie;
+    tie.din_id = din_id;
+    tie.beat = beat;
+    tie.offset = offset;
+    tie.comp_id = comp_id;
+    tie.comp_sent = 0;
+    ties.push_back(tie);
+  endfunction
+
+  function int tie_of(pb_fab_data_in_t beat);
+    foreach (ties[i]) begin
+      if (ties[i].din_id == beat.id && ties[i].beat == beat.beat) return i;
+    end
+    return -1;
+  endfunction
+
+  // Queue a tied completion, which must name no live transaction
+  function void send_tied(int tie, longint due);
+    if (txns.exists(int'(ties[tie].comp_id)))
+      fail($sformatf("tied completion ID %0h names a live transaction", ties[tie].comp_id));
+    push_comp(ties[tie].comp_id, due);
+    ties[tie].comp_sent = 1;
+  endfunction
+
   // Read data and completions for IDs that were live before a reset
   function void send_strays();
-    foreach (reset_reads[i]) begin
-      pb_fab_data_in_t beat;
-      longint due;
-      beat = '0;
-      beat.id = reset_reads[i];
-      beat.state = FST_SHARED;
-      due = latency(1, 10);
-      for (int b = 0; b < BEATS_PER_LINE; b++) begin
-        beat.beat = b[0];
-        beat.data = {8{$urandom()}};
-        push_din(beat, due);
-      end
-      if (stray_acks.exists(int'(beat.id))) stray_acks[int'(beat.id)]++;
-      else stray_acks[int'(beat.id)] = 1;
-    end
+    foreach (reset_reads[i]) push_stray_read(reset_reads[i], latency(1, 10));
     foreach (reset_writes[i]) push_comp(reset_writes[i], latency(1, 10));
   endfunction
 
@@ -374,7 +415,7 @@ class pb_top_fabric;
           beat.data   = pb_top_beat_data(value, b);
           beat.poison = pb_top_beat_poison(value, b);
           push_din(beat, due);
-          due += longint'($urandom_range(cfg.beat_gap_max));
+          due += longint'(cfg.beat_gap_min) + longint'($urandom_range(cfg.beat_gap_max - cfg.beat_gap_min));
         end
         txns[id].step = STEP_DATA;
       end
@@ -724,10 +765,22 @@ class pb_top_fabric;
     end
     if (!hold) start_ext();
 
-    // Drive the next cycle
+    // Drive the next cycle. A beat with a completion tied before it waits, and the completion
+    // goes first.
     if (!din_valid && din_q.size() > 0 && din_q[0].due <= now) begin
-      din_valid = 1;
-      din = din_q.pop_front().beat;
+      int tie;
+      tie = tie_of(din_q[0].beat);
+      if (tie >= 0 && ties[tie].offset < 0 && !ties[tie].comp_sent) begin
+        send_tied(tie, now);
+        din_q[0].due = now - longint'(ties[tie].offset);
+      end else begin
+        din_valid = 1;
+        din = din_q.pop_front().beat;
+        if (tie >= 0) begin
+          if (!ties[tie].comp_sent) send_tied(tie, now + longint'(ties[tie].offset));
+          ties.delete(tie);
+        end
+      end
     end
     if (!comp_valid && comp_q.size() > 0 && comp_q[0].due <= now) begin
       comp_valid = 1;
@@ -742,16 +795,18 @@ class pb_top_fabric;
     rsp_ready  = $urandom_range(99) < cfg.rsp_ready_pct;
     if (now < req_held_until) req_ready = 0;
     if (now < dout_held_until) dout_ready = 0;
+    if (now < rsp_held_until) rsp_ready = 0;
     check_ready(din_valid, din_waited, "read data");
     check_ready(comp_valid, comp_waited, "completion");
     check_ready(snp_valid, snp_waited, "snoop");
     if (cycle % 256 == 0) watchdog();
   endfunction
 
-  // Hold the request or data out ready low until some cycles from now
-  function void hold_ready(bit request, bit data_out, int cycles);
+  // Hold the request, data out or response ready low until some cycles from now
+  function void hold_ready(bit request, bit data_out, int cycles, bit response = 0);
     if (request) req_held_until = now + longint'(cycles);
     if (data_out) dout_held_until = now + longint'(cycles);
+    if (response) rsp_held_until = now + longint'(cycles);
   endfunction
 
   // The same hold, started by the accepted request of one line

@@ -21,10 +21,46 @@
   // Lines for misses that no other test step touches
   int report_next_line;
 
+  // Cycles the fabric holds the response channel while stray read data arrives
+  localparam int RSP_HOLD_CYCLES = 300;
+  // Cycles allowed for the owed CompAcks once the response channel opens
+  localparam int COMP_ACK_BOUND = 1000;
+  // Cycles allowed for a miss to reach the fabric
+  localparam int REQUEST_BOUND = 2000;
+
+  // A poisoned fill that meets a stray completion
+  typedef struct {
+    logic [GRANULES_PER_LINE-1:0] poison;
+    bit beat;
+    int offset;
+    int gap;
+    bit other_bank;
+  } meet_case_t;
+
+  // Transfers at the pins, with the edge that took them
+  typedef enum {
+    SEEN_DIN,
+    SEEN_COMP,
+    SEEN_COMP_ACK,
+    SEEN_ANSWER
+  } transfer_kind_e;
+
+  typedef struct {
+    transfer_kind_e kind;
+    int id;
+    int beat;
+    longint taken;
+  } transfer_seen_t;
+
+  transfer_seen_t transfers_seen[$];
+  longint transfer_clock;
+  bit transfers_watched;
+
   // Tests of this group
   function bit report_test(string test_name);
     return test_name inside {"tc_way_mask_report_once", "tc_poison_fill_once",
-                             "tc_reset_cuts_transfers"};
+                             "tc_reset_cuts_transfers", "tc_poison_meets_stray",
+                             "tc_stray_compacks_held"};
   endfunction
 
   // Dispatch within the group
@@ -33,6 +69,8 @@
       "tc_way_mask_report_once": way_mask_report_once();
       "tc_poison_fill_once": poison_fill_once();
       "tc_reset_cuts_transfers": reset_cuts_transfers();
+      "tc_poison_meets_stray": poison_meets_stray();
+      "tc_stray_compacks_held": stray_compacks_held();
       default: fail($sformatf("no report test named %s", name));
     endcase
   endtask
@@ -576,4 +614,461 @@
     end
     $display("[test] cycle %0d: %0d cuts taken, %0d resets in all", env.cycle, cases.size(),
              env.resets);
+  endtask
+
+  // Record read data, completions, CompAcks and snoop answers as the pins take them
+  task watch_transfers();
+    if (transfers_watched) return;
+    transfers_watched = 1;
+    fork
+      forever begin
+        @(posedge env.fab_vif.i_clk);
+        sample_transfers();
+      end
+    join_none
+  endtask
+
+  function void note_transfer(transfer_kind_e kind, int id, int beat);
+    transfer_seen_t entry;
+    entry.kind = kind;
+    entry.id = id;
+    entry.beat = beat;
+    entry.taken = transfer_clock;
+    transfers_seen.push_back(entry);
+  endfunction
+
+  function void sample_transfers();
+    transfer_clock++;
+    if (env.fab_vif.i_fab_din_valid && env.fab_vif.o_fab_din_ready)
+      note_transfer(SEEN_DIN, int'(env.fab_vif.i_fab_din.id), int'(env.fab_vif.i_fab_din.beat));
+    if (env.fab_vif.i_fab_comp_valid && env.fab_vif.o_fab_comp_ready)
+      note_transfer(SEEN_COMP, int'(env.fab_vif.i_fab_comp.id), 0);
+    if (env.fab_vif.o_fab_rsp_valid && env.fab_vif.i_fab_rsp_ready
+        && env.fab_vif.o_fab_rsp.kind == FRSP_COMP_ACK)
+      note_transfer(SEEN_COMP_ACK, int'(env.fab_vif.o_fab_rsp.id), 0);
+    for (int core = 0; core < NUM_CORES; core++) begin
+      if (env.core_vif.i_snoop_rsp_valid[core])
+        note_transfer(SEEN_ANSWER, core, int'(env.core_vif.i_snoop_rsp[core].tag));
+    end
+  endfunction
+
+  // Edge of the n-th transfer of a kind, ID and beat since the record was emptied, or -1
+  function longint transfer_edge(transfer_kind_e kind, int id, int beat, int nth = 0);
+    foreach (transfers_seen[i]) begin
+      if (transfers_seen[i].kind == kind && transfers_seen[i].id == id && transfers_seen[i].beat == beat) begin
+        if (nth == 0) return transfers_seen[i].taken;
+        nth--;
+      end
+    end
+    return -1;
+  endfunction
+
+  function int transfer_count(transfer_kind_e kind, int id = -1, int beat = -1);
+    int count;
+    count = 0;
+    foreach (transfers_seen[i]) begin
+      if (transfers_seen[i].kind == kind && (id < 0 || transfers_seen[i].id == id)
+          && (beat < 0 || transfers_seen[i].beat == beat))
+        count++;
+    end
+    return count;
+  endfunction
+
+  function pb_fab_id_t txn_id(int bank, int mshr, pb_txn_slot_e slot);
+    pb_txn_id_t id;
+    id.bank = pb_bank_t'(bank);
+    id.mshr = pb_mshr_t'(mshr);
+    id.slot = slot;
+    return pb_fab_id_t'(id);
+  endfunction
+
+  // Start a case from an empty log: status bits, record and OVERFLOW cleared, the count and
+  // FABRIC_ID_ERROR taken as they read now, and the transfer record emptied
+  task meet_begin(string what, output longint ids_before);
+    longint count;
+    apb.write(pb_regs_map_pkg::REG_ERR_IRQ_STATUS, ALL_KINDS);
+    error_release(1);
+    error_stray_counts(count, ids_before);
+    errors_expected = count;
+    kinds_expected = '0;
+    transfers_seen.delete();
+    $display("[test] cycle %0d: %s", env.cycle, what);
+  endtask
+
+  // Reports of one case: each counted, its kind seen, one recorded and the others with OVERFLOW
+  task meet_expect(int reports, logic [31:0] kinds, int ids, longint ids_before, string what);
+    longint count;
+    longint ids_now;
+    env.wait_cycles(REPORT_WAIT);
+    errors_expected += longint'(reports);
+    kinds_expected = kinds;
+    expect_log(1, reports > 1, what);
+    error_stray_counts(count, ids_now);
+    if (ids_now - ids_before != longint'(ids))
+      fail($sformatf("%s: FABRIC_ID_ERROR rose by %0d, expected %0d", what, ids_now - ids_before, ids));
+  endtask
+
+  // Kind of the record held now
+  task recorded_kind(output int kind);
+    logic [31:0] info;
+    apb.read(pb_regs_map_pkg::REG_ERR_INFO, info);
+    kind = int'(info[pb_regs_map_pkg::ERR_INFO_KIND_LSB+:pb_regs_map_pkg::ERR_INFO_KIND_W]);
+  endtask
+
+  // A ReadShared fill of core 1 poisoned as the case says, and a completion for a writeback
+  // slot with no live transaction tied to one of its beats
+  task meet_poison_fill(meet_case_t entry, string what);
+    pb_line_addr_t line;
+    pb_txn_id_t read_fields;
+    pb_fab_id_t read_id;
+    pb_fab_id_t comp_id;
+    longint ids_before;
+    longint beat_edge;
+    longint comp_edge;
+    int bank;
+    int comp_bank;
+    int kind;
+    int waited;
+    line = report_line();
+    bank = int'(pb_addr_bank(line));
+    comp_bank = entry.other_bank ? (bank + 1) % NUM_BANKS : bank;
+    meet_begin($sformatf("%s: line %0h of bank %0d, poison %08b", what, line, bank, entry.poison),
+               ids_before);
+
+    // Poison the line and miss on it
+    cfg.beat_gap_min = entry.gap;
+    cfg.beat_gap_max = entry.gap;
+    poison_memory(line, entry.poison);
+    env.cores[1].push_op(OP_LOAD, line);
+
+    // Tie the completion to a beat of the read before its data is due
+    for (waited = 0; waited < REQUEST_BOUND && !env.fabric.txn_by_line.exists(line); waited++)
+      env.wait_cycles(1);
+    if (!env.fabric.txn_by_line.exists(line)) begin
+      fail($sformatf("%s: no fabric read of line %0h within %0d cycles", what, line, REQUEST_BOUND));
+      return;
+    end
+    read_id = pb_fab_id_t'(env.fabric.txn_by_line[line]);
+    read_fields = pb_txn_id_t'(read_id[TXN_ID_W-1:0]);
+    comp_id = '0;
+    for (int step = 1; step < MSHRS_PER_BANK; step++) begin
+      comp_id = txn_id(comp_bank, (int'(read_fields.mshr) + step) % MSHRS_PER_BANK, TXN_WRITEBACK);
+      if (!env.fabric.txns.exists(int'(comp_id))) break;
+    end
+    env.fabric.tie_comp(read_id, entry.beat, entry.offset, comp_id);
+    env.wait_quiet(20000);
+    cfg.beat_gap_min = 0;
+    cfg.beat_gap_max = 2;
+
+    // Check that the transfers met as asked, since a missed meeting proves nothing
+    beat_edge = transfer_edge(SEEN_DIN, int'(read_id), int'(entry.beat));
+    comp_edge = transfer_edge(SEEN_COMP, int'(comp_id), 0);
+    $display("[test] cycle %0d: read ID %0h beat %0d taken at edge %0d, completion ID %0h at edge %0d",
+             env.cycle, read_id, entry.beat, beat_edge, comp_id, comp_edge);
+    if (beat_edge < 0 || comp_edge < 0 || comp_edge - beat_edge != longint'(entry.offset)) begin
+      fail($sformatf("%s: completion taken %0d edges from beat %0d, expected %0d", what,
+                     comp_edge - beat_edge, entry.beat, entry.offset));
+    end
+    if (fabric_reads(line) != 1) fail($sformatf("%s: line %0h read %0d times", what, line, fabric_reads(line)));
+    if (poison_seen(1, OP_LOAD, line) != entry.poison)
+      fail($sformatf("%s: core 1 got poison %08b, expected %08b", what, poison_seen(1, OP_LOAD, line),
+                     entry.poison));
+
+    // Expect one POISON_FILL and one FABRIC_ID. Either can be the record, because the two can
+    // come from one bank or in different cycles.
+    meet_expect(2, (32'(1) << int'(ERR_POISON_FILL)) | (32'(1) << int'(ERR_FABRIC_ID)), 1, ids_before, what);
+    recorded_kind(kind);
+    if (kind == int'(ERR_POISON_FILL)) begin
+      expect_record(ERR_POISON_FILL, bank, 0, int'(pb_addr_set(line)), POISON_WAY, line, 1, 0, 1, what);
+    end else begin
+      expect_record(ERR_FABRIC_ID, 0, 0, 0, 0, '0, 0, 0, 0, what);
+    end
+  endtask
+
+  // Beat 1 of stray read data and a stray completion taken in one cycle
+  task meet_stray_pair(bit other_bank, string what);
+    pb_fab_id_t read_id;
+    pb_fab_id_t comp_id;
+    longint ids_before;
+    longint beat_edge;
+    longint comp_edge;
+    longint ack_edge;
+    int read_bank;
+    read_bank = NUM_BANKS - 1;
+    read_id = txn_id(read_bank, 2, TXN_READ);
+    comp_id = txn_id(other_bank ? 0 : read_bank, 5, TXN_WRITEBACK);
+    meet_begin($sformatf("%s: read data ID %0h, completion ID %0h", what, read_id, comp_id),
+               ids_before);
+
+    // Send the pair
+    env.fabric.tie_comp(read_id, 1'b1, 0, comp_id);
+    env.fabric.push_stray_read(read_id, env.cycle + 2);
+    env.wait_quiet(20000);
+
+    // Check the meeting and the CompAck
+    beat_edge = transfer_edge(SEEN_DIN, int'(read_id), 1);
+    comp_edge = transfer_edge(SEEN_COMP, int'(comp_id), 0);
+    ack_edge = transfer_edge(SEEN_COMP_ACK, int'(read_id), 0);
+    $display("[test] cycle %0d: beat 1 at edge %0d, completion at edge %0d, CompAck at edge %0d",
+             env.cycle, beat_edge, comp_edge, ack_edge);
+    if (beat_edge < 0 || comp_edge != beat_edge)
+      fail($sformatf("%s: beat 1 taken at edge %0d and the completion at edge %0d", what, beat_edge,
+                     comp_edge));
+    if (transfer_count(SEEN_COMP_ACK) != 1 || ack_edge <= beat_edge)
+      fail($sformatf("%s: %0d CompAcks, the first at edge %0d, expected one after edge %0d", what,
+                     transfer_count(SEEN_COMP_ACK), ack_edge, beat_edge));
+    meet_expect(2, 32'(1) << int'(ERR_FABRIC_ID), 2, ids_before, what);
+    expect_record(ERR_FABRIC_ID, 0, 0, 0, 0, '0, 0, 0, 0, what);
+  endtask
+
+  // Snoop answers that match no snoop, sent by several cores in one cycle
+  task meet_answers(int cores[$], int banks[$], string what);
+    logic [31:0] info;
+    longint ids_before;
+    longint first;
+    int seen_bank;
+    int seen_core;
+    bit named;
+    meet_begin(what, ids_before);
+
+    // Send the answers
+    foreach (cores[i]) stray_answer(cores[i], banks[i], 1 + i % 3);
+    env.wait_quiet(20000);
+
+    // Check one answer per core, all in one edge
+    first = transfer_edge(SEEN_ANSWER, cores[0], int'({pb_bank_t'(banks[0]), pb_tracker_t'(1)}));
+    foreach (cores[i]) begin
+      longint seen;
+      seen = transfer_edge(SEEN_ANSWER, cores[i], int'({pb_bank_t'(banks[i]), pb_tracker_t'(1 + i % 3)}));
+      if (transfer_count(SEEN_ANSWER, cores[i]) != 1 || seen < 0 || seen != first)
+        fail($sformatf("%s: core %0d sent %0d answers, at edge %0d against %0d", what, cores[i],
+                       transfer_count(SEEN_ANSWER, cores[i]), seen, first));
+    end
+    $display("[test] cycle %0d: %0d answers at edge %0d", env.cycle, transfer_count(SEEN_ANSWER), first);
+
+    // Check the count and the record
+    meet_expect(cores.size(), 32'(1) << int'(ERR_CORE_ANSWER), 0, ids_before, what);
+    expect_record(ERR_CORE_ANSWER, 0, 0, 0, 0, '0, 0, 0, 0, what);
+    apb.read(pb_regs_map_pkg::REG_ERR_INFO, info);
+    seen_bank = int'(info[pb_regs_map_pkg::ERR_INFO_BANK_LSB+:pb_regs_map_pkg::ERR_INFO_BANK_W]);
+    seen_core = int'(info[pb_regs_map_pkg::ERR_INFO_CORE_LSB+:pb_regs_map_pkg::ERR_INFO_CORE_W]);
+    named = 0;
+    foreach (cores[i]) if (seen_bank == banks[i] && seen_core == cores[i]) named = 1;
+    if (!named)
+      fail($sformatf("%s: record of bank %0d core %0d names none of the answers", what, seen_bank,
+                     seen_core));
+  endtask
+
+  // Reports that meet in one cycle, each counted and none lost
+  task poison_meets_stray();
+    meet_case_t entry;
+    logic [GRANULES_PER_LINE-1:0] patterns[2];
+    string pattern_names[2];
+    int offsets[5];
+    int cases;
+    int differ;
+    int failed_before;
+    boot();
+    watch_transfers();
+    report_next_line = 0;
+    error_way_mask(1, 32'(1) << POISON_WAY);
+    patterns[0] = 8'b0000_0001;
+    patterns[1] = 8'b0001_0001;
+    pattern_names[0] = "granule 0 of beat 0";
+    pattern_names[1] = "granule 0 of both beats";
+    offsets = '{0, -1, 1, -2, 2};
+    cases = 0;
+    differ = 0;
+
+    // Meet poisoned fills with stray completions
+    foreach (patterns[p]) begin
+      entry.poison = patterns[p];
+      entry.other_bank = 0;
+      foreach (offsets[o]) begin
+        entry.beat = 0;
+        entry.offset = offsets[o];
+        entry.gap = 0;
+        failed_before = fail_count;
+        meet_poison_fill(entry, $sformatf("poison in %s, completion %0d edges from beat 0",
+                                          pattern_names[p], offsets[o]));
+        cases++;
+        if (fail_count != failed_before) differ++;
+      end
+      entry.beat = 1;
+      entry.offset = 0;
+      entry.gap = 3;
+      failed_before = fail_count;
+      meet_poison_fill(entry, $sformatf("poison in %s, completion with beat 1, beats 3 apart",
+                                        pattern_names[p]));
+      cases++;
+      if (fail_count != failed_before) differ++;
+    end
+    entry.poison = 8'b0001_0000;
+    entry.beat = 1;
+    entry.offset = 0;
+    entry.gap = 3;
+    failed_before = fail_count;
+    meet_poison_fill(entry, "poison in granule 0 of beat 1, completion with beat 1");
+    cases++;
+    if (fail_count != failed_before) differ++;
+    entry.poison = 8'b0001_0001;
+    entry.beat = 0;
+    entry.gap = 0;
+    entry.other_bank = 1;
+    failed_before = fail_count;
+    meet_poison_fill(entry, "poison in both beats, completion of the other bank with beat 0");
+    cases++;
+    if (fail_count != failed_before) differ++;
+
+    // Meet stray beat 1 with a stray completion
+    for (int other = 0; other < 2; other++) begin
+      failed_before = fail_count;
+      meet_stray_pair(other[0], other != 0 ? "stray beat 1 and a stray completion of the other bank"
+                                      : "stray beat 1 and a stray completion of its bank");
+      cases++;
+      if (fail_count != failed_before) differ++;
+    end
+
+    // Send unmatched answers from two and four cores
+    for (int group = 0; group < 4; group++) begin
+      int cores[$];
+      int banks[$];
+      string what;
+      case (group)
+        0: begin
+          cores = {0, 1};
+          banks = {0, 0};
+          what = "cores 0 and 1 answer bank 0 in one cycle";
+        end
+        1: begin
+          cores = {2, 3};
+          banks = {0, NUM_BANKS - 1};
+          what = "cores 2 and 3 answer two banks in one cycle";
+        end
+        2: begin
+          cores = {0, 1, 2, 3};
+          banks = {0, 0, 0, 0};
+          what = "four cores answer bank 0 in one cycle";
+        end
+        default: begin
+          cores = {0, 1, 2, 3};
+          banks = {NUM_BANKS - 1, NUM_BANKS - 1, 0, 0};
+          what = "four cores answer two banks in one cycle";
+        end
+      endcase
+      failed_before = fail_count;
+      meet_answers(cores, banks, what);
+      cases++;
+      if (fail_count != failed_before) differ++;
+    end
+    $display("[test] cycle %0d: %0d of %0d cases as the specification says", env.cycle,
+             cases - differ, cases);
+  endtask
+
+  // Stray read data while the response channel is held, then every CompAck once it opens
+  task stray_held_phase(pb_fab_id_t ids[$], string what);
+    int sent[int];
+    longint ids_before;
+    longint opened;
+    int waited;
+    int missing;
+    boot();
+    meet_begin($sformatf("%s: %0d stray reads, response channel held %0d cycles", what, ids.size(),
+                         RSP_HOLD_CYCLES), ids_before);
+
+    // Hold the response channel and send the strays
+    env.fabric.hold_ready(0, 0, RSP_HOLD_CYCLES, 1);
+    foreach (ids[i]) begin
+      env.fabric.push_stray_read(ids[i], env.cycle + 2);
+      if (sent.exists(int'(ids[i]))) sent[int'(ids[i])]++;
+      else sent[int'(ids[i])] = 1;
+    end
+    env.wait_cycles(RSP_HOLD_CYCLES);
+    $display("[test] cycle %0d: %0d of %0d stray reads taken in the hold, %0d CompAcks", env.cycle,
+             transfer_count(SEEN_DIN, -1, 1), ids.size(), transfer_count(SEEN_COMP_ACK));
+
+    // Wait for the owed CompAcks
+    opened = env.cycle;
+    for (waited = 0; waited < COMP_ACK_BOUND && env.fabric.stray_acks.size() > 0; waited++)
+      env.wait_cycles(1);
+    missing = 0;
+    foreach (env.fabric.stray_acks[id]) missing += env.fabric.stray_acks[id];
+    $display("[test] cycle %0d: %0d beat-1 transfers and %0d CompAcks in all, %0d owed, %0d cycles after the channel opened",
+             env.cycle, transfer_count(SEEN_DIN, -1, 1), transfer_count(SEEN_COMP_ACK), missing, env.cycle - opened);
+    if (missing != 0) fail($sformatf("%s: %0d of %0d CompAcks not sent %0d cycles after the channel opened",
+                                     what, missing, ids.size(), COMP_ACK_BOUND));
+
+    // Check one CompAck per stray read, after its beat 1
+    foreach (sent[id]) begin
+      int beats;
+      int acks;
+      beats = transfer_count(SEEN_DIN, id, 1);
+      acks = transfer_count(SEEN_COMP_ACK, id);
+      if (beats != sent[id] || acks != sent[id])
+        fail($sformatf("%s: ID %0h sent %0d times, %0d beat-1 transfers and %0d CompAcks", what, id,
+                       sent[id], beats, acks));
+      for (int n = 0; n < acks && n < beats; n++) begin
+        if (transfer_edge(SEEN_COMP_ACK, id, 0, n) <= transfer_edge(SEEN_DIN, id, 1, n))
+          fail($sformatf("%s: CompAck %0d of ID %0h at edge %0d, not after its beat 1 at edge %0d", what,
+                         n, id, transfer_edge(SEEN_COMP_ACK, id, 0, n), transfer_edge(SEEN_DIN, id, 1, n)));
+      end
+    end
+    if (transfer_count(SEEN_COMP_ACK) != ids.size())
+      fail($sformatf("%s: %0d CompAcks at the pins for %0d stray reads", what, transfer_count(SEEN_COMP_ACK),
+                     ids.size()));
+
+    // Check the reports
+    meet_expect(ids.size(), 32'(1) << int'(ERR_FABRIC_ID), ids.size(), ids_before, what);
+    expect_record(ERR_FABRIC_ID, 0, 0, 0, 0, '0, 0, 0, 0, what);
+  endtask
+
+  task stray_compacks_held();
+    pb_fab_id_t ids[$];
+    int phases;
+    int differ;
+    int failed_before;
+    int last_bank;
+    watch_transfers();
+    last_bank = NUM_BANKS - 1;
+    phases = 0;
+    differ = 0;
+
+    // Send eight to bank 0
+    for (int mshr = 0; mshr < MSHRS_PER_BANK; mshr++) ids.push_back(txn_id(0, mshr, TXN_READ));
+    failed_before = fail_count;
+    stray_held_phase(ids, "eight stray reads to bank 0");
+    phases++;
+    if (fail_count != failed_before) differ++;
+
+    // Send sixteen to the last bank
+    ids.delete();
+    for (int round = 0; round < 2; round++) begin
+      for (int mshr = 0; mshr < MSHRS_PER_BANK; mshr++) ids.push_back(txn_id(last_bank, mshr, TXN_READ));
+    end
+    failed_before = fail_count;
+    stray_held_phase(ids, $sformatf("sixteen stray reads to bank %0d", last_bank));
+    phases++;
+    if (fail_count != failed_before) differ++;
+
+    // Send eight to each of two banks
+    ids.delete();
+    for (int mshr = 0; mshr < MSHRS_PER_BANK; mshr++) begin
+      ids.push_back(txn_id(0, mshr, TXN_READ));
+      ids.push_back(txn_id(last_bank, mshr, TXN_READ));
+    end
+    failed_before = fail_count;
+    stray_held_phase(ids, $sformatf("eight stray reads to each of banks 0 and %0d", last_bank));
+    phases++;
+    if (fail_count != failed_before) differ++;
+
+    // Send eight whose bank field, read up to the ID's top bit, names no bank
+    ids.delete();
+    for (int i = 0; i < MSHRS_PER_BANK; i++)
+      ids.push_back(pb_fab_id_t'(((NUM_BANKS + i) << (MSHR_W + 1)) | (i << 1)));
+    failed_before = fail_count;
+    stray_held_phase(ids, "eight stray reads with IDs of no bank of the build");
+    phases++;
+    if (fail_count != failed_before) differ++;
+    $display("[test] cycle %0d: %0d of %0d phases as the specification says", env.cycle,
+             phases - differ, phases);
   endtask

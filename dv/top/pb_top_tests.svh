@@ -23,6 +23,7 @@ class pb_top_tests;
   pb_top_apb apb;
   string name;
   string failure;
+  int fail_count;
   pb_line_addr_t code_base;
   pb_line_addr_t data_base;
 
@@ -48,6 +49,7 @@ class pb_top_tests;
   // Note the first reason a test fails on its own measurements
   function void fail(string reason);
     $display("ERROR [test] %s", reason);
+    fail_count++;
     if (failure == "") failure = reason;
   endfunction
 
