@@ -1028,6 +1028,31 @@ under measured targets, and DR-14 by that test and ``tc_index_drop``.
        cores receive the poison bits, and a read-back by another core
        reports nothing
      - Passes
+   * - ``tc_poison_meets_stray``
+     - top
+     - Reports that meet in one cycle. A ReadShared fill poisoned in beat 0
+       or in both beats meets a completion for a writeback slot with no live
+       transaction, taken with beat 0, one or two cycles before or after it,
+       or with beat 1 three cycles after beat 0. A fill poisoned in beat 1
+       meets it at beat 1, and a fill of one bank meets a completion of the
+       other. Beat 1 of stray read data meets a stray completion of its own
+       bank and of the other, and two or four cores send snoop answers that
+       match no snoop in one cycle, to one bank and to two. The test checks
+       at the pins that the transfers met as asked. Every report is counted
+       in ``ERR_COUNT`` (stray transfers also in ``FABRIC_ID_ERROR``) and
+       sets its kind's bit, and one of them is recorded whole with
+       ``OVERFLOW`` set
+     - Fails in both simulators: a report is lost when two meet in one bank
+   * - ``tc_stray_compacks_held``
+     - top
+     - The fabric holds the response channel for 300 cycles while it sends
+       stray read data: eight reads to bank 0, sixteen to one bank with each
+       ID twice, eight to each of two banks, and eight with IDs that name no
+       bank of the build. The block may hold off the read data meanwhile.
+       Within 1,000 cycles of the channel opening, every stray read gets
+       exactly one CompAck after its beat 1, and each is counted once as
+       ``FABRIC_ID``
+     - Fails in both simulators: CompAcks owed to a bank are lost
    * - ``tc_error_interrupt``
      - top
      - ``o_irq`` against ``ERR_IRQ_ENABLE`` and ``ERR_IRQ_STATUS``. A kind seen
