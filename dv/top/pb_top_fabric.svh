@@ -130,6 +130,11 @@ class pb_top_fabric;
   bit keep_closed;
   closed_t closed[$];
 
+  // Cycles with a WriteBack or Evict of the block open, and the longest run without one
+  longint write_open_cycles;
+  longint write_idle_run;
+  longint write_idle_max;
+
   // Cycles each inbound transfer has waited for the ready of the block
   int din_waited;
   int comp_waited;
@@ -723,6 +728,13 @@ class pb_top_fabric;
       if (txns[id].step == STEP_WRITE && txns[id].beats == BEATS_PER_LINE) write(id);
     end
     if (!hold) start_ext();
+    if (writes_open() > 0) begin
+      write_open_cycles++;
+      write_idle_run = 0;
+    end else begin
+      write_idle_run++;
+      if (write_idle_run > write_idle_max) write_idle_max = write_idle_run;
+    end
 
     // Drive the next cycle
     if (!din_valid && din_q.size() > 0 && din_q[0].due <= now) begin
@@ -752,6 +764,21 @@ class pb_top_fabric;
   function void hold_ready(bit request, bit data_out, int cycles);
     if (request) req_held_until = now + longint'(cycles);
     if (data_out) dout_held_until = now + longint'(cycles);
+  endfunction
+
+  // End every hold now, including one armed for a line
+  function void release_holds();
+    hold_armed = 0;
+    if (req_held_until > now) req_held_until = now;
+    if (dout_held_until > now) dout_held_until = now;
+  endfunction
+
+  // WriteBacks and Evicts of the block accepted and not yet completed
+  function int writes_open();
+    int count;
+    count = 0;
+    foreach (txns[id]) if (txns[id].req.op inside {FREQ_WRITEBACK, FREQ_EVICT}) count++;
+    return count;
   endfunction
 
   // The same hold, started by the accepted request of one line

@@ -5,10 +5,34 @@
   localparam int DONE_READS_AFTER = 4;
   localparam int DONE_GAP_MAX = 3;
   localparam logic [31:0] DONE_ALL_WAYS = 32'h0000_ffff;
+  // Data out holds of the held write-back tests, each longer than its command's walk on an idle block
+  localparam int HELD_ALL_CYCLES = 30000;
+  localparam int HELD_GROW_CYCLES = 4000;
+  localparam int HELD_SET_WAY_CYCLES = 2000;
+  localparam int HELD_WATCHDOG = 60000;
+  localparam int HELD_COMMAND_DELAY = 20;
+  localparam int HELD_SETUP_MAX = 4000;
+  // Once the fabric opens, the held beats leave at once, the fabric model completes within 30 cycles and a
+  // read of MAINT_STATUS takes four. The rest of the bound is left for the block to take the completion and
+  // end the command.
+  localparam int HELD_OPEN_BOUND = 100;
+  // Victim traffic. Data out is ready one cycle in ten, so new victims keep a write-back open at the fabric
+  // in every cycle. The write-backs held at a command are at most the 32 lines of the writeback buffer, about
+  // 640 cycles of data out, and the bound leaves three times that.
+  localparam int TRAFFIC_DOUT_PCT = 10;
+  localparam int TRAFFIC_DATA_RATE = 800;
+  localparam int TRAFFIC_WARM_CYCLES = 3000;
+  localparam int TRAFFIC_LEAD_CYCLES = 300;
+  localparam int TRAFFIC_OPEN_BOUND = 2000;
+  // Holds of the victim traffic, the longer one well past the walk of GROW_LOG under this load
+  localparam int TRAFFIC_SET_WAY_CYCLES = 1500;
+  localparam int TRAFFIC_GROW_CYCLES = 5000;
 
   // Tests of this group
   function bit maint_done_test(string test_name);
-    return test_name inside {"tc_flush_done_after_writeback", "tc_maint_status_every_cycle"};
+    return test_name inside {"tc_flush_done_after_writeback", "tc_maint_status_every_cycle",
+                             "tc_flush_done_held_writeback", "tc_flush_done_held_cbo",
+                             "tc_flush_done_victim_traffic"};
   endfunction
 
   // Dispatch within the group
@@ -16,6 +40,9 @@
     case (name)
       "tc_flush_done_after_writeback": flush_done_after_writeback();
       "tc_maint_status_every_cycle": maint_status_every_cycle();
+      "tc_flush_done_held_writeback": flush_done_held(0);
+      "tc_flush_done_held_cbo": flush_done_held(1);
+      "tc_flush_done_victim_traffic": flush_done_victim_traffic();
       default: fail($sformatf("no maintenance completion test named %s", name));
     endcase
   endtask
@@ -457,4 +484,341 @@
     end
     $display("[test] cycle %0d: %0d of %0d flushes of a double tag error ended with ERROR", env.cycle, errors_seen,
              DONE_GAP_MAX + 1);
+  endtask
+
+  // WriteBacks and Evicts that the fabric accepted between two cycles and had not completed by the DONE read
+  function void held_check_older(string what, longint since, longint cutoff, longint done_at);
+    int late;
+    late = 0;
+    foreach (env.fabric.txns[id]) begin
+      if (env.fabric.txns[id].req.op inside {FREQ_WRITEBACK, FREQ_EVICT} && env.fabric.txns[id].accepted >= since
+          && env.fabric.txns[id].accepted < cutoff) begin
+        late++;
+        if (late <= 4)
+          fail($sformatf("%s: DONE read at cycle %0d with %s of line %0h open since cycle %0d, %0d of %0d data beats taken",
+                         what, done_at, env.fabric.txns[id].req.op.name(), env.fabric.txns[id].req.addr,
+                         env.fabric.txns[id].accepted, env.fabric.txns[id].beats, BEATS_PER_LINE));
+      end
+    end
+    foreach (env.fabric.closed[i]) begin
+      if (env.fabric.closed[i].op inside {FREQ_WRITEBACK, FREQ_EVICT} && env.fabric.closed[i].accepted >= since
+          && env.fabric.closed[i].accepted < cutoff && env.fabric.closed[i].completed >= done_at) begin
+        late++;
+        if (late <= 4)
+          fail($sformatf("%s: DONE read at cycle %0d, %s of line %0h accepted at cycle %0d completed only at cycle %0d",
+                         what, done_at, env.fabric.closed[i].op.name(), env.fabric.closed[i].addr,
+                         env.fabric.closed[i].accepted, env.fabric.closed[i].completed));
+      end
+    end
+    if (late > 0)
+      $display("[test] %s: %0d WriteBacks and Evicts accepted before cycle %0d were not completed at DONE", what, late,
+               cutoff);
+  endfunction
+
+  // Wait until the fabric has accepted a WriteBack of the line and, for a core that is given, until it has
+  // nothing outstanding. The command follows a few cycles later.
+  task held_wait_writeback(string what, int core, pb_line_addr_t line, output bit seen);
+    seen = 0;
+    for (int waited = 0; waited < HELD_SETUP_MAX && !seen; waited++) begin
+      if (env.fabric.txn_by_line.exists(line) && env.fabric.txns[env.fabric.txn_by_line[line]].req.op == FREQ_WRITEBACK
+          && (core < 0 || env.cores[core].idle()))
+        seen = 1;
+      else env.wait_cycles(1);
+    end
+    if (!seen) begin
+      fail($sformatf("%s: no WriteBack of line %0h open at the fabric %0d cycles into the hold", what, line,
+                     HELD_SETUP_MAX));
+      env.fabric.release_holds();
+      return;
+    end
+    $display("[test] cycle %0d: %s, WriteBack of line %0h accepted at cycle %0d, data out held until cycle %0d",
+             env.cycle, what, line, env.fabric.txns[env.fabric.txn_by_line[line]].accepted,
+             env.fabric.dout_held_until);
+    env.wait_cycles(HELD_COMMAND_DELAY);
+  endtask
+
+  // Leave a line modified in the L2 alone and hold data out. Then either a CboFlush of that line or a
+  // ReadShared of another line of its set, in the one way the core's mask allows, sends its WriteBack.
+  task held_setup(string what, bit cbo, int way, int tag, int set, int bank, int hold_cycles,
+                  output pb_line_addr_t line, output pb_line_addr_t fill, output longint from, output bit ready);
+    line = pb_top_line_at(tag, set, bank);
+    fill = pb_top_line_at(tag + 1, set, bank);
+    if (cbo) begin
+      done_place_modified(1, line, way);
+    end else begin
+      done_way_mask(1, 32'(1) << way);
+      env.cores[1].push_op(OP_STORE, line);
+      env.cores[1].push_op(OP_EVICT, line);
+      env.wait_quiet(20000);
+      if (env.cores[1].l1d_state_of(line) != MESI_I)
+        fail($sformatf("core 1 still holds line %0h after its WriteBack", line));
+      if (pb_top_line_matches(env.ref_model.current(line), env.fabric.memory_value(line), 0))
+        fail($sformatf("memory already holds the stored value of line %0h", line));
+    end
+    from = env.cycle;
+    env.fabric.hold_ready(0, 1, hold_cycles);
+
+    // Send the write-back that the command will meet in the block
+    if (cbo) begin
+      env.cores[1].push_op(OP_CBO_FLUSH, line);
+      held_wait_writeback(what, -1, line, ready);
+    end else begin
+      env.cores[1].push_op(OP_LOAD, fill);
+      held_wait_writeback(what, 1, line, ready);
+      if (ready && env.cores[1].l1d_state_of(fill) == MESI_I)
+        fail($sformatf("%s: core 1 has no copy of line %0h after its ReadShared", what, fill));
+    end
+  endtask
+
+  // Write a command while data out is held and judge its DONE against the held write-backs. A DONE read
+  // before the fabric opens has failed already, so the hold ends at once to save time.
+  task held_judge(string what, pb_maint_op_e op, int bank, int set, int way, pb_line_addr_t modified[$],
+                  pb_line_addr_t clean[$], longint from);
+    logic [31:0] status;
+    longint written;
+    longint done_at;
+    longint opened;
+    longint settled;
+    bit refused;
+    apb.maint_try(op, bank, set, way, refused);
+    written = env.cycle;
+    if (refused) begin
+      fail($sformatf("%s refused on an idle engine", what));
+      env.fabric.release_holds();
+      return;
+    end
+    done_poll(what, status, done_at);
+    if (done_at < 0) begin
+      env.fabric.release_holds();
+      return;
+    end
+    opened = env.fabric.dout_held_until;
+    $display("[test] cycle %0d: %s written at cycle %0d, MAINT_STATUS reads %08h at cycle %0d, %0d cycles later, data out held until cycle %0d",
+             env.cycle, what, written, status, done_at, done_at - written, opened);
+    if (status[pb_regs_map_pkg::MAINT_STATUS_ERROR_LSB]) fail($sformatf("%s ended with ERROR", what));
+    done_check_at_done(what, modified, clean, from, done_at);
+    held_check_older(what, 0, from, done_at);
+
+    // DONE within a bound of the fabric opening and of the last flushed line
+    if (done_at < opened) begin
+      $display("[test] %s: DONE read %0d cycles before the fabric opens, which is let go now", what,
+               opened - done_at);
+      env.fabric.release_holds();
+    end else begin
+      settled = opened;
+      foreach (modified[i]) begin
+        int at;
+        at = done_closed(modified[i], FREQ_WRITEBACK, from);
+        if (at >= 0 && env.fabric.closed[at].completed > settled) settled = env.fabric.closed[at].completed;
+      end
+      foreach (clean[i]) begin
+        int at;
+        at = done_closed(clean[i], FREQ_EVICT, from);
+        if (at >= 0 && env.fabric.closed[at].completed > settled) settled = env.fabric.closed[at].completed;
+      end
+      if (done_at - settled > longint'(HELD_OPEN_BOUND))
+        fail($sformatf("%s: DONE read at cycle %0d, %0d cycles after the fabric opened at cycle %0d and the flushed lines completed, bound %0d",
+                       what, done_at, done_at - settled, opened, HELD_OPEN_BOUND));
+      else
+        $display("[test] %s: DONE read %0d cycles after cycle %0d, by which the fabric was open and every flushed line completed",
+                 what, done_at - settled, settled);
+    end
+
+    // Let the traffic end
+    env.wait_quiet(20000);
+    foreach (modified[i]) begin
+      $display("[test] %s: line %0h %s", what, modified[i], done_fabric_state(modified[i], FREQ_WRITEBACK, from));
+    end
+    foreach (clean[i]) begin
+      $display("[test] %s: line %0h %s", what, clean[i], done_fabric_state(clean[i], FREQ_EVICT, from));
+    end
+    done_check_after(what, modified, clean, from);
+  endtask
+
+  // Flushing commands accepted while the block holds a victim's or a CboFlush's WriteBack whose data the
+  // fabric does not take
+  task flush_done_held(bit cbo);
+    pb_line_addr_t modified[$];
+    pb_line_addr_t clean[$];
+    pb_line_addr_t line;
+    pb_line_addr_t fill;
+    longint from;
+    bit ready;
+    string held;
+    string what;
+    cfg.grant_dirty_pct = 0;
+    cfg.watchdog = HELD_WATCHDOG;
+    env.fabric.keep_closed = 1;
+    boot();
+    held = cbo ? "a CboFlush WriteBack held" : "a victim WriteBack held";
+
+    // FLUSH_ALL, with a clean line in the last set of each bank to mark the end of the walk
+    what = {"FLUSH_ALL with ", held};
+    clean.delete();
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      line = pb_top_line_at(610 + bank, SETS_PER_BANK - 1, bank);
+      done_place_clean(2, line, 0);
+      clean.push_back(line);
+    end
+    held_setup(what, cbo, 4, 600, 44, 1, HELD_ALL_CYCLES, line, fill, from, ready);
+    if (!ready) return;
+    modified = '{line};
+    if (!cbo) clean.push_back(fill);
+    held_judge(what, MAINT_FLUSH_ALL, 0, 0, 0, modified, clean, from);
+    done_way_mask(1, DONE_ALL_WAYS);
+    env.report_progress("FLUSH_ALL judged");
+
+    // FLUSH_SET_WAY of the entry that held the line
+    what = {"FLUSH_SET_WAY with ", held};
+    clean.delete();
+    held_setup(what, cbo, 7, 620, 130, 0, HELD_SET_WAY_CYCLES, line, fill, from, ready);
+    if (!ready) return;
+    modified = '{line};
+    if (!cbo) clean.push_back(fill);
+    held_judge(what, MAINT_FLUSH_SET_WAY, int'(pb_addr_bank(line)), int'(pb_addr_set(line)), 7, modified, clean,
+               from);
+    done_way_mask(1, DONE_ALL_WAYS);
+    env.report_progress("FLUSH_SET_WAY judged");
+
+    // GROW_LOG of way 15, the held line in way 3, with a clean line of way 15 in the last set of each bank
+    what = {"GROW_LOG with ", held};
+    clean.delete();
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      line = pb_top_line_at(650 + bank, SETS_PER_BANK - 1, bank);
+      done_place_clean(2, line, 15);
+      clean.push_back(line);
+    end
+    held_setup(what, cbo, 3, 640, 200, 1, HELD_GROW_CYCLES, line, fill, from, ready);
+    if (!ready) return;
+    modified = '{line};
+    held_judge(what, MAINT_GROW_LOG, 0, 0, 0, modified, clean, from);
+    done_way_mask(1, DONE_ALL_WAYS);
+    check_log_ways(1, "after GROW_LOG");
+    env.report_progress("GROW_LOG judged");
+    check_no_errors();
+  endtask
+
+  // Write a command under victim traffic while data out is held, then let the fabric go. DONE must not be read
+  // before the write-backs that the fabric had accepted before the command completed, and must be read
+  // within a bound of the fabric opening while the cores keep making victims.
+  task traffic_judge(string what, pb_maint_op_e op, int bank, int set, int way, int hold_cycles);
+    logic [31:0] status;
+    longint written;
+    longint done_at;
+    longint opened;
+    longint deadline;
+    longint window_start;
+    longint open_before;
+    int held;
+    int writes_before;
+    int writes_since;
+    int open_pct;
+    bit refused;
+    bit slverr;
+    bit sampled;
+    env.fabric.hold_ready(0, 1, hold_cycles);
+    env.wait_cycles(TRAFFIC_LEAD_CYCLES);
+    held = env.fabric.writes_open();
+    writes_before = env.fabric.requests_of(FREQ_WRITEBACK) + env.fabric.requests_of(FREQ_EVICT);
+    apb.maint_try(op, bank, set, way, refused);
+    written = env.cycle;
+    opened = env.fabric.dout_held_until;
+    $display("[test] cycle %0d: %s written at cycle %0d with %0d WriteBacks and Evicts open at the fabric, data out held until cycle %0d",
+             env.cycle, what, written, held, opened);
+    if (refused) begin
+      fail($sformatf("%s refused on an idle engine", what));
+      env.fabric.release_holds();
+      return;
+    end
+    if (held == 0) fail($sformatf("%s: no WriteBack or Evict open at the fabric at the command", what));
+
+    // Poll until DONE or the bound, noting the fabric's write load from the cycle it opens
+    deadline = opened + longint'(TRAFFIC_OPEN_BOUND);
+    done_at = -1;
+    sampled = 0;
+    window_start = 0;
+    open_before = 0;
+    while (env.cycle < deadline) begin
+      if (!sampled && env.cycle >= opened) begin
+        sampled = 1;
+        window_start = env.cycle;
+        open_before = env.fabric.write_open_cycles;
+        env.fabric.write_idle_max = 0;
+      end
+      apb.access(1'b0, pb_regs_map_pkg::REG_MAINT_STATUS, '0, status, slverr, 1'b1);
+      if (slverr) fail($sformatf("%s: read of MAINT_STATUS answered with PSLVERR", what));
+      if (status[pb_regs_map_pkg::MAINT_STATUS_DONE_LSB]) begin
+        done_at = env.cycle;
+        break;
+      end
+    end
+    writes_since = env.fabric.requests_of(FREQ_WRITEBACK) + env.fabric.requests_of(FREQ_EVICT) - writes_before;
+
+    // Judge DONE, or let a starved command end
+    if (done_at < 0) begin
+      fail($sformatf("%s: DONE not read within %0d cycles of the fabric opening at cycle %0d, with %0d WriteBacks and Evicts accepted since the command",
+                     what, TRAFFIC_OPEN_BOUND, opened, writes_since));
+      done_poll(what, status, done_at);
+      $display("[test] cycle %0d: %s, DONE read at cycle %0d", env.cycle, what, done_at);
+      return;
+    end
+    $display("[test] cycle %0d: %s, MAINT_STATUS reads %08h at cycle %0d, %0d cycles after the write and %0d after the fabric opened, %0d WriteBacks and Evicts accepted since the command",
+             env.cycle, what, status, done_at, done_at - written, done_at - opened, writes_since);
+    if (status[pb_regs_map_pkg::MAINT_STATUS_ERROR_LSB]) fail($sformatf("%s ended with ERROR", what));
+    // Count as held only the requests two edges older than the return of the write. The write takes effect
+    // an edge before the return, and the test and the clock loop wake at the same edge in either order.
+    held_check_older(what, 0, written - 2, done_at);
+    if (done_at < opened) begin
+      $display("[test] %s: DONE read %0d cycles before the fabric opens, which is let go now", what,
+               opened - done_at);
+      env.fabric.release_holds();
+    end
+
+    // Keep the victims coming over the bound, the time a command starved by them would have needed
+    if (!sampled) begin
+      window_start = env.cycle;
+      open_before = env.fabric.write_open_cycles;
+      env.fabric.write_idle_max = 0;
+    end
+    if (env.cycle < window_start + longint'(TRAFFIC_OPEN_BOUND))
+      env.wait_cycles(int'(window_start + longint'(TRAFFIC_OPEN_BOUND) - env.cycle));
+    open_pct = int'(100 * (env.fabric.write_open_cycles - open_before) / (env.cycle - window_start));
+    $display("[test] cycle %0d: %s, a WriteBack or Evict open at the fabric in %0d %% of the %0d cycles from cycle %0d, none open for %0d cycles at most, %0d accepted since the command",
+             env.cycle, what, open_pct, env.cycle - window_start, window_start, env.fabric.write_idle_max,
+             env.fabric.requests_of(FREQ_WRITEBACK) + env.fabric.requests_of(FREQ_EVICT) - writes_before);
+    if (env.fabric.write_idle_max > 0)
+      fail($sformatf("%s: no WriteBack or Evict open at the fabric for %0d cycles after it opened, so the writeback buffer may have emptied and the load does not show that new victims cannot starve the command",
+                     what, env.fabric.write_idle_max));
+  endtask
+
+  // Flushing commands under store traffic on more lines than the cores' ways hold, so that misses keep
+  // making modified victims. The commands name ways outside every mask and send nothing themselves.
+  task flush_done_victim_traffic();
+    pb_line_addr_t pool[$];
+    cfg.dout_ready_pct = TRAFFIC_DOUT_PCT;
+    env.fabric.keep_closed = 1;
+    boot();
+    for (int core = 0; core < NUM_CORES; core++) done_way_mask(core, 32'h3 << (2 * core));
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      for (int set = 0; set < 2; set++) begin
+        for (int tag = 0; tag < 20; tag++) pool.push_back(pb_top_line_at(700 + tag, 60 + 50 * set, bank));
+      end
+    end
+    foreach (env.cores[core]) begin
+      env.cores[core].store_pct = 70;
+      env.cores[core].start_data(pool, 1000000, TRAFFIC_DATA_RATE);
+    end
+    run_for(TRAFFIC_WARM_CYCLES);
+
+    traffic_judge("FLUSH_SET_WAY of bank 0 set 60 way 12 under victim traffic", MAINT_FLUSH_SET_WAY, 0, 60, 12,
+                  TRAFFIC_SET_WAY_CYCLES);
+    env.report_progress("FLUSH_SET_WAY judged");
+    traffic_judge("GROW_LOG under victim traffic", MAINT_GROW_LOG, 0, 0, 0, TRAFFIC_GROW_CYCLES);
+    env.report_progress("GROW_LOG judged");
+
+    // Memory holds every line once the traffic ends
+    drain();
+    check_log_ways(1, "after GROW_LOG");
+    flush_sweep(pool);
+    check_no_errors();
   endtask
