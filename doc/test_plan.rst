@@ -805,6 +805,49 @@ under measured targets, and DR-14 by that test and ``tc_index_drop``.
        ``BUSY`` or ``DONE`` but not both, ``DONE`` must stay once read, and
        only the tag error may set ``ERROR``
      - Passes
+   * - ``tc_flush_done_held_writeback``
+     - top
+     - Core 1, masked to one way, leaves a line modified in the L2 alone and
+       then reads another line of the same set while the fabric holds
+       ``i_fab_dout_ready`` low, so the miss makes the first line a victim
+       whose WriteBack waits for data out. A FLUSH_ALL, a FLUSH_SET_WAY of
+       that entry and a GROW_LOG of way 15 are each written 20 cycles after
+       the fill, with the hold lasting 30,000, 2,000 and 4,000 cycles, longer
+       than each command takes on an idle block. ``MAINT_STATUS`` is read
+       back to back. When ``DONE`` is first read, the fabric must have
+       completed the victim's WriteBack, the Evict of every line the command
+       flushed and every WriteBack and Evict it accepted earlier, and memory
+       must hold the stored data. ``DONE`` must also be read within 100
+       cycles of the later of the fabric opening and the last flushed line's
+       completion. Once the fabric is free each line must have left exactly
+       once
+     - Fails in both simulators. ``DONE`` is read while the victim's
+       WriteBack has sent no data, 24,588 cycles after FLUSH_ALL, 44 to 48
+       after FLUSH_SET_WAY and about 1,590 after GROW_LOG
+   * - ``tc_flush_done_held_cbo``
+     - top
+     - The same three commands and checks, with the held WriteBack sent by a
+       CboFlush of a line modified in the L2 alone
+     - Fails in both simulators. ``DONE`` is read while the CboFlush's
+       WriteBack has sent no data, about 24,590 cycles after FLUSH_ALL, 16
+       after FLUSH_SET_WAY and about 1,600 after GROW_LOG
+   * - ``tc_flush_done_victim_traffic``
+     - top
+     - Four cores, each masked to two ways, store to 80 lines of four sets
+       while data out is ready one cycle in ten, so misses keep making
+       modified victims. Data out is then held low, and 300 cycles later a
+       FLUSH_SET_WAY of an entry outside every mask or a GROW_LOG is written.
+       When ``DONE`` is first read, every WriteBack and Evict that the fabric
+       accepted before the command must have completed. ``DONE`` must be read
+       within 2,000 cycles of the fabric opening while the traffic goes on,
+       and in those cycles the fabric must hold a WriteBack or Evict open in
+       every cycle, so that the writeback buffer never empties. Memory is
+       checked line by line after the traffic
+     - Fails in both simulators. ``DONE`` is read 16 to 20 cycles after
+       FLUSH_SET_WAY and about 1,890 after GROW_LOG, with 13 to 16
+       WriteBacks accepted before the command still open. The bound and the
+       load check cannot fail on this design, because it does not wait for
+       those WriteBacks
    * - ``tc_aging``
      - bank
      - Low queue starved by demand, head served after joining the demand round
