@@ -558,6 +558,27 @@ package pb_pkg;
     pb_line_addr_t addr;
   } pb_err_rec_t;
 
+  // Reports that the units of one bank can make in one cycle
+  localparam int ERR_KINDS = 1 << $bits(pb_err_kind_e);
+  localparam int ERR_TAG_REPORTS = 1;
+  localparam int ERR_DATA_REPORTS = 2;
+  localparam int ERR_MSHR_REPORTS = 2;
+  localparam int ERR_COH_REPORTS = NUM_CORES;
+  localparam int ERR_BANK_REPORTS = ERR_TAG_REPORTS + ERR_DATA_REPORTS + ERR_MSHR_REPORTS +
+      ERR_COH_REPORTS;
+  localparam int ERR_COUNT_W = $clog2(ERR_BANK_REPORTS + 1);
+
+  typedef logic [ERR_KINDS-1:0] pb_err_kinds_t;
+  typedef logic [ERR_COUNT_W-1:0] pb_err_count_t;
+
+  // Reports of one cycle: their number, the set of their kinds (bit k for kind k) and the
+  // record of highest priority among them
+  typedef struct packed {
+    pb_err_count_t count;
+    pb_err_kinds_t kinds;
+    pb_err_rec_t   rec;
+  } pb_err_report_t;
+
   // Bank events counted by the registers, one pulse a cycle each
   typedef struct packed {
     logic access;

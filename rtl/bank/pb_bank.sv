@@ -58,7 +58,7 @@ module pb_bank
     output logic               o_walk_wb_live,
     output pb_bank_events_t    o_events,
     output logic               o_err_valid,
-    output pb_err_rec_t        o_err
+    output pb_err_report_t     o_err
 );
 
   // Arbiter to tag pipeline
@@ -131,11 +131,15 @@ module pb_bank
   logic tag_err_valid;
   pb_err_rec_t tag_err;
   logic data_err_valid;
-  pb_err_rec_t data_err;
+  pb_err_report_t data_err;
   logic mshr_err_valid;
-  pb_err_rec_t mshr_err;
+  pb_err_report_t mshr_err;
   logic coh_err_valid;
-  pb_err_rec_t coh_err;
+  pb_err_report_t coh_err;
+  pb_err_kinds_t tag_err_kinds;
+  pb_err_report_t err_nxt;
+  logic err_valid_r;
+  pb_err_report_t err_r;
 
   // Wake waiting requests on a release or on a CompAck leaving the fabric
   // pins, which frees a filled line
@@ -375,26 +379,39 @@ module pb_bank
   // Merge the event pulses
   assign o_events = arb_events | tag_events | data_events | mshr_events;
 
-  // Report one error a cycle, tag errors first
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_err_valid <= 1'b0;
+  // Merge the reports of the units: count them all, collect their kinds and keep the record of
+  // the first unit with a report, tag pipeline first
+  always_comb begin
+    tag_err_kinds = '0;
+    if (tag_err_valid) begin
+      tag_err_kinds[tag_err.kind] = 1'b1;
+    end
+    err_nxt.count = pb_err_count_t'(tag_err_valid) + data_err.count + mshr_err.count +
+        coh_err.count;
+    err_nxt.kinds = tag_err_kinds | data_err.kinds | mshr_err.kinds | coh_err.kinds;
+    if (tag_err_valid) begin
+      err_nxt.rec = tag_err;
+    end else if (data_err_valid) begin
+      err_nxt.rec = data_err.rec;
+    end else if (mshr_err_valid) begin
+      err_nxt.rec = mshr_err.rec;
     end else begin
-      o_err_valid <= tag_err_valid || data_err_valid || mshr_err_valid || coh_err_valid;
+      err_nxt.rec = coh_err.rec;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (tag_err_valid) begin
-      o_err <= tag_err;
-    end else if (data_err_valid) begin
-      o_err <= data_err;
-    end else if (mshr_err_valid) begin
-      o_err <= mshr_err;
+    if (!i_rst_n) begin
+      err_valid_r <= 1'b0;
+      err_r <= '0;
     end else begin
-      o_err <= coh_err;
+      err_valid_r <= tag_err_valid || data_err_valid || mshr_err_valid || coh_err_valid;
+      err_r <= err_nxt;
     end
   end
+
+  assign o_err_valid = err_valid_r;
+  assign o_err = err_r;
 
 `ifndef SYNTHESIS
   // Skip the first cycle after a reset, whose past values are those of the reset
@@ -405,6 +422,20 @@ module pb_bank
   // Nothing is accepted in reset
   assert property (@(posedge i_clk) !i_rst_n |-> !o_walk_ready && !o_ext_snoop_ready)
   else $error("pb_bank: a queue is ready during reset");
+
+  // A report counts at least one report of each kind it shows, and its record is one of them
+  int kinds_shown;
+
+  always_comb kinds_shown = $countones(o_err.kinds);
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+      (o_err_valid == (o_err.count != '0)) && (int'(o_err.count) <= ERR_BANK_REPORTS) &&
+      (int'(o_err.count) >= kinds_shown))
+  else $error("pb_bank: error report of %0d with kinds %h", o_err.count, o_err.kinds);
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+      o_err_valid |-> o_err.kinds[o_err.rec.kind] && (o_err.rec.bank == pb_bank_t'(BANK_ID)))
+  else $error("pb_bank: error record %s of bank %0d", o_err.rec.kind.name(), o_err.rec.bank);
 
   // Handshakes out of the bank hold until taken
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)

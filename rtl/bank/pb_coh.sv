@@ -25,7 +25,7 @@ module pb_coh
     output pb_line_t           o_line,
     output logic               o_release,
     output logic               o_err_valid,
-    output pb_err_rec_t        o_err
+    output pb_err_report_t     o_err
 );
 
   localparam int TRACKERS = TRACKERS_PER_BANK;
@@ -94,8 +94,8 @@ module pb_coh
   // Release and error
   logic release_r;
   logic err_valid_r;
-  pb_err_rec_t err_r;
-  pb_err_rec_t err_nxt;
+  pb_err_report_t err_r;
+  pb_err_report_t err_nxt;
 
   // Lookup
   tracker_vec_t look_match;
@@ -332,22 +332,24 @@ module pb_coh
 
   assign o_release = release_r;
 
-  // Report the lowest core whose answer no tracker expects
+  // Count every answer that no tracker expects, and keep the lowest core as the record
   always_comb begin
     err_nxt = '0;
-    err_nxt.kind = ERR_CORE_ANSWER;
-    err_nxt.bank = BANK;
+    err_nxt.kinds[ERR_CORE_ANSWER] = (stray != '0);
+    err_nxt.rec.kind = ERR_CORE_ANSWER;
+    err_nxt.rec.bank = BANK;
     for (int core = NUM_CORES - 1; core >= 0; core--) begin
+      err_nxt.count = err_nxt.count + pb_err_count_t'(stray[core]);
       if (stray[core]) begin
-        err_nxt.core = pb_core_t'(core);
-        err_nxt.set  = '0;
-        err_nxt.way  = '0;
-        err_nxt.addr = '0;
+        err_nxt.rec.core = pb_core_t'(core);
+        err_nxt.rec.set  = '0;
+        err_nxt.rec.way  = '0;
+        err_nxt.rec.addr = '0;
         for (int tracker = 0; tracker < TRACKERS; tracker++) begin
           if (answer_sel[core][tracker] && active_r[tracker]) begin
-            err_nxt.set  = set_r[tracker];
-            err_nxt.way  = way_r[tracker];
-            err_nxt.addr = addr_r[tracker];
+            err_nxt.rec.set  = set_r[tracker];
+            err_nxt.rec.way  = way_r[tracker];
+            err_nxt.rec.addr = addr_r[tracker];
           end
         end
       end
@@ -357,13 +359,11 @@ module pb_coh
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       err_valid_r <= 1'b0;
+      err_r <= '0;
     end else begin
       err_valid_r <= (stray != '0);
+      err_r <= err_nxt;
     end
-  end
-
-  always_ff @(posedge i_clk) begin
-    err_r <= err_nxt;
   end
 
   assign o_err_valid = err_valid_r;
@@ -432,6 +432,11 @@ module pb_coh
     ) && !(has_data_r[tracker] && data_take[tracker] != '0))
     else $error("pb_coh: tracker %0d took dirty data from two cores", tracker);
   end
+
+  // A report counts every unexpected answer of its cycle
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+      (o_err_valid == (o_err.count != '0)) && (int'(o_err.count) <= ERR_COH_REPORTS))
+  else $error("pb_coh: error report of %0d answers", o_err.count);
 `endif
 
 endmodule

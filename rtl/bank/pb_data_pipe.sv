@@ -27,7 +27,7 @@ module pb_data_pipe
     output pb_out_room_t      o_snp_room,
     output pb_bank_events_t   o_events,
     output logic              o_err_valid,
-    output pb_err_rec_t       o_err
+    output pb_err_report_t    o_err
 );
 
   localparam int CHECK_W = GRANULE_ECC_W;
@@ -146,8 +146,8 @@ module pb_data_pipe
   pb_beat_poison_t err_double;
   logic err_valid_r;
   logic err_valid_nxt;
-  pb_err_rec_t err_r;
-  pb_err_rec_t err_nxt;
+  pb_err_report_t err_r;
+  pb_err_report_t err_nxt;
   logic corrected_r;
   logic corrected_nxt;
   logic uncorrectable_r;
@@ -541,40 +541,41 @@ module pb_data_pipe
     end
   end
 
+  // Report a beat once for its corrected granules and once for its uncorrectable ones, and keep
+  // the uncorrectable report as the record
   always_comb begin
-    err_nxt = '0;
-    err_nxt.bank = pb_bank_t'(BANK_ID);
-    err_nxt.core = err_core;
-    err_nxt.set = err_row[WAY_W+:SET_W];
-    err_nxt.way = err_row[WAY_W-1:0];
-    err_nxt.addr = err_addr;
+    pb_err_kind_e uncorrectable_kind;
+    uncorrectable_kind = err_log_read ? ERR_LOG_DOUBLE : ERR_DATA_DOUBLE;
     corrected_nxt = err_check_valid && (|err_single);
     uncorrectable_nxt = err_check_valid && (|err_double);
-    if (uncorrectable_nxt) begin
-      err_nxt.kind = err_log_read ? ERR_LOG_DOUBLE : ERR_DATA_DOUBLE;
-    end else if (corrected_nxt) begin
-      err_nxt.kind = ERR_DATA_SINGLE;
-    end else begin
-      err_nxt.kind = ERR_NONE;
-    end
     err_valid_nxt = corrected_nxt || uncorrectable_nxt;
+    err_nxt = '0;
+    err_nxt.count = pb_err_count_t'(corrected_nxt) + pb_err_count_t'(uncorrectable_nxt);
+    err_nxt.kinds[ERR_DATA_SINGLE] = corrected_nxt;
+    err_nxt.kinds[uncorrectable_kind] = uncorrectable_nxt;
+    err_nxt.rec.kind = uncorrectable_nxt ? uncorrectable_kind : ERR_DATA_SINGLE;
+    err_nxt.rec.bank = pb_bank_t'(BANK_ID);
+    err_nxt.rec.core = err_core;
+    err_nxt.rec.set = err_row[WAY_W+:SET_W];
+    err_nxt.rec.way = err_row[WAY_W-1:0];
+    err_nxt.rec.addr = err_addr;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       err_valid_r <= 1'b0;
+      err_r <= '0;
       corrected_r <= 1'b0;
       uncorrectable_r <= 1'b0;
     end else begin
       err_valid_r <= err_valid_nxt;
+      err_r.count <= err_nxt.count;
+      err_r.kinds <= err_nxt.kinds;
+      if (err_valid_nxt) begin
+        err_r.rec <= err_nxt.rec;
+      end
       corrected_r <= corrected_nxt;
       uncorrectable_r <= uncorrectable_nxt;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (err_valid_nxt) begin
-      err_r <= err_nxt;
     end
   end
 
@@ -619,6 +620,13 @@ module pb_data_pipe
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
       i_cmd_valid && i_cmd.log_read |-> i_cmd.array_read)
   else $error("pb_data_pipe: log read without an array read");
+
+  // A beat makes at most one report of each class
+  a_err_report :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+      (o_err_valid == (o_err.count != '0)) && (int'(o_err.count) <= ERR_DATA_REPORTS) &&
+      (!o_err_valid || o_err.kinds[o_err.rec.kind]))
+  else $error("pb_data_pipe: error report of %0d with kinds %h", o_err.count, o_err.kinds);
 
   // Output FIFOs
   a_wb_room :

@@ -42,7 +42,7 @@ module pb_mshr
     output logic              o_walk_wb_live,
     output pb_bank_events_t   o_events,
     output logic              o_err_valid,
-    output pb_err_rec_t       o_err
+    output pb_err_report_t    o_err
 );
 
   localparam int ENTRIES = MSHRS_PER_BANK;
@@ -189,9 +189,9 @@ module pb_mshr
   // Errors
   logic err_valid_r;
   logic full_r;
-  pb_err_rec_t err_r;
+  pb_err_report_t err_r;
   logic err_valid_nxt;
-  pb_err_rec_t err_nxt;
+  pb_err_report_t err_nxt;
   logic poison_fill;
   logic release_any;
   logic unused_fields;
@@ -568,42 +568,43 @@ module pb_mshr
   // Serve the data pipeline from the fill buffers
   assign o_fill_line = entry_fill_line[i_fill_idx];
 
-  // Report stray IDs and poisoned fills, one record per cycle. A fill is
-  // reported at its first poisoned beat only, so that a line poisoned in both
+  // Report stray IDs and poisoned fills. A stray beat 1 or a stray completion can come in the
+  // cycle of a poisoned beat or of each other, so every one is counted and a stray is kept as the
+  // record. A fill is reported at its first poisoned beat only, so that a line poisoned in both
   // beats counts once.
   assign poison_fill = data_taken && (i_fab_data.poison != '0) &&
       !entry_fill_poisoned[data_txn.mshr];
+  assign err_valid_nxt = (data_stray && i_fab_data.beat) || comp_stray || poison_fill;
 
   always_comb begin
     err_nxt = '0;
-    err_nxt.bank = pb_bank_t'(BANK_ID);
-    err_valid_nxt = 1'b1;
-    if (data_stray && i_fab_data.beat) begin
-      err_nxt.kind = ERR_FABRIC_ID;
-    end else if (comp_stray) begin
-      err_nxt.kind = ERR_FABRIC_ID;
-    end else if (poison_fill) begin
-      err_nxt.kind = ERR_POISON_FILL;
-      err_nxt.core = entry_core[data_txn.mshr];
-      err_nxt.set  = entry_set[data_txn.mshr];
-      err_nxt.way  = entry_way[data_txn.mshr];
-      err_nxt.addr = entry_addr[data_txn.mshr];
+    err_nxt.count = pb_err_count_t'(data_stray && i_fab_data.beat) + pb_err_count_t'(comp_stray) +
+        pb_err_count_t'(poison_fill);
+    err_nxt.kinds[ERR_FABRIC_ID] = (data_stray && i_fab_data.beat) || comp_stray;
+    err_nxt.kinds[ERR_POISON_FILL] = poison_fill;
+    err_nxt.rec.bank = pb_bank_t'(BANK_ID);
+    if (err_nxt.kinds[ERR_FABRIC_ID]) begin
+      err_nxt.rec.kind = ERR_FABRIC_ID;
     end else begin
-      err_valid_nxt = 1'b0;
+      err_nxt.rec.kind = ERR_POISON_FILL;
+      err_nxt.rec.core = entry_core[data_txn.mshr];
+      err_nxt.rec.set  = entry_set[data_txn.mshr];
+      err_nxt.rec.way  = entry_way[data_txn.mshr];
+      err_nxt.rec.addr = entry_addr[data_txn.mshr];
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       err_valid_r <= 1'b0;
+      err_r <= '0;
     end else begin
       err_valid_r <= err_valid_nxt;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (err_valid_nxt) begin
-      err_r <= err_nxt;
+      err_r.count <= err_nxt.count;
+      err_r.kinds <= err_nxt.kinds;
+      if (err_valid_nxt) begin
+        err_r.rec <= err_nxt.rec;
+      end
     end
   end
 
@@ -781,6 +782,13 @@ module pb_mshr
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
       i_fb_valid && (i_fb.src.kind == SRC_MSHR) |-> entry_in_flight[i_fb.mshr])
   else $error("pb_mshr: feedback for entry %0d with no request in flight", i_fb.mshr);
+
+  // A report carries its count and the kind of its record
+  a_err_report :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+      (o_err_valid == (o_err.count != '0)) && (int'(o_err.count) <= ERR_MSHR_REPORTS) &&
+      (!o_err_valid || o_err.kinds[o_err.rec.kind]))
+  else $error("pb_mshr: error report of %0d with kinds %h", o_err.count, o_err.kinds);
 
   // Fabric handshakes hold until taken
   a_fab_req_hold :

@@ -166,7 +166,7 @@ module pb_l2_top
   // Events and errors
   pb_bank_events_t                      bank_events         [  NUM_BANKS];
   logic               [  NUM_BANKS-1:0] bank_err_valid;
-  pb_err_rec_t                          bank_err            [  NUM_BANKS];
+  pb_err_report_t                       bank_err            [  NUM_BANKS];
   logic               [NUM_TOP_ERR-1:0] top_err_valid;
   pb_err_rec_t                          top_err             [NUM_TOP_ERR];
 
@@ -701,8 +701,8 @@ module pb_l2_top
     // Error records name the bank that made them
     a_err_bank :
     assert property (@(posedge i_clk) disable iff (!rst_n || !check_en_r)
-      bank_err_valid[bank] |-> int'(bank_err[bank].bank) == bank)
-    else $error("pb_l2_top: bank %0d reported an error as bank %0d", bank, bank_err[bank].bank);
+      bank_err_valid[bank] |-> int'(bank_err[bank].rec.bank) == bank)
+    else $error("pb_l2_top: bank %0d reported an error as bank %0d", bank, bank_err[bank].rec.bank);
   end
 `endif
 

@@ -30,7 +30,7 @@ module pb_regs
     input  pb_bank_events_t                     i_bank_events   [  NUM_BANKS],
     input  pb_fabric_events_t                   i_fabric_events,
     input  logic              [  NUM_BANKS-1:0] i_bank_err_valid,
-    input  pb_err_rec_t                         i_bank_err      [  NUM_BANKS],
+    input  pb_err_report_t                      i_bank_err      [  NUM_BANKS],
     input  logic              [NUM_TOP_ERR-1:0] i_top_err_valid,
     input  pb_err_rec_t                         i_top_err       [NUM_TOP_ERR],
     output logic                                o_irq
@@ -629,7 +629,7 @@ module pb_regs
   // Count stray fabric IDs that a bank finds with those of the fabric interface
   always_comb begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      bank_fabric_id[bank] = i_bank_err_valid[bank] && (i_bank_err[bank].kind == ERR_FABRIC_ID);
+      bank_fabric_id[bank] = i_bank_err_valid[bank] && i_bank_err[bank].kinds[ERR_FABRIC_ID];
     end
   end
 

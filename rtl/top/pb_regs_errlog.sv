@@ -12,12 +12,12 @@ module pb_regs_errlog
     input logic i_rst_n,
 
     // Error sources, highest priority first
-    input logic        [  NUM_BANKS-1:0] i_bank_err_valid,
-    input pb_err_rec_t                   i_bank_err      [  NUM_BANKS],
-    input logic        [NUM_TOP_ERR-1:0] i_top_err_valid,
-    input pb_err_rec_t                   i_top_err       [NUM_TOP_ERR],
-    input logic        [NUM_CFG_ERR-1:0] i_cfg_err_valid,
-    input pb_err_rec_t                   i_cfg_err       [NUM_CFG_ERR],
+    input logic           [  NUM_BANKS-1:0] i_bank_err_valid,
+    input pb_err_report_t                   i_bank_err      [  NUM_BANKS],
+    input logic           [NUM_TOP_ERR-1:0] i_top_err_valid,
+    input pb_err_rec_t                      i_top_err       [NUM_TOP_ERR],
+    input logic           [NUM_CFG_ERR-1:0] i_cfg_err_valid,
+    input pb_err_rec_t                      i_cfg_err       [NUM_CFG_ERR],
 
     // Register writes
     input logic             i_release,
@@ -38,7 +38,10 @@ module pb_regs_errlog
 );
 
   localparam int SOURCES = NUM_BANKS + NUM_TOP_ERR + NUM_CFG_ERR;
-  localparam int SOURCE_COUNT_W = $clog2(SOURCES + 1);
+  localparam int REPORTS_MAX = NUM_BANKS * ERR_BANK_REPORTS + NUM_TOP_ERR + NUM_CFG_ERR;
+  localparam int SOURCE_COUNT_W = $clog2(REPORTS_MAX + 1);
+  localparam int TREE_LEAVES = 1 << $clog2(SOURCES);
+  localparam int TREE_NODES = 2 * TREE_LEAVES - 1;
   localparam int COUNT_W = MAP_DATA_W;
   localparam logic [KINDS-1:0] KIND_BITS = KINDS'(ERR_IRQ_STATUS_BITS);
 
@@ -47,11 +50,11 @@ module pb_regs_errlog
   end
 
   logic        [       SOURCES-1:0] source_valid;
-  pb_err_rec_t                      source_rec     [SOURCES];
+  pb_err_rec_t                      source_rec     [   SOURCES];
   logic                             any_nxt;
   logic                             any_r;
-  logic                             several_nxt;
-  logic                             several_r;
+  logic        [SOURCE_COUNT_W-1:0] tree           [TREE_NODES];
+  logic                             several;
   pb_err_rec_t                      first_nxt;
   pb_err_rec_t                      first_r;
   logic        [SOURCE_COUNT_W-1:0] reported_nxt;
@@ -77,7 +80,7 @@ module pb_regs_errlog
   always_comb begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
       source_valid[bank] = i_bank_err_valid[bank];
-      source_rec[bank]   = i_bank_err[bank];
+      source_rec[bank]   = i_bank_err[bank].rec;
     end
     for (int top = 0; top < NUM_TOP_ERR; top++) begin
       source_valid[NUM_BANKS+top] = i_top_err_valid[top];
@@ -89,22 +92,43 @@ module pb_regs_errlog
     end
   end
 
-  // Pick the first source, count them all, collect their kinds
+  // Pick the first source and collect the kinds of every report
   always_comb begin
-    any_nxt = 1'b0;
+    any_nxt   = 1'b0;
     first_nxt = '0;
-    reported_nxt = '0;
-    kinds_nxt = '0;
     for (int source = SOURCES - 1; source >= 0; source--) begin
       if (source_valid[source]) begin
         first_nxt = source_rec[source];
-        any_nxt = 1'b1;
-        reported_nxt = reported_nxt + 1'b1;
+        any_nxt   = 1'b1;
+      end
+    end
+    kinds_nxt = '0;
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      kinds_nxt = kinds_nxt | i_bank_err[bank].kinds;
+    end
+    for (int source = NUM_BANKS; source < SOURCES; source++) begin
+      if (source_valid[source]) begin
         kinds_nxt[source_rec[source].kind] = 1'b1;
       end
     end
-    several_nxt = |reported_nxt[SOURCE_COUNT_W-1:1];
-    kinds_nxt   = kinds_nxt & KIND_BITS;
+    kinds_nxt = kinds_nxt & KIND_BITS;
+  end
+
+  // Sum the reports of all sources in a balanced adder tree, kept as a heap with the leaves last
+  always_comb begin
+    for (int node = 0; node < TREE_NODES; node++) begin
+      tree[node] = '0;
+    end
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      tree[TREE_LEAVES-1+bank] = SOURCE_COUNT_W'(i_bank_err[bank].count);
+    end
+    for (int source = NUM_BANKS; source < SOURCES; source++) begin
+      tree[TREE_LEAVES-1+source] = SOURCE_COUNT_W'(source_valid[source]);
+    end
+    for (int node = TREE_LEAVES - 2; node >= 0; node--) begin
+      tree[node] = tree[2*node+1] + tree[2*node+2];
+    end
+    reported_nxt = tree[0];
   end
 
   // Capture into a free record, count with saturation
@@ -113,7 +137,8 @@ module pb_regs_errlog
     valid_nxt = held | any_r;
     record_nxt = held ? record_r : '0;
     if (!held && any_r) record_nxt = first_r;
-    overflow_nxt = (overflow_r & ~i_overflow_clear) | (any_r & (held | several_r));
+    several = |reported_r[SOURCE_COUNT_W-1:1];
+    overflow_nxt = (overflow_r & ~i_overflow_clear) | (any_r & (held | several));
 
     count_sum = {1'b0, count_r} + (COUNT_W + 1)'(reported_r);
     count_nxt = count_sum[COUNT_W] ? '1 : count_sum[COUNT_W-1:0];
@@ -126,7 +151,6 @@ module pb_regs_errlog
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       any_r <= 1'b0;
-      several_r <= 1'b0;
       reported_r <= '0;
       kinds_r <= '0;
       valid_r <= 1'b0;
@@ -137,7 +161,6 @@ module pb_regs_errlog
       irq_enable_r <= '0;
     end else begin
       any_r <= any_nxt;
-      several_r <= several_nxt;
       reported_r <= reported_nxt;
       kinds_r <= kinds_nxt;
       valid_r <= valid_nxt;
@@ -176,6 +199,17 @@ module pb_regs_errlog
   for (genvar source = 0; source < SOURCES; source++) begin : g_source_assert
     a_source_kind :
     assert property (source_valid[source] |-> KIND_BITS[source_rec[source].kind]);
+  end
+
+  // A bank counts its reports and shows the kind of its record among real kinds
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank_assert
+    a_bank_count :
+    assert property ((i_bank_err_valid[bank] == (i_bank_err[bank].count != '0)) &&
+                     (int'(i_bank_err[bank].count) <= ERR_BANK_REPORTS));
+
+    a_bank_kinds :
+    assert property (((i_bank_err[bank].kinds & ~KIND_BITS) == '0) &&
+                     (!i_bank_err_valid[bank] || i_bank_err[bank].kinds[i_bank_err[bank].rec.kind]));
   end
 
   // A held record changes only after its release
