@@ -68,6 +68,6 @@ interface pb_bank_tb_if;
   // Events and errors
   pb_bank_events_t o_events;
   logic o_err_valid;
-  pb_err_rec_t o_err;
+  pb_err_report_t o_err;
 
 endinterface

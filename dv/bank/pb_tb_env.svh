@@ -22,10 +22,14 @@ class pb_tb_env;
   int index_sent = 0;
   pb_pkg::pb_promote_t promote_queue[$];
 
-  // Error records and event pulses seen
+  // Error reports and event pulses seen: the cycles that showed each kind, the reports counted,
+  // and each cycle's report with its cycle
   int err_seen[pb_pkg::pb_err_kind_e];
   bit err_allowed[pb_pkg::pb_err_kind_e];
   pb_pkg::pb_err_rec_t err_log[$];
+  pb_pkg::pb_err_report_t err_reports[$];
+  longint err_cycles[$];
+  int reports_seen = 0;
   int events[string];
 
   // Pools of lines and log lines used by the tests
@@ -294,17 +298,31 @@ class pb_tb_env;
     if (ev.notice_drop) events["notice_drop"]++;
     if (ev.prefetch_skip) events["prefetch_skip"]++;
     if (vif.o_err_valid === 1) begin
+      pb_pkg::pb_err_report_t report;
       pb_pkg::pb_err_rec_t rec;
-      rec = vif.o_err;
-      if (!err_seen.exists(rec.kind)) err_seen[rec.kind] = 0;
-      err_seen[rec.kind]++;
+      report = vif.o_err;
+      rec = report.rec;
+      reports_seen += int'(report.count);
+      err_reports.push_back(report);
+      err_cycles.push_back(pb_tb_log::cycle);
       err_log.push_back(rec);
       if (int'(rec.bank) != bank_id && pb_pkg::NUM_BANKS > 1) pb_tb_log::error($sformatf("error record %s names bank %0d", rec.kind.name(), rec.bank));
-      if (!err_allowed.exists(rec.kind)) begin
-        pb_tb_log::error($sformatf("unexpected error record %s set %0d way %0d line %h core %0d", rec.kind.name(), rec.set, rec.way, rec.addr, rec.core));
-      end else begin
-        pb_tb_log::info($sformatf("error record %s set %0d way %0d line %h", rec.kind.name(), rec.set, rec.way, rec.addr));
+      if (!report.kinds[rec.kind] || int'(report.count) < $countones(report.kinds) || report.kinds[pb_pkg::ERR_KINDS-1:pb_pkg::ERR_WAY_MASK+1] != '0) begin
+        pb_tb_log::error($sformatf("error report of %0d with kinds %h and record %s", report.count, report.kinds, rec.kind.name()));
       end
+      for (int kind = 0; kind <= int'(pb_pkg::ERR_WAY_MASK); kind++) begin
+        pb_pkg::pb_err_kind_e named;
+        if (!report.kinds[kind]) continue;
+        named = pb_pkg::pb_err_kind_e'(kind);
+        if (!err_seen.exists(named)) err_seen[named] = 0;
+        err_seen[named]++;
+        if (!err_allowed.exists(named)) begin
+          pb_tb_log::error($sformatf("unexpected error report %s, record %s set %0d way %0d line %h core %0d", named.name(), rec.kind.name(), rec.set, rec.way, rec.addr, rec.core));
+        end
+      end
+      pb_tb_log::info($sformatf("error report of %0d, kinds %h, record %s set %0d way %0d line %h", report.count, report.kinds, rec.kind.name(), rec.set, rec.way, rec.addr));
+    end else if (vif.o_err_valid === 0 && (vif.o_err.count !== '0 || vif.o_err.kinds !== '0)) begin
+      pb_tb_log::error($sformatf("error count %0d and kinds %h without a report", vif.o_err.count, vif.o_err.kinds));
     end
   endfunction
 

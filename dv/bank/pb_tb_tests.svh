@@ -34,6 +34,7 @@ class pb_tb_tests;
       "tc_aging": aging();
       "tc_tag_errors": tag_errors();
       "tc_data_errors_bank": data_errors();
+      "tc_error_meet_bank": error_meet();
       "tc_log_ops_bank": log_ops();
       "tc_miss_miss_same_line": miss_miss_same_line();
       "tc_fetch_read_same_line": fetch_read_same_line();
@@ -365,7 +366,7 @@ class pb_tb_tests;
     txn.mshr = 0;
     txn.slot = pb_pkg::TXN_READ;
     if (stale.size() == 0) stale.push_back(pb_pkg::pb_fab_id_t'(txn));
-    // One record is kept per cycle, so the strays are spaced apart
+    // Space the strays apart, so that each is reported in a cycle of its own
     env.fabric.stray_data(stale[0]);
     env.cycles(20);
     txn.slot = pb_pkg::TXN_WRITEBACK;
@@ -1120,6 +1121,121 @@ class pb_tb_tests;
     env.wait_done(r);
     env.drain();
     if (env.errors_of(pb_pkg::ERR_POISON_FILL) != 1) pb_tb_log::error($sformatf("%0d ERR_POISON_FILL for one fill poisoned in both beats", env.errors_of(pb_pkg::ERR_POISON_FILL)));
+  endtask
+
+  // Reports of several units and of one unit in one cycle: a stray completion in every cycle of
+  // a window in which corrected data and tag errors and a fill poisoned in both beats are
+  // reported as well. Every report is counted, and the record follows the order tag pipeline,
+  // data pipeline, MSHRs.
+  task error_meet();
+    localparam int STRAYS = 400;
+    int set;
+    int way;
+    int row;
+    int first_report;
+    int reports_before;
+    int strays_before;
+    int met_data;
+    int met_tag;
+    int met_poison;
+    int data_reports;
+    int tag_reports;
+    int poison_reports;
+    pb_pkg::pb_line_addr_t addr;
+    pb_pkg::pb_line_addr_t poisoned;
+    pb_pkg::pb_line_t want;
+    pb_pkg::pb_txn_id_t txn;
+    pb_tb_req r;
+    set = 41;
+    way = 5;
+    setup();
+    if (!backdoor_ready()) return;
+    addr = line(set, 10);
+    row = set * pb_pkg::NUM_WAYS + way;
+    env.cfg.way_mask[0] = pb_pkg::pb_way_mask_t'(1 << way);
+    r = env.cores[0].fetch(addr);
+    env.wait_done(r);
+    env.cfg.way_mask[0] = '1;
+    env.cycles(20);
+    env.allow_error(pb_pkg::ERR_FABRIC_ID);
+    env.allow_error(pb_pkg::ERR_DATA_SINGLE);
+    env.allow_error(pb_pkg::ERR_TAG_SINGLE);
+    env.allow_error(pb_pkg::ERR_POISON_FILL);
+    first_report = env.err_reports.size();
+    reports_before = env.reports_seen;
+    strays_before = env.errors_of(pb_pkg::ERR_FABRIC_ID);
+
+    // Open the window: completions of read IDs, which no MSHR expects without a Cbo operation
+    txn.bank = pb_pkg::pb_bank_t'(env.bank_id);
+    txn.slot = pb_pkg::TXN_READ;
+    for (int i = 0; i < STRAYS; i++) begin
+      txn.mshr = pb_pkg::pb_mshr_t'(i);
+      env.fabric.stray_comp(pb_pkg::pb_fab_id_t'(txn));
+    end
+    pb_tb_log::info($sformatf("%0d stray completions, one a cycle", STRAYS));
+    env.cycles(5);
+
+    // Two reads of a corrected granule, a corrected tag with a third read, and a poisoned fill
+    backdoor.data_flip(0, row, 77);
+    for (int i = 1; i < 3; i++) begin
+      r = env.cores[i].fetch(addr);
+      env.wait_done(r);
+    end
+    backdoor.tag_flip(set, way * pb_bank_pkg::TAG_CODE_W + tag_lsb() + 3);
+    r = env.cores[3].fetch(addr);
+    env.wait_done(r);
+    poisoned = line(set + 1, 12);
+    want = env.fabric.get_memory(poisoned);
+    want.poison = 8'b0001_0001;
+    env.fabric.poison_reads[poisoned] = want;
+    env.refm.expect_override[poisoned] = want;
+    r = env.cores[0].fetch(poisoned);
+    env.wait_done(r);
+    env.fabric.poison_reads.delete(poisoned);
+    if (env.fabric.comps.size() == 0) pb_tb_log::error("the stray completions ended before the last error was made");
+    env.drain();
+    env.cycles(10);
+
+    // Check each cycle's report and the totals
+    met_data = 0;
+    met_tag = 0;
+    met_poison = 0;
+    data_reports = 0;
+    tag_reports = 0;
+    poison_reports = 0;
+    for (int i = first_report; i < env.err_reports.size(); i++) begin
+      pb_pkg::pb_err_report_t report;
+      pb_pkg::pb_err_kind_e want_kind;
+      report = env.err_reports[i];
+      if (report.kinds[pb_pkg::ERR_DATA_SINGLE]) data_reports++;
+      if (report.kinds[pb_pkg::ERR_TAG_SINGLE]) tag_reports++;
+      if (report.kinds[pb_pkg::ERR_POISON_FILL]) poison_reports++;
+      if (report.kinds[pb_pkg::ERR_FABRIC_ID]) begin
+        if (report.kinds[pb_pkg::ERR_DATA_SINGLE]) met_data++;
+        if (report.kinds[pb_pkg::ERR_TAG_SINGLE]) met_tag++;
+        if (report.kinds[pb_pkg::ERR_POISON_FILL]) met_poison++;
+      end
+      want_kind = report.kinds[pb_pkg::ERR_TAG_SINGLE] ? pb_pkg::ERR_TAG_SINGLE :
+          report.kinds[pb_pkg::ERR_DATA_SINGLE] ? pb_pkg::ERR_DATA_SINGLE : pb_pkg::ERR_FABRIC_ID;
+      if (int'(report.count) != $countones(report.kinds) || report.rec.kind != want_kind) begin
+        pb_tb_log::error($sformatf("cycle %0d: report of %0d, kinds %h, record %s, expected %0d and record %s",
+                                   env.err_cycles[i], report.count, report.kinds, report.rec.kind.name(),
+                                   $countones(report.kinds), want_kind.name()));
+      end
+    end
+    pb_tb_log::info($sformatf("stray completions met %0d corrected data reports, %0d corrected tag reports and %0d poisoned fill reports",
+                              met_data, met_tag, met_poison));
+    if (env.errors_of(pb_pkg::ERR_FABRIC_ID) - strays_before != STRAYS) begin
+      pb_tb_log::error($sformatf("%0d ERR_FABRIC_ID reports for %0d stray completions", env.errors_of(pb_pkg::ERR_FABRIC_ID) - strays_before, STRAYS));
+    end
+    if (data_reports != 3 || tag_reports != 1 || poison_reports != 1) begin
+      pb_tb_log::error($sformatf("%0d ERR_DATA_SINGLE, %0d ERR_TAG_SINGLE and %0d ERR_POISON_FILL reports, expected 3, 1 and 1",
+                                 data_reports, tag_reports, poison_reports));
+    end
+    if (env.reports_seen - reports_before != STRAYS + 5) begin
+      pb_tb_log::error($sformatf("%0d reports counted, expected %0d", env.reports_seen - reports_before, STRAYS + 5));
+    end
+    if (met_data != 3 || met_tag != 1 || met_poison != 1) pb_tb_log::error("an error was reported outside the cycles of the stray completions");
   endtask
 
   // Log reads and writes, with and without a log way

@@ -8,7 +8,7 @@ module pb_bank_cover
     input logic                                   i_clk,
     input logic                                   i_rst_n,
     input logic                                   o_err_valid,
-    input pb_err_rec_t                            o_err,
+    input pb_err_report_t                         o_err,
     input pb_bank_events_t                        o_events,
     input logic                                   o_ext_snoop_ready,
     input logic                                   i_ext_snoop_valid,
@@ -47,21 +47,21 @@ module pb_bank_cover
 
   // Errors the bank reports
   c_err_tag_single :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_err_valid && o_err.kind == ERR_TAG_SINGLE);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_err_valid && o_err.kinds[ERR_TAG_SINGLE]);
   c_err_tag_double :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_err_valid && o_err.kind == ERR_TAG_DOUBLE);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_err_valid && o_err.kinds[ERR_TAG_DOUBLE]);
   c_err_tag_hard :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_err_valid && o_err.kind == ERR_TAG_HARD);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_err_valid && o_err.kinds[ERR_TAG_HARD]);
   c_err_data_single :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_err_valid && o_err.kind == ERR_DATA_SINGLE);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_err_valid && o_err.kinds[ERR_DATA_SINGLE]);
   c_err_data_double :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_err_valid && o_err.kind == ERR_DATA_DOUBLE);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_err_valid && o_err.kinds[ERR_DATA_DOUBLE]);
   c_err_poison_fill :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_err_valid && o_err.kind == ERR_POISON_FILL);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_err_valid && o_err.kinds[ERR_POISON_FILL]);
   c_err_log_double :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_err_valid && o_err.kind == ERR_LOG_DOUBLE);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_err_valid && o_err.kinds[ERR_LOG_DOUBLE]);
   c_err_fabric_id :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_err_valid && o_err.kind == ERR_FABRIC_ID);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_err_valid && o_err.kinds[ERR_FABRIC_ID]);
 
   // Events
   c_prefetch_dropped :

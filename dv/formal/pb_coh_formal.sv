@@ -100,7 +100,7 @@ module pb_coh_formal
   pb_line_t                          coh_line;
   logic                              coh_release;
   logic                              coh_err_valid;
-  pb_err_rec_t                       coh_err;
+  pb_err_report_t                    coh_err;
 
   // Completion taken from the trackers and not yet decided
   logic                              started_r;

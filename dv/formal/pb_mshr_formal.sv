@@ -75,7 +75,7 @@ module pb_mshr_formal
   logic                                 walk_wb_live;
   pb_bank_events_t                      events;
   logic                                 err_valid;
-  pb_err_rec_t                          err;
+  pb_err_report_t                       err;
 
   // Request in flight between take and feedback
   logic                                 started_r;

@@ -61,7 +61,7 @@ module pb_tag_pipe_formal
   pb_line_t          coh_line;
   logic              coh_release;
   logic              coh_err_valid;
-  pb_err_rec_t       coh_err;
+  pb_err_report_t    coh_err;
   logic              started_r;
 
   // Issue any op the arbiter may choose, and a completion only as the trackers offer it

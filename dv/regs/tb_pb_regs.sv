@@ -64,7 +64,7 @@ module tb_pb_regs;
   pb_bank_events_t                     bank_events     [  NUM_BANKS];
   pb_fabric_events_t                   fabric_events;
   logic              [  NUM_BANKS-1:0] bank_err_valid;
-  pb_err_rec_t                         bank_err        [  NUM_BANKS];
+  pb_err_report_t                      bank_err        [  NUM_BANKS];
   logic              [NUM_TOP_ERR-1:0] top_err_valid;
   pb_err_rec_t                         top_err         [NUM_TOP_ERR];
   logic                                irq;
@@ -168,21 +168,33 @@ module tb_pb_regs;
       return (way_mask[core] & ~ways) == '0;
     endfunction
 
-    // Apply one cycle of error reports in priority order
-    function void errors(logic valid[SOURCES], pb_err_rec_t rec[SOURCES]);
+    // A report of one error
+    function pb_err_report_t single_report(pb_err_rec_t rec);
+      pb_err_report_t report;
+      report = '0;
+      report.count = 1;
+      report.kinds[rec.kind] = 1'b1;
+      report.rec = rec;
+      return report;
+    endfunction
+
+    // Apply one cycle of error reports in priority order. A bank's report can count several
+    // errors, and only its record can be kept.
+    function void errors(logic valid[SOURCES], pb_err_report_t report[SOURCES]);
       int reported;
       logic [32:0] sum;
       reported = 0;
       for (int source = 0; source < SOURCES; source++) begin
         if (valid[source]) begin
-          irq_status[rec[source].kind] = 1'b1;
+          irq_status = irq_status | 16'(report[source].kinds);
           if (reported == 0 && !err_valid) begin
             err_valid = 1'b1;
-            err_rec   = rec[source];
+            err_rec   = report[source].rec;
+            if (report[source].count > 1) overflow = 1'b1;
           end else begin
             overflow = 1'b1;
           end
-          reported++;
+          reported += int'(report[source].count);
         end
       end
       sum = {1'b0, err_count} + 33'(reported);
@@ -192,8 +204,9 @@ module tb_pb_regs;
 
     // Raise configuration errors whose condition has just started
     function void config_check();
-      logic        valid[SOURCES];
-      pb_err_rec_t rec  [SOURCES];
+      logic           valid [SOURCES];
+      pb_err_rec_t    rec   [SOURCES];
+      pb_err_report_t report[SOURCES];
       for (int source = 0; source < SOURCES; source++) begin
         valid[source] = 1'b0;
         rec[source]   = '0;
@@ -216,7 +229,8 @@ module tb_pb_regs;
         log_blocked[core] = blocked;
         mask_closed[core] = empty;
       end
-      errors(valid, rec);
+      foreach (rec[source]) report[source] = single_report(rec[source]);
+      errors(valid, report);
     endfunction
 
     function void reset();
@@ -410,27 +424,39 @@ module tb_pb_regs;
       return rec;
     endfunction
 
-    // Make one cycle of reports from the given sources and apply it
+    // A bank report of the given number of errors, of the record's kind and others
+    function pb_err_report_t bank_report(int count);
+      pb_err_report_t report;
+      report = single_report(random_record());
+      report.count = pb_err_count_t'(count);
+      for (int index = 1; index < count; index++) begin
+        if ($urandom_range(0, 1) == 0) report.kinds[$urandom_range(1, 11)] = 1'b1;
+      end
+      return report;
+    endfunction
+
+    // Make one cycle of reports from the given sources and apply it. Banks without a report
+    // count nothing, as the banks do.
     function void inject(logic [NUM_BANKS-1:0] banks, logic [NUM_TOP_ERR-1:0] tops,
-                         output pb_err_rec_t bank_rec[NUM_BANKS],
+                         int bank_counts[NUM_BANKS], output pb_err_report_t bank_rep[NUM_BANKS],
                          output pb_err_rec_t top_rec[NUM_TOP_ERR]);
-      logic        valid[SOURCES];
-      pb_err_rec_t rec  [SOURCES];
+      logic           valid [SOURCES];
+      pb_err_report_t report[SOURCES];
       for (int source = 0; source < SOURCES; source++) begin
-        valid[source] = 1'b0;
-        rec[source]   = '0;
+        valid[source]  = 1'b0;
+        report[source] = '0;
       end
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
         valid[bank] = banks[bank];
-        rec[bank] = random_record();
-        bank_rec[bank] = rec[bank];
+        report[bank] = banks[bank] ? bank_report(bank_counts[bank]) : '0;
+        bank_rep[bank] = report[bank];
       end
       for (int top = 0; top < NUM_TOP_ERR; top++) begin
         valid[NUM_BANKS+top] = tops[top];
-        rec[NUM_BANKS+top] = random_record();
-        top_rec[top] = rec[NUM_BANKS+top];
+        report[NUM_BANKS+top] = single_report(random_record());
+        top_rec[top] = report[NUM_BANKS+top].rec;
       end
-      errors(valid, rec);
+      errors(valid, report);
     endfunction
 
     function void check_cfg(pb_cfg_t cfg);
@@ -801,11 +827,23 @@ module tb_pb_regs;
     model.check_irq(irq);
   endtask
 
-  // Drive one cycle of error reports from the given sources
+  // Drive one cycle of error reports from the given sources, each bank report of one error or,
+  // now and then, of several
   task automatic inject(input logic [NUM_BANKS-1:0] banks, input logic [NUM_TOP_ERR-1:0] tops);
-    model.inject(banks, tops, bank_err, top_err);
+    int counts[NUM_BANKS];
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      if (banks[bank] && bank_err[bank].kind == ERR_FABRIC_ID) begin
+      counts[bank] = ($urandom_range(0, 2) == 0) ? $urandom_range(2, ERR_BANK_REPORTS) : 1;
+    end
+    inject_counts(banks, tops, counts);
+  endtask
+
+  // Drive one cycle of reports with the given number of errors in each bank report. A bank
+  // shows one FABRIC_ID_ERROR event in a cycle whose report holds that kind.
+  task automatic inject_counts(input logic [NUM_BANKS-1:0] banks,
+                               input logic [NUM_TOP_ERR-1:0] tops, input int counts[NUM_BANKS]);
+    model.inject(banks, tops, counts, bank_err, top_err);
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      if (banks[bank] && bank_err[bank].kinds[ERR_FABRIC_ID]) begin
         model.fabric_count[FABRIC_FABRIC_ID] = model.fabric_count[FABRIC_FABRIC_ID] + 1;
       end
     end
@@ -814,6 +852,7 @@ module tb_pb_regs;
     @(negedge clk);
     bank_err_valid = '0;
     top_err_valid  = '0;
+    for (int bank = 0; bank < NUM_BANKS; bank++) bank_err[bank] = '0;
   endtask
 
   task automatic wait_cycles(input int count);
@@ -1141,11 +1180,13 @@ module tb_pb_regs;
   task automatic test_errors();
     logic [  NUM_BANKS-1:0] banks;
     logic [NUM_TOP_ERR-1:0] tops;
+    int                     ones [NUM_BANKS];
     $display("[tb_pb_regs] error log");
     clean_errors();
 
     // One error, then a second one that only overflows
-    inject(NUM_BANKS'(1) << $urandom_range(0, NUM_BANKS - 1), '0);
+    for (int bank = 0; bank < NUM_BANKS; bank++) ones[bank] = 1;
+    inject_counts(NUM_BANKS'(1) << $urandom_range(0, NUM_BANKS - 1), '0, ones);
     sweep_errors();
     inject('0, NUM_TOP_ERR'(1) << $urandom_range(0, NUM_TOP_ERR - 1));
     sweep_errors();
@@ -1167,6 +1208,30 @@ module tb_pb_regs;
       end else begin
         inject(banks, tops);
       end
+      sweep_errors();
+    end
+
+    // Bank reports of several errors: every one counted, the bank's record kept, the rest
+    // overflowing, every kind in the interrupt status
+    $display("[tb_pb_regs] bank reports of several errors");
+    clean_errors();
+    begin
+      int counts[NUM_BANKS];
+      for (int bank = 0; bank < NUM_BANKS; bank++) counts[bank] = 1;
+      counts[NUM_BANKS-1] = 3;
+      inject_counts(NUM_BANKS'(1) << (NUM_BANKS - 1), '0, counts);
+      sweep_errors();
+      write_reg(R_ERR_STATUS, 32'h3);
+      sweep_errors();
+      counts[0] = 2;
+      counts[NUM_BANKS-1] = ERR_BANK_REPORTS;
+      inject_counts(NUM_BANKS'(1) | (NUM_BANKS'(1) << (NUM_BANKS - 1)), '1, counts);
+      sweep_errors();
+      for (int bank = 0; bank < NUM_BANKS; bank++) counts[bank] = ERR_BANK_REPORTS;
+      inject_counts('1, '1, counts);
+      sweep_errors();
+      write_reg(R_ERR_STATUS, 32'h3);
+      inject_counts(NUM_BANKS'(1), '0, counts);
       sweep_errors();
     end
 

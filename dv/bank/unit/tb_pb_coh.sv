@@ -40,7 +40,7 @@ module tb_pb_coh;
   pb_line_t line;
   logic release_pulse;
   logic err_valid;
-  pb_err_rec_t err;
+  pb_err_report_t err;
 
   // Tracker model
   bit m_active[TRACKERS_PER_BANK];
@@ -64,9 +64,11 @@ module tb_pb_coh;
 
   // Outputs owed for the next cycle
   bit release_due;
-  bit err_due;
+  int err_due;
   pb_core_t err_core;
   pb_line_addr_t err_addr;
+  pb_set_t err_set;
+  pb_way_t err_way;
 
   // Request seen in the previous cycle
   bit prev_valid;
@@ -88,6 +90,8 @@ module tb_pb_coh;
   int answers;
   int data_answers;
   int unexpected;
+  int unexpected_two;
+  int unexpected_four;
   int completions;
   int retries;
   int look_hits;
@@ -303,12 +307,15 @@ module tb_pb_coh;
     alloc_valid = 1'b1;
   endtask
 
-  // Answer outstanding snoops, and now and then send one nobody expects
+  // Answer outstanding snoops, and now and then send some that nobody expects
   task automatic drive_answers(bit allow_unexpected);
     bit data_planned[TRACKERS_PER_BANK];
-    int stray_core;
-    int stray_kind;
+    int idle_cores[$];
+    int roll;
+    int wanted;
+    int sent;
 
+    sent = 0;
     foreach (data_planned[tracker]) data_planned[tracker] = m_has_data[tracker];
     for (int core = 0; core < NUM_CORES; core++) begin
       int candidates[$];
@@ -343,23 +350,40 @@ module tb_pb_coh;
       rsp_inval[core] = inval;
     end
 
-    // Send one unexpected answer from an idle core
+    // Send unexpected answers from idle cores, up to four in one cycle
     if (!allow_unexpected || $urandom_range(0, 99) >= 4) return;
-    stray_core = $urandom_range(0, NUM_CORES - 1);
-    if (rsp_valid[stray_core]) return;
-    rsp[stray_core] = '0;
-    rsp[stray_core].core = pb_core_t'(stray_core);
-    rsp[stray_core].kind = pb_snoop_kind_e'($urandom_range(0, 2));
-    rsp[stray_core].has_data = 1'($urandom_range(0, 1));
-    rsp[stray_core].line = random_line();
-    stray_kind = $urandom_range(0, 2);
-    case (stray_kind)
+    roll = $urandom_range(0, 99);
+    wanted = (roll < 50) ? 1 : (roll < 70) ? 2 : (roll < 80) ? 3 : NUM_CORES;
+    for (int core = 0; core < NUM_CORES; core++) begin
+      if (!rsp_valid[core]) idle_cores.push_back(core);
+    end
+    idle_cores.shuffle();
+    foreach (idle_cores[index]) begin
+      if (sent == wanted) break;
+      for (int attempt = 0; attempt < 4; attempt++) begin
+        if (make_unexpected(idle_cores[index])) begin
+          sent++;
+          break;
+        end
+      end
+    end
+  endtask
+
+  // Make one answer of an idle core that no tracker expects, if the kind drawn can be made now
+  function automatic bit make_unexpected(int stray_core);
+    pb_bank_snoop_rsp_t answer;
+    answer = '0;
+    answer.core = pb_core_t'(stray_core);
+    answer.kind = pb_snoop_kind_e'($urandom_range(0, 2));
+    answer.has_data = 1'($urandom_range(0, 1));
+    answer.line = random_line();
+    case ($urandom_range(0, 2))
       0: begin
         // A tracker code that is free or out of range
         int code;
         code = $urandom_range(0, TRACKER_CODES - 1);
-        if (code < TRACKERS_PER_BANK && m_active[code]) return;
-        rsp[stray_core].tracker = pb_tracker_t'(code);
+        if (code < TRACKERS_PER_BANK && m_active[code]) return 0;
+        answer.tracker = pb_tracker_t'(code);
       end
       1: begin
         // An active tracker that expects nothing more from this core
@@ -367,8 +391,8 @@ module tb_pb_coh;
         for (int index = 0; index < TRACKERS_PER_BANK; index++) begin
           if (m_active[index] && left_total(index, stray_core) == 0) candidates.push_back(index);
         end
-        if (candidates.size() == 0) return;
-        rsp[stray_core].tracker = pb_tracker_t'(candidates[$urandom_range(0, candidates.size()-1)]);
+        if (candidates.size() == 0) return 0;
+        answer.tracker = pb_tracker_t'(candidates[$urandom_range(0, candidates.size()-1)]);
       end
       default: begin
         // A second answer of a kind already given, while the other kind is owed
@@ -381,16 +405,17 @@ module tb_pb_coh;
             candidates.push_back(index);
           end
         end
-        if (candidates.size() == 0) return;
+        if (candidates.size() == 0) return 0;
         tracker = candidates[$urandom_range(0, candidates.size()-1)];
-        rsp[stray_core].tracker = pb_tracker_t'(tracker);
-        rsp[stray_core].kind = (m_left_i[tracker][stray_core] == 0) ? SNP_INVALIDATE_I :
-            m_d_kind[tracker];
+        answer.tracker = pb_tracker_t'(tracker);
+        answer.kind = (m_left_i[tracker][stray_core] == 0) ? SNP_INVALIDATE_I : m_d_kind[tracker];
       end
     endcase
+    rsp[stray_core] = answer;
     rsp_valid[stray_core] = 1'b1;
     rsp_expected[stray_core] = 0;
-  endtask
+    return 1;
+  endfunction
 
   // Feed back the completion that reaches the decision stage now
   task automatic drive_feedback();
@@ -536,16 +561,24 @@ module tb_pb_coh;
     if (release_pulse !== release_due) begin
       fail($sformatf("release %0b, model %0b", release_pulse, release_due));
     end
-    if (err_valid !== err_due) begin
-      fail($sformatf("error valid %0b, model %0b", err_valid, err_due));
-    end else if (err_due && (err.kind !== ERR_CORE_ANSWER || err.core !== err_core ||
-                             int'(err.bank) != BANK_ID || err.addr !== err_addr)) begin
+    if (err_valid !== (err_due != 0) || int'(err.count) != err_due ||
+        err.kinds !== ((err_due != 0) ? (pb_err_kinds_t'(1) << ERR_CORE_ANSWER) : '0)) begin
+      fail($sformatf(
+           "error report %0b of %0d answers, kinds %h, model %0d answers",
+           err_valid,
+           err.count,
+           err.kinds,
+           err_due
+           ));
+    end else if (err_due != 0 && (err.rec.kind !== ERR_CORE_ANSWER || err.rec.core !== err_core ||
+                                  int'(err.rec.bank) != BANK_ID || err.rec.addr !== err_addr ||
+                                  err.rec.set !== err_set || err.rec.way !== err_way)) begin
       fail($sformatf(
            "error record kind %0d core %0d bank %0d addr %h, model core %0d addr %h",
-           err.kind,
-           err.core,
-           err.bank,
-           err.addr,
+           err.rec.kind,
+           err.rec.core,
+           err.rec.bank,
+           err.rec.addr,
            err_core,
            err_addr
            ));
@@ -564,14 +597,18 @@ module tb_pb_coh;
   // Apply the edge to the model
   task automatic apply_edge();
     bit new_release;
-    bit new_err;
+    int new_err;
     pb_core_t new_err_core;
     pb_line_addr_t new_err_addr;
+    pb_set_t new_err_set;
+    pb_way_t new_err_way;
 
     new_release = 0;
     new_err = 0;
     new_err_core = '0;
     new_err_addr = '0;
+    new_err_set = '0;
+    new_err_way = '0;
 
     // Answers
     for (int core = 0; core < NUM_CORES; core++) begin
@@ -590,14 +627,21 @@ module tb_pb_coh;
           m_line_known[tracker] = 1;
         end
       end else begin
+        // Every unexpected answer counts, and the lowest core is the record
         unexpected++;
-        new_err = 1;
-        new_err_core = pb_core_t'(core);
-        if (int'(rsp[core].tracker) < TRACKERS_PER_BANK && m_active[rsp[core].tracker]) begin
-          new_err_addr = m_alloc[rsp[core].tracker].addr;
+        new_err++;
+        if (new_err == 1) begin
+          new_err_core = pb_core_t'(core);
+          if (int'(rsp[core].tracker) < TRACKERS_PER_BANK && m_active[rsp[core].tracker]) begin
+            new_err_addr = m_alloc[rsp[core].tracker].addr;
+            new_err_set  = m_alloc[rsp[core].tracker].set;
+            new_err_way  = m_alloc[rsp[core].tracker].way;
+          end
         end
       end
     end
+    if (new_err == 2) unexpected_two++;
+    if (new_err == NUM_CORES) unexpected_four++;
 
     // Completion taken into the pipeline
     if (req_take) begin
@@ -644,6 +688,8 @@ module tb_pb_coh;
     err_due = new_err;
     err_core = new_err_core;
     err_addr = new_err_addr;
+    err_set = new_err_set;
+    err_way = new_err_way;
   endtask
 
   initial begin
@@ -656,6 +702,8 @@ module tb_pb_coh;
     answers = 0;
     data_answers = 0;
     unexpected = 0;
+    unexpected_two = 0;
+    unexpected_four = 0;
     completions = 0;
     retries = 0;
     look_hits = 0;
@@ -724,7 +772,7 @@ module tb_pb_coh;
       for (tracker = 0; tracker < TRACKERS_PER_BANK; tracker++) begin
         if (m_active[tracker]) idle = 0;
       end
-      if (idle && !release_due && !err_due) break;
+      if (idle && !release_due && err_due == 0) break;
     end
 
     // Every tracker completed
@@ -734,7 +782,10 @@ module tb_pb_coh;
     $display(
         "tb_pb_coh: %0d allocations, %0d answers (%0d with data), %0d unexpected, %0d completions, %0d retries, %0d look hits, %0d checks",
         allocations, answers, data_answers, unexpected, completions, retries, look_hits, checks);
-    if (errors == 0 && completions >= MIN_COMPLETIONS && unexpected > 0) begin
+    $display("tb_pb_coh: %0d cycles with two unexpected answers, %0d with four", unexpected_two,
+             unexpected_four);
+    if (errors == 0 && completions >= MIN_COMPLETIONS && unexpected > 0 && unexpected_two > 0 &&
+        unexpected_four > 0) begin
       $display("PASS tb_pb_coh");
       $finish;
     end else begin

@@ -40,7 +40,7 @@ module tb_pb_data_pipe;
   } snp_exp_t;
 
   typedef struct {
-    pb_err_rec_t err;
+    pb_err_report_t err;
     logic corrected;
     logic uncorrectable;
   } err_exp_t;
@@ -68,7 +68,7 @@ module tb_pb_data_pipe;
   pb_out_room_t snp_room;
   pb_bank_events_t events;
   logic err_valid;
-  pb_err_rec_t err;
+  pb_err_report_t err;
 
   // Line sources outside the pipeline
   pb_line_t fill_buffer[MSHRS_PER_BANK];
@@ -96,6 +96,8 @@ module tb_pb_data_pipe;
   int singles;
   int doubles;
   int log_doubles;
+  int mixed;
+  int mixed_injections;
 
   // Next command, decided one cycle ahead as the tag pipeline does
   logic next_valid;
@@ -253,23 +255,29 @@ module tb_pb_data_pipe;
       end
     end
 
-    // Error records one cycle after each checked beat
+    // Error reports one cycle after each checked beat: one for its corrected granules and one
+    // for its uncorrectable ones, the uncorrectable one kept as the record
     if (c.array_read) begin
       for (int beat_idx = 0; beat_idx < 2; beat_idx++) begin
         if (single[beat_idx] || double_error[beat_idx]) begin
           err_exp_t record;
+          pb_err_kind_e double_kind;
+          double_kind = c.log_read ? ERR_LOG_DOUBLE : ERR_DATA_DOUBLE;
           record.err = '0;
-          record.err.bank = pb_bank_t'(BANK_ID);
-          record.err.core = c.core;
-          record.err.set = c.row[WAY_W+:SET_W];
-          record.err.way = c.row[WAY_W-1:0];
-          record.err.addr = c.addr;
-          record.err.kind = double_error[beat_idx] ? (c.log_read ? ERR_LOG_DOUBLE :
-                                                                   ERR_DATA_DOUBLE) :
-              ERR_DATA_SINGLE;
-          if (record.err.kind == ERR_DATA_SINGLE) singles++;
-          else if (record.err.kind == ERR_DATA_DOUBLE) doubles++;
-          else log_doubles++;
+          record.err.count = pb_err_count_t'(single[beat_idx]) +
+              pb_err_count_t'(double_error[beat_idx]);
+          record.err.kinds[ERR_DATA_SINGLE] = single[beat_idx];
+          record.err.kinds[double_kind] = double_error[beat_idx];
+          record.err.rec.bank = pb_bank_t'(BANK_ID);
+          record.err.rec.core = c.core;
+          record.err.rec.set = c.row[WAY_W+:SET_W];
+          record.err.rec.way = c.row[WAY_W-1:0];
+          record.err.rec.addr = c.addr;
+          record.err.rec.kind = double_error[beat_idx] ? double_kind : ERR_DATA_SINGLE;
+          if (single[beat_idx]) singles++;
+          if (double_error[beat_idx] && !c.log_read) doubles++;
+          if (double_error[beat_idx] && c.log_read) log_doubles++;
+          if (single[beat_idx] && double_error[beat_idx]) mixed++;
           record.corrected = single[beat_idx];
           record.uncorrectable = double_error[beat_idx];
           exp_err[cycle+2+beat_idx] = record;
@@ -321,14 +329,40 @@ module tb_pb_data_pipe;
     return 1'b1;
   endfunction
 
+  // Flip bits of one granule of a row, in the model and in the RAM
+  function automatic void flip_granule(int row, int half_idx, int slot, int flips);
+    int position;
+    half_t mask;
+    mask = '0;
+    while ($countones(
+        mask
+    ) < flips) begin
+      position = $urandom_range(GRANULE_W + CHECK_BITS - 1);
+      if (position < GRANULE_W) begin
+        mask[slot*GRANULE_W+position] = 1'b1;
+      end else begin
+        mask[BEAT_W+slot*CHECK_BITS+position-GRANULE_W] = 1'b1;
+      end
+    end
+    if (half_idx == 0) begin
+      model_flip0[row] = model_flip0[row] ^ mask;
+    end else begin
+      model_flip1[row] = model_flip1[row] ^ mask;
+    end
+    for (int bit_index = 0; bit_index < DATA_HALF_W; bit_index++) begin
+      if (mask[bit_index]) begin
+        pb_ram_backdoor_pkg::flip((half_idx == 0) ? HALF0_PATH : HALF1_PATH, 1'b1, BANK_LINES,
+                                  DATA_HALF_W, row, bit_index);
+      end
+    end
+  endfunction
+
   // Flip one or two bits of a clean granule of a row about to be read, one only
   // where the granule is poisoned
   function automatic void inject_errors(int row);
     int half_idx;
     int slot;
     int flips;
-    int position;
-    half_t mask;
     half_t current;
     pb_line_t line;
     half_idx = $urandom_range(1);
@@ -344,29 +378,30 @@ module tb_pb_data_pipe;
     end else begin
       flips = $urandom_range(1, 2);
     end
-    mask = '0;
-    while ($countones(
-        mask
-    ) < flips) begin
-      position = $urandom_range(GRANULE_W + CHECK_BITS - 1);
-      if (position < GRANULE_W) begin
-        mask[slot*GRANULE_W+position] = 1'b1;
-      end else begin
-        mask[BEAT_W+slot*CHECK_BITS+position-GRANULE_W] = 1'b1;
-      end
-    end
-    if (half_idx == 0) begin
-      model_flip0[row] = current ^ mask;
-    end else begin
-      model_flip1[row] = current ^ mask;
-    end
-    for (int bit_index = 0; bit_index < DATA_HALF_W; bit_index++) begin
-      if (mask[bit_index]) begin
-        pb_ram_backdoor_pkg::flip((half_idx == 0) ? HALF0_PATH : HALF1_PATH, 1'b1, BANK_LINES,
-                                  DATA_HALF_W, row, bit_index);
-      end
-    end
+    flip_granule(row, half_idx, slot, flips);
     injections++;
+  endfunction
+
+  // Flip one bit of a clean granule and two of another in the same half, so that one beat
+  // holds a corrected and an uncorrectable granule
+  function automatic void inject_mixed(int row);
+    int half_idx;
+    int slots[$];
+    half_t current;
+    pb_line_t line;
+    half_idx = $urandom_range(1);
+    line = model_line[row];
+    current = (half_idx == 0) ? model_flip0[row] : model_flip1[row];
+    for (int slot = 0; slot < GRANULES_PER_BEAT; slot++) begin
+      if (granule_flips(current, slot) == 0 && !line.poison[half_idx*GRANULES_PER_BEAT+slot]) begin
+        slots.push_back(slot);
+      end
+    end
+    if (slots.size() < 2) return;
+    slots.shuffle();
+    flip_granule(row, half_idx, slots[0], 1);
+    flip_granule(row, half_idx, slots[1], 2);
+    mixed_injections++;
   endfunction
 
   // Choose the command for the next cycle from the room seen now
@@ -505,10 +540,14 @@ module tb_pb_data_pipe;
       exp_err.delete(cycle);
       if (!err_valid || err != want.err) begin
         fail($sformatf(
-             "error record: got valid %0b kind %s, want kind %s",
+             "error report: got valid %0b, %0d reports, kinds %h, record %s, want %0d, kinds %h, record %s",
              err_valid,
-             err.kind.name(),
-             want.err.kind.name()
+             err.count,
+             err.kinds,
+             err.rec.kind.name(),
+             want.err.count,
+             want.err.kinds,
+             want.err.rec.kind.name()
              ));
       end
       if (events.data_corrected != want.corrected ||
@@ -516,10 +555,11 @@ module tb_pb_data_pipe;
         fail("error events do not match the record");
       end
       errs_seen++;
-    end else if (err_valid || events.data_corrected || events.uncorrectable) begin
+    end else if (err_valid || err.count != '0 || err.kinds != '0 || events.data_corrected ||
+                 events.uncorrectable) begin
       fail($sformatf(
-           "unexpected error record %s corr %0b unc %0b",
-           err.kind.name(),
+           "unexpected error report %s corr %0b unc %0b",
+           err.rec.kind.name(),
            events.data_corrected,
            events.uncorrectable
            ));
@@ -634,6 +674,8 @@ module tb_pb_data_pipe;
       if (next_valid) begin
         if (next_cmd.array_read && ($urandom_range(99) < 25)) begin
           inject_errors(int'(next_cmd.row));
+        end else if (next_cmd.array_read && ($urandom_range(99) < 5)) begin
+          inject_mixed(int'(next_cmd.row));
         end
         expect_command(next_cmd,
                        (next_cmd.src == DSRC_REQ) ? next_line :
@@ -673,6 +715,8 @@ module tb_pb_data_pipe;
     singles = 0;
     doubles = 0;
     log_doubles = 0;
+    mixed = 0;
+    mixed_injections = 0;
     rst_n = 1'b0;
     cmd_valid = 1'b0;
     cmd = '0;
@@ -742,10 +786,12 @@ module tb_pb_data_pipe;
     $display("%0d beats, %0d writebacks, %0d snoop answers, %0d error records, %0d injections",
              beats_seen, wb_seen, snp_seen, errs_seen, injections);
     $display("%0d injections into poisoned granules", poison_injections);
-    $display("error records expected: %0d corrected, %0d data double, %0d log double", singles,
+    $display("error reports expected: %0d corrected, %0d data double, %0d log double", singles,
              doubles, log_doubles);
+    $display("%0d beats with a corrected and an uncorrectable granule, from %0d injections",
+             mixed, mixed_injections);
     if (errors == 0 && beats_seen > 0 && wb_seen > 0 && snp_seen > 0 && singles > 0 && doubles > 0 &&
-        log_doubles > 0 && poison_injections > 0) begin
+        log_doubles > 0 && poison_injections > 0 && mixed > 0) begin
       $display("PASS tb_pb_data_pipe");
     end else if (errors == 0) begin
       $display("FAIL tb_pb_data_pipe: traffic too thin to check");

@@ -109,7 +109,7 @@ module tb_pb_mshr;
   pb_bank_events_t events;
   pb_bank_events_t pipe_events;
   logic err_valid;
-  pb_err_rec_t err;
+  pb_err_report_t err;
 
   // Model and scoreboards
   entry_t model[ENTRIES];
@@ -121,8 +121,10 @@ module tb_pb_mshr;
   bit expect_release;
   bit expect_wb_live;
   bit expect_full;
-  bit expect_err;
-  pb_err_rec_t expect_err_rec;
+  int expect_count;
+  pb_err_kinds_t expect_kinds;
+  pb_err_rec_t expect_rec;
+  int expect_rank;
   bit check_fill;
   pb_mshr_t check_fill_idx;
   pb_line_t check_fill_line;
@@ -143,6 +145,12 @@ module tb_pb_mshr;
   int retry_percent;
   int fab_ready_percent;
   int ack_ready_percent;
+  int meet_percent;
+  int poison_percent;
+  int stray_odds;
+
+  // Poisoned beats of each entry's fill that met a stray completion
+  bit [1:0] poison_met[ENTRIES];
 
   // Counts for the summary
   int allocs;
@@ -153,6 +161,9 @@ module tb_pb_mshr;
   int acks_seen;
   int strays_sent;
   int poisoned_twice;
+  int meet_poison;
+  int meet_poison_both;
+  int meet_stray;
   int promotions;
   int wb_comps;
   int wb_live_cycles;
@@ -212,6 +223,24 @@ module tb_pb_mshr;
     if (errors <= MAX_REPORTS) begin
       $display("ERROR cycle %0d: %s", cycle, message);
     end
+  endfunction
+
+  // Add one report to the cycle's expectation. Rank orders the record: a stray beat 1 (0), a
+  // stray completion (1), a poisoned fill (2).
+  function automatic void expect_report(int rank, pb_err_rec_t rec);
+    expect_count++;
+    expect_kinds[rec.kind] = 1'b1;
+    if (rank < expect_rank) begin
+      expect_rank = rank;
+      expect_rec  = rec;
+    end
+  endfunction
+
+  function automatic void clear_reports();
+    expect_count = 0;
+    expect_kinds = '0;
+    expect_rec = '0;
+    expect_rank = 3;
   endfunction
 
   function automatic pb_fab_id_t read_id(int entry);
@@ -667,9 +696,8 @@ module tb_pb_mshr;
       end
     end
 
-    // A stray pair of read beats, poisoned now and then, or a stray completion. A
-    // stray is never sent beside a poisoned beat of a live read.
-    if (traffic_on && !fab_data_valid && !fab_comp_valid && $urandom_range(199) == 0) begin
+    // A stray pair of read beats, poisoned now and then, or a stray completion
+    if (traffic_on && !fab_data_valid && !fab_comp_valid && $urandom_range(stray_odds - 1) == 0) begin
       int entry;
       entry = $urandom_range(ENTRIES - 1);
       if (!model[entry].valid) begin
@@ -693,11 +721,31 @@ module tb_pb_mshr;
         strays_sent++;
       end
     end
+
+    // A stray completion in the cycle of a read beat, live or stray, so that their reports meet
+    if (traffic_on && fab_data_valid && !fab_comp_valid && $urandom_range(99) < meet_percent) begin
+      int entry;
+      entry = $urandom_range(ENTRIES - 1);
+      if (!(model[entry].valid && model[entry].wb_live)) begin
+        fab_comp_valid = 1'b1;
+        fab_comp.id = wb_id(entry);
+        strays_sent++;
+      end
+    end
   endtask
+
+  function automatic pb_err_rec_t stray_record();
+    pb_err_rec_t rec;
+    rec = '0;
+    rec.kind = ERR_FABRIC_ID;
+    rec.bank = pb_bank_t'(BANK_ID);
+    return rec;
+  endfunction
 
   // Apply this cycle's inputs to the model, as the clock edge will
   task automatic update_model();
     bit released;
+    bit comp_stray;
     entry_t prior[ENTRIES];
     expect_full = 1'b1;
     for (int entry = 0; entry < ENTRIES; entry++) begin
@@ -733,6 +781,7 @@ module tb_pb_mshr;
       item.wb_wait = alloc.wb_valid && alloc.wb_wait;
       item.local_done = !item.wb_wait;
       model[alloc.idx] = item;
+      poison_met[alloc.idx] = '0;
       allocs++;
     end
     if (merge_valid) begin
@@ -797,6 +846,25 @@ module tb_pb_mshr;
     end
 
     // Fabric data, completions and CompAcks
+    comp_stray = 1'b0;
+    if (fab_comp_valid) begin
+      pb_txn_id_t txn;
+      int entry;
+      txn   = pb_txn_id_t'(fab_comp.id[TXN_ID_W-1:0]);
+      entry = int'(txn.mshr);
+      if (txn.slot == TXN_WRITEBACK && prior[entry].valid && prior[entry].wb_live &&
+          !prior[entry].wb_wait) begin
+        model[entry].wb_live = 1'b0;
+        wb_comps++;
+      end else if (txn.slot == TXN_READ && prior[entry].valid &&
+                   prior[entry].kind == MK_CMO && prior[entry].sent &&
+                   !prior[entry].cmo_comp) begin
+        model[entry].cmo_comp = 1'b1;
+      end else begin
+        comp_stray = 1'b1;
+        expect_report(1, stray_record());
+      end
+    end
     if (fab_data_valid) begin
       pb_txn_id_t txn;
       int entry;
@@ -814,45 +882,31 @@ module tb_pb_mshr;
         model[entry].line.poison[fab_data.beat*GRANULES_PER_BEAT+:GRANULES_PER_BEAT] =
             fab_data.poison;
         model[entry].state = fab_data.state;
-        // A fill is reported once, however many of its beats carry poison
+
+        // A fill is reported once, however many of its beats carry poison, also when a stray
+        // completion comes in the cycle of either beat
         if (fab_data.poison != '0 && poisoned_before) begin
           poisoned_twice++;
         end else if (fab_data.poison != '0) begin
-          expect_err = 1'b1;
-          expect_err_rec = '0;
-          expect_err_rec.kind = ERR_POISON_FILL;
-          expect_err_rec.bank = pb_bank_t'(BANK_ID);
-          expect_err_rec.core = prior[entry].first.core;
-          expect_err_rec.set = prior[entry].set;
-          expect_err_rec.way = prior[entry].way;
-          expect_err_rec.addr = prior[entry].addr;
+          pb_err_rec_t rec;
+          rec = '0;
+          rec.kind = ERR_POISON_FILL;
+          rec.bank = pb_bank_t'(BANK_ID);
+          rec.core = prior[entry].first.core;
+          rec.set = prior[entry].set;
+          rec.way = prior[entry].way;
+          rec.addr = prior[entry].addr;
+          expect_report(2, rec);
+          if (comp_stray && !fab_data.beat) meet_poison++;
+        end
+        if (fab_data.poison != '0 && comp_stray) begin
+          poison_met[entry][fab_data.beat] = 1'b1;
+          if (poison_met[entry] == 2'b11) meet_poison_both++;
         end
       end else if (fab_data.beat) begin
         stray_acks.push_back(fab_data.id);
-        expect_err = 1'b1;
-        expect_err_rec = '0;
-        expect_err_rec.kind = ERR_FABRIC_ID;
-        expect_err_rec.bank = pb_bank_t'(BANK_ID);
-      end
-    end
-    if (fab_comp_valid) begin
-      pb_txn_id_t txn;
-      int entry;
-      txn   = pb_txn_id_t'(fab_comp.id[TXN_ID_W-1:0]);
-      entry = int'(txn.mshr);
-      if (txn.slot == TXN_WRITEBACK && prior[entry].valid && prior[entry].wb_live &&
-          !prior[entry].wb_wait) begin
-        model[entry].wb_live = 1'b0;
-        wb_comps++;
-      end else if (txn.slot == TXN_READ && prior[entry].valid &&
-                   prior[entry].kind == MK_CMO && prior[entry].sent &&
-                   !prior[entry].cmo_comp) begin
-        model[entry].cmo_comp = 1'b1;
-      end else begin
-        expect_err = 1'b1;
-        expect_err_rec = '0;
-        expect_err_rec.kind = ERR_FABRIC_ID;
-        expect_err_rec.bank = pb_bank_t'(BANK_ID);
+        expect_report(0, stray_record());
+        if (comp_stray) meet_stray++;
       end
     end
     if (comp_ack_valid && comp_ack_ready) begin
@@ -885,7 +939,8 @@ module tb_pb_mshr;
         beat0.beat = 1'b0;
         beat0.state = pb_fab_state_e'($urandom_range(2));
         for (int word = 0; word < BEAT_W / 32; word++) beat0.data[word*32+:32] = $urandom;
-        beat0.poison = ($urandom_range(15) == 0) ? pb_beat_poison_t'($urandom) : '0;
+        beat0.poison = ($urandom_range(99) < poison_percent) ?
+            pb_beat_poison_t'($urandom_range(1, 15)) : '0;
         beat1 = beat0;
         beat1.due = beat0.due + $urandom_range(1, 6);
         beat1.beat = 1'b1;
@@ -894,7 +949,8 @@ module tb_pb_mshr;
         if (beat0.poison != '0) begin
           beat1.poison = ($urandom_range(1) == 0) ? pb_beat_poison_t'($urandom_range(1, 15)) : '0;
         end else begin
-          beat1.poison = ($urandom_range(15) == 0) ? pb_beat_poison_t'($urandom) : '0;
+          beat1.poison = ($urandom_range(99) < poison_percent) ?
+              pb_beat_poison_t'($urandom_range(1, 15)) : '0;
         end
         data_events.push_back(beat0);
         data_events.push_back(beat1);
@@ -1009,16 +1065,20 @@ module tb_pb_mshr;
     if (events.mshr_full != expect_full) begin
       fail($sformatf("full-cycle count %0b, want %0b", events.mshr_full, expect_full));
     end
-    if (err_valid != expect_err || (expect_err && err != expect_err_rec)) begin
+    if (err_valid != (expect_count != 0) || int'(err.count) != expect_count ||
+        err.kinds != expect_kinds || (expect_count != 0 && err.rec != expect_rec)) begin
       fail($sformatf(
-           "error record %0b %s, want %0b %s",
+           "error report %0b of %0d, kinds %h, record %s, want %0d, kinds %h, record %s",
            err_valid,
-           err.kind.name(),
-           expect_err,
-           expect_err_rec.kind.name()
+           err.count,
+           err.kinds,
+           err.rec.kind.name(),
+           expect_count,
+           expect_kinds,
+           expect_rec.kind.name()
            ));
     end
-    expect_err = 1'b0;
+    clear_reports();
 
     // Data pipeline read of the fill buffer in the fill op's T3
     if (check_fill) begin
@@ -1077,9 +1137,6 @@ module tb_pb_mshr;
     drive_fabric();
     fab_req_ready  = ($urandom_range(99) < fab_ready_percent);
     comp_ack_ready = ($urandom_range(99) < ack_ready_percent);
-    if (fab_data_valid && fab_data.poison != '0 && fab_comp_valid) begin
-      fab_data.poison = '0;
-    end
     #1;
     pipe_events = events;
     pipe_events.mshr_full = 1'b0;
@@ -1136,7 +1193,7 @@ module tb_pb_mshr;
     expect_release = 1'b0;
     expect_wb_live = 1'b0;
     expect_full = 1'b0;
-    expect_err = 1'b0;
+    clear_reports();
     check_fill = 1'b0;
     fab_shown = 1'b0;
 
@@ -1165,6 +1222,9 @@ module tb_pb_mshr;
     acks_seen = 0;
     strays_sent = 0;
     poisoned_twice = 0;
+    meet_poison = 0;
+    meet_poison_both = 0;
+    meet_stray = 0;
     promotions = 0;
     wb_comps = 0;
     wb_live_cycles = 0;
@@ -1194,7 +1254,7 @@ module tb_pb_mshr;
     expect_release = 1'b0;
     expect_wb_live = 1'b0;
     expect_full = 1'b0;
-    expect_err = 1'b0;
+    clear_reports();
     check_fill = 1'b0;
     fab_shown = 1'b0;
     traffic_on = 1'b1;
@@ -1202,6 +1262,9 @@ module tb_pb_mshr;
     retry_percent = 20;
     fab_ready_percent = 60;
     ack_ready_percent = 70;
+    meet_percent = 10;
+    poison_percent = 6;
+    stray_odds = 200;
     for (int entry = 0; entry < ENTRIES; entry++) model[entry] = empty_entry();
 
     // Lines share a few sets so reserved ways meet
@@ -1223,6 +1286,12 @@ module tb_pb_mshr;
       if (index >= CYCLES / 2 && !reset_done && reads_outstanding()) begin
         reset_in_traffic();
         reset_done = 1'b1;
+
+        // Make the reports of poisoned beats and strays meet often from here on
+        $display("stray completions beside half the read beats from cycle %0d", cycle);
+        meet_percent = 50;
+        poison_percent = 40;
+        stray_odds = 30;
       end
       step();
       if ((index % 3000) == 2999) begin
@@ -1262,8 +1331,11 @@ module tb_pb_mshr;
              acks_seen, strays_sent, look_checks);
     $display("walker write-backs shown in %0d cycles", wb_live_cycles);
     $display("%0d fills poisoned in both beats", poisoned_twice);
+    $display("stray completions met %0d poisoned beat 0 reports, %0d fills poisoned in both beats and %0d stray beat 1 reports",
+             meet_poison, meet_poison_both, meet_stray);
     if (errors == 0 && fills_done > 0 && replays_done > 0 && cmos_done > 0 && strays_sent > 0 &&
-        promotions > 0 && wb_comps > 0 && wb_live_cycles > 0 && poisoned_twice > 0 && reset_done) begin
+        promotions > 0 && wb_comps > 0 && wb_live_cycles > 0 && poisoned_twice > 0 && reset_done &&
+        meet_poison > 0 && meet_poison_both > 0 && meet_stray > 0) begin
       $display("PASS tb_pb_mshr");
     end else if (errors == 0) begin
       $display("FAIL tb_pb_mshr: traffic too thin to check");
