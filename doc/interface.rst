@@ -1492,6 +1492,11 @@ corrected and never taken for stored poison. It reads back poisoned and is
 reported as ``DATA_DOUBLE`` as well. Three or more flipped bits in one granule
 are beyond the code and can be miscorrected.
 
+Data errors are reported for each beat read from the data array. A beat with
+corrected granules is reported once as ``DATA_SINGLE``, and a beat with
+uncorrectable granules once as ``DATA_DOUBLE`` (``LOG_DOUBLE`` in a log line),
+so a beat that holds both kinds is reported twice.
+
 An uncorrectable tag error makes the block treat that way as invalid. The
 presence records of the line are lost with it, so copies of that line in the
 L1s are no longer tracked. Software learns of it through the error log and

@@ -567,13 +567,6 @@ Limitations
      - This is the rule of *Registers*. Before you remove power with traffic
        stopped, read ``FABRIC_COUNT`` event ``WB_LINES`` twice. A difference
        of zero shows that the buffer held no line in between
-   * - A bank sends one error record a cycle, and a stray read beat or
-       completion takes that cycle before a poisoned fill. If the two meet at
-       a fill's first poisoned beat, that fill's ``POISON_FILL`` is not
-       reported, and a poisoned second beat does not report it either
-     - The collision needs a stray transfer, itself an error of the fabric,
-       in the same cycle as the poisoned beat. ``tb_pb_mshr`` avoids it, so
-       it is not tested
    * - The CompAck that a bank owes for stray read data waits in a
        two-entry queue and is dropped when that queue is full, while
        *Interface*, Reset, says that the block still sends one CompAck

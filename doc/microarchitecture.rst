@@ -833,7 +833,10 @@ fabric pins.
 A read data beat with poison is reported as ``ERR_POISON_FILL`` only if no beat
 of the same fill already in the fill buffer carries poison, so a line poisoned
 in both beats is reported once. Read data that matches no live read is
-reported as ``ERR_FABRIC_ID`` and never as a poisoned fill.
+reported as ``ERR_FABRIC_ID`` and never as a poisoned fill. The read data and
+the completion of one cycle are reported side by side, so the MSHRs can make
+two reports in a cycle, and a completion for no live transaction never hides
+the poisoned fill or the stray read data that comes with it.
 
 A CMO entry first runs its local step through a tracker (snoops to the L1-Ds
 and instruction side as the operation requires). It then pushes a WriteClean
@@ -1446,8 +1449,18 @@ Errors
      - Reported by the register block when the condition starts. Misses use
        all non-log ways except the pending one
 
-Each bank reports one record per cycle on ``o_err`` (``pb_err_rec_t``), and
-``pb_regs`` keeps the first record, counts the rest and drives the interrupt.
+The tag pipeline registers at most one report a cycle, because a row's
+correction cycle (``ERR_TAG_SINGLE``, ``ERR_TAG_HARD``) and its decision
+(``ERR_TAG_DOUBLE``) never fall in one cycle. The data pipeline, the MSHRs and
+the coherence engine register every report of a cycle as one
+``pb_err_report_t``, with the number of reports, the set of their kinds and the
+record of highest priority. ``pb_bank`` merges the four units in one registered
+stage on ``o_err``. It adds the counts, ORs the kinds and keeps the record in
+the order given in *Registers*, Reading the error log. ``pb_regs_errlog`` adds
+the counts of the banks and the single reports of the other sources in a
+balanced adder tree, ORs the kinds into ``ERR_IRQ_STATUS`` and registers both,
+and in the next cycle adds the sum to ``ERR_COUNT`` and records the report of
+highest priority.
 
 Bank boundary
 -------------
@@ -1554,8 +1567,8 @@ ports. Arrays are indexed by core ``c`` and lane ``l`` (``pb_lane_e``).
      - Event pulses for the counters
    * - ``o_err_valid``, ``o_err``
      - out
-     - ``pb_err_rec_t``
-     - Error record
+     - ``pb_err_report_t``
+     - Error reports of the cycle, registered
 
 Bank messages
 ~~~~~~~~~~~~~
@@ -1684,6 +1697,11 @@ line. ``pb_prefetch_id_t`` holds ``stream`` (2), ``gen``
    * - ``pb_err_rec_t``
      - ``kind`` (``pb_err_kind_e``, 4), ``bank``, ``core`` (2), ``set``,
        ``way`` (4), ``addr`` (40)
+   * - ``pb_err_report_t``
+     - ``count`` (``ERR_COUNT_W``, 4), the number of reports, at most
+       ``ERR_BANK_REPORTS`` = 9 (tag 1, data 2, MSHRs 2, coherence
+       ``NUM_CORES``), ``kinds`` (16, bit ``k`` set for a report of kind
+       ``k``), ``rec`` (``pb_err_rec_t``), the record of highest priority
    * - ``pb_cfg_t``
      - ``stream_en`` (4), ``log_en`` (4), ``mem_fill_en`` (1), ``log_ways``
        (2), ``log_pending`` (1), ``way_mask`` (4 x 16), ``log_share`` (4 x

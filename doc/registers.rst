@@ -168,6 +168,26 @@ same cycle, the one with the highest priority is recorded and all of them are co
    * - Lowest
      - Way mask check of cores 0 to 3
 
+One bank can make several reports in one cycle, for example a corrected data read beside a
+completion for no live transaction, or unexpected snoop answers from several cores. Every one of
+them is counted, and the bank's record is the first of them in this order:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Unit, highest first
+     - Reports in one cycle, highest first
+   * - Tag pipeline
+     - One, ``TAG_SINGLE`` or ``TAG_HARD`` in the cycle that corrects a row, or ``TAG_DOUBLE`` in
+       the cycle that decides on it
+   * - Data pipeline
+     - ``DATA_DOUBLE`` (``LOG_DOUBLE`` for a log line), then ``DATA_SINGLE``, of one beat
+   * - MSHRs
+     - ``FABRIC_ID`` of read data, ``FABRIC_ID`` of a completion, then ``POISON_FILL``
+   * - Coherence engine
+     - ``CORE_ANSWER`` of every core whose answer matches no snoop, lowest core first
+
 Every report adds one to ``ERR_COUNT``, which stops at 0xFFFFFFFF, and sets the bit of its kind in
 ``ERR_IRQ_STATUS``. If ``ERR_STATUS.VALID`` is 0, the report with the highest priority in that
 cycle is recorded in ``ERR_INFO``, ``ERR_ADDR_LO`` and ``ERR_ADDR_HI``, and ``VALID`` is set. Every
@@ -228,7 +248,8 @@ interface.
        (``pb_fabric_events_t``)
    * - ``i_bank_err_valid[NUM_BANKS]``, ``i_bank_err[NUM_BANKS]``
      - in
-     - Error reports of the banks (``pb_err_rec_t``)
+     - Error reports of the banks, each with the number of reports of its cycle, their kinds and
+       the record of highest priority (``pb_err_report_t``)
    * - ``i_top_err_valid[NUM_TOP_ERR]``, ``i_top_err[NUM_TOP_ERR]``
      - in
      - Error reports of the top-level sources
@@ -267,7 +288,8 @@ simulators of ``make test``. It keeps its own model of this guide and checks the
   events run, to the exact cycle. The writeback buffer level is driven with random values and
   with the full buffer.
 - Error capture with simultaneous sources and in consecutive cycles, priority, overflow, release,
-  the interrupt status and enable, and ``o_irq``.
+  the interrupt status and enable, and ``o_irq``. Bank reports count 1 to 9 errors of one or more
+  kinds, and in one cycle every bank reports 9 at once.
 - Both configuration checks, including a share that ends exactly at the capacity, a shrink that
   stops several cores at once, and one report per start of a condition.
 - Way masks that name only log ways, a ``GROW_LOG`` that starts the condition for the masks of the

@@ -999,6 +999,27 @@ under measured targets, and DR-14 by that test and ``tc_index_drop``.
        a fill poisoned in both beats, and ``tb_pb_mshr`` checks the same rule
        on its random fills
      - Both pass
+   * - ``tc_error_meet_bank``
+     - bank
+     - A completion for no live transaction in each of 400 cycles, while two
+       reads of a corrected granule, a corrected tag with a third read and a
+       fill poisoned in both beats are reported. Each cycle's report counts
+       both errors, the record is the tag or data error ahead of the
+       ``FABRIC_ID`` and the ``FABRIC_ID`` ahead of the ``POISON_FILL``, and
+       all 405 reports are counted
+     - Passes
+   * - ``tb_pb_mshr``, ``tb_pb_coh``, ``tb_pb_data_pipe``, ``regs_full``,
+       ``regs_small``
+     - unit, regs
+     - Reports that meet in one cycle, each cycle's count, kinds and record
+       checked against the model. ``tb_pb_mshr`` sends stray completions
+       beside poisoned beats 0, beside both poisoned beats of a fill and beside
+       stray read data beats 1, ``tb_pb_coh`` sends unexpected answers from
+       two to four cores at once, and ``tb_pb_data_pipe`` reads beats with a
+       corrected and an uncorrectable granule. The register testbench drives
+       bank reports of 1 to 9 errors and checks ``ERR_COUNT``, ``OVERFLOW``,
+       ``ERR_IRQ_STATUS`` and the record
+     - All pass
    * - ``tc_error_log_capture``
      - top
      - The first error is recorded whole and later ones are counted with
