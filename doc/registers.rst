@@ -133,6 +133,10 @@ writeback buffer lines in use (0 to 32) every cycle, so its difference between t
 the cycles between them is the mean occupancy of the buffer. It can wrap after about 0.3 seconds,
 so read it at least that often.
 
+``FABRIC_COUNT`` event ``FABRIC_ID_ERROR`` adds every completion and beat-1 read data transfer
+with no live transaction, also when a bank takes a stray completion and stray read data in the same
+cycle.
+
 ``CORE_COUNT`` event ``POINTER_LOST`` counts index pointers of demand fetches that started no
 stream. A pointer is lost when a second fetch pointer finds the stream engine's hold register
 taken, or when every stream of the core is still in its share lookup. Two losses in one cycle are
@@ -248,8 +252,9 @@ interface.
        (``pb_fabric_events_t``)
    * - ``i_bank_err_valid[NUM_BANKS]``, ``i_bank_err[NUM_BANKS]``
      - in
-     - Error reports of the banks, each with the number of reports of its cycle, their kinds and
-       the record of highest priority (``pb_err_report_t``)
+     - Error reports of the banks, each with the number of reports of its cycle, their kinds, the
+       number of ``FABRIC_ID`` reports among them and the record of highest priority
+       (``pb_err_report_t``)
    * - ``i_top_err_valid[NUM_TOP_ERR]``, ``i_top_err[NUM_TOP_ERR]``
      - in
      - Error reports of the top-level sources

@@ -567,16 +567,21 @@ package pb_pkg;
   localparam int ERR_BANK_REPORTS = ERR_TAG_REPORTS + ERR_DATA_REPORTS + ERR_MSHR_REPORTS +
       ERR_COH_REPORTS;
   localparam int ERR_COUNT_W = $clog2(ERR_BANK_REPORTS + 1);
+  // A stray read beat 1 and a stray completion
+  localparam int ERR_FABRIC_ID_REPORTS = 2;
+  localparam int ERR_FABRIC_ID_W = $clog2(ERR_FABRIC_ID_REPORTS + 1);
 
   typedef logic [ERR_KINDS-1:0] pb_err_kinds_t;
   typedef logic [ERR_COUNT_W-1:0] pb_err_count_t;
+  typedef logic [ERR_FABRIC_ID_W-1:0] pb_err_fabric_ids_t;
 
-  // Reports of one cycle: their number, the set of their kinds (bit k for kind k) and the
-  // record of highest priority among them
+  // Reports of one cycle: their number, the set of their kinds (bit k for kind k), how many of
+  // them are FABRIC_ID, which the fabric counter adds, and the record of highest priority
   typedef struct packed {
-    pb_err_count_t count;
-    pb_err_kinds_t kinds;
-    pb_err_rec_t   rec;
+    pb_err_count_t      count;
+    pb_err_kinds_t      kinds;
+    pb_err_fabric_ids_t fabric_ids;
+    pb_err_rec_t        rec;
   } pb_err_report_t;
 
   // Bank events counted by the registers, one pulse a cycle each

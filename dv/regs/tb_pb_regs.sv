@@ -174,6 +174,7 @@ module tb_pb_regs;
       report = '0;
       report.count = 1;
       report.kinds[rec.kind] = 1'b1;
+      report.fabric_ids = pb_err_fabric_ids_t'(rec.kind == ERR_FABRIC_ID);
       report.rec = rec;
       return report;
     endfunction
@@ -431,6 +432,10 @@ module tb_pb_regs;
       report.count = pb_err_count_t'(count);
       for (int index = 1; index < count; index++) begin
         if ($urandom_range(0, 1) == 0) report.kinds[$urandom_range(1, 11)] = 1'b1;
+      end
+      if (report.kinds[ERR_FABRIC_ID]) begin
+        report.fabric_ids = pb_err_fabric_ids_t'(
+            (count > 1 && $urandom_range(0, 1) == 0) ? ERR_FABRIC_ID_REPORTS : 1);
       end
       return report;
     endfunction
@@ -838,13 +843,14 @@ module tb_pb_regs;
   endtask
 
   // Drive one cycle of reports with the given number of errors in each bank report. A bank
-  // shows one FABRIC_ID_ERROR event in a cycle whose report holds that kind.
+  // adds the FABRIC_ID reports of its cycle to FABRIC_ID_ERROR.
   task automatic inject_counts(input logic [NUM_BANKS-1:0] banks,
                                input logic [NUM_TOP_ERR-1:0] tops, input int counts[NUM_BANKS]);
     model.inject(banks, tops, counts, bank_err, top_err);
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      if (banks[bank] && bank_err[bank].kinds[ERR_FABRIC_ID]) begin
-        model.fabric_count[FABRIC_FABRIC_ID] = model.fabric_count[FABRIC_FABRIC_ID] + 1;
+      if (banks[bank]) begin
+        model.fabric_count[FABRIC_FABRIC_ID] = model.fabric_count[FABRIC_FABRIC_ID] +
+            int'(bank_err[bank].fabric_ids);
       end
     end
     bank_err_valid = banks;

@@ -141,6 +141,7 @@ module pb_bank
   pb_err_report_t err_nxt;
   logic err_valid_r;
   pb_err_report_t err_r;
+  logic unused_fabric_ids;
 
   // Wake waiting requests on a release or on a CompAck leaving the fabric
   // pins, which frees a filled line
@@ -391,6 +392,7 @@ module pb_bank
     err_nxt.count = pb_err_count_t'(tag_err_valid) + data_err.count + mshr_err.count +
         coh_err.count;
     err_nxt.kinds = tag_err_kinds | data_err.kinds | mshr_err.kinds | coh_err.kinds;
+    err_nxt.fabric_ids = mshr_err.fabric_ids;
     if (tag_err_valid) begin
       err_nxt.rec = tag_err;
     end else if (data_err_valid) begin
@@ -414,6 +416,9 @@ module pb_bank
 
   assign o_err_valid = err_valid_r;
   assign o_err = err_r;
+
+  // Take stray fabric IDs from the MSHRs alone, the only unit that checks them
+  assign unused_fabric_ids = ^{data_err.fabric_ids, coh_err.fabric_ids};
 
 `ifndef SYNTHESIS
   // Skip the first cycle after a reset, whose past values are those of the reset

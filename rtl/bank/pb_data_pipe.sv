@@ -571,6 +571,7 @@ module pb_data_pipe
       err_valid_r <= err_valid_nxt;
       err_r.count <= err_nxt.count;
       err_r.kinds <= err_nxt.kinds;
+      err_r.fabric_ids <= err_nxt.fabric_ids;
       if (err_valid_nxt) begin
         err_r.rec <= err_nxt.rec;
       end

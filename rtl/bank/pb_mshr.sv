@@ -604,6 +604,8 @@ module pb_mshr
     err_nxt.count = pb_err_count_t'(data_stray && i_fab_data.beat) + pb_err_count_t'(comp_stray) +
         pb_err_count_t'(poison_fill);
     err_nxt.kinds[ERR_FABRIC_ID] = (data_stray && i_fab_data.beat) || comp_stray;
+    err_nxt.fabric_ids = pb_err_fabric_ids_t'(data_stray && i_fab_data.beat) +
+        pb_err_fabric_ids_t'(comp_stray);
     err_nxt.kinds[ERR_POISON_FILL] = poison_fill;
     err_nxt.rec.bank = pb_bank_t'(BANK_ID);
     if (err_nxt.kinds[ERR_FABRIC_ID]) begin
@@ -625,6 +627,7 @@ module pb_mshr
       err_valid_r <= err_valid_nxt;
       err_r.count <= err_nxt.count;
       err_r.kinds <= err_nxt.kinds;
+      err_r.fabric_ids <= err_nxt.fabric_ids;
       if (err_valid_nxt) begin
         err_r.rec <= err_nxt.rec;
       end

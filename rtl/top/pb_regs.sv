@@ -74,119 +74,119 @@ module pb_regs
   end
 
   // Access pipeline
-  apb_stage_e                           apb_stage_nxt;
-  apb_stage_e                           apb_stage_r;
-  logic                                 access_start;
-  logic                                 decode_cycle;
-  logic          [      APB_ADDR_W-1:0] addr_r;
-  logic                                 write_r;
-  word_t                                wdata_r;
-  logic                                 mapped_nxt;
-  logic                                 mapped_r;
-  read_source_e                         read_source_nxt;
-  read_source_e                         read_source_r;
-  logic          [      INSTANCE_W-1:0] read_instance_nxt;
-  logic          [      INSTANCE_W-1:0] read_instance_r;
-  word_t                                misc_data_nxt;
-  word_t                                misc_data_r;
-  logic                                 misc_hit;
-  int                                   core_offset;
-  int                                   bank_offset;
-  int                                   fabric_offset;
-  logic          [   COUNT_EVENT_W-1:0] read_event;
-  word_t                                read_data;
-  word_t                                prdata_nxt;
-  word_t                                prdata_r;
-  logic                                 pslverr_nxt;
-  logic                                 pslverr_r;
+  apb_stage_e                                apb_stage_nxt;
+  apb_stage_e                                apb_stage_r;
+  logic                                      access_start;
+  logic                                      decode_cycle;
+  logic               [      APB_ADDR_W-1:0] addr_r;
+  logic                                      write_r;
+  word_t                                     wdata_r;
+  logic                                      mapped_nxt;
+  logic                                      mapped_r;
+  read_source_e                              read_source_nxt;
+  read_source_e                              read_source_r;
+  logic               [      INSTANCE_W-1:0] read_instance_nxt;
+  logic               [      INSTANCE_W-1:0] read_instance_r;
+  word_t                                     misc_data_nxt;
+  word_t                                     misc_data_r;
+  logic                                      misc_hit;
+  int                                        core_offset;
+  int                                        bank_offset;
+  int                                        fabric_offset;
+  logic               [   COUNT_EVENT_W-1:0] read_event;
+  word_t                                     read_data;
+  word_t                                     prdata_nxt;
+  word_t                                     prdata_r;
+  logic                                      pslverr_nxt;
+  logic                                      pslverr_r;
 
   // Writes
-  logic                                 write_cycle;
-  logic                                 ctrl_write;
-  logic          [       NUM_CORES-1:0] way_mask_write;
-  logic          [       NUM_CORES-1:0] log_share_write;
-  logic                                 maint_write;
-  logic                                 maint_status_write;
-  logic                                 err_status_write;
-  logic                                 irq_status_write;
-  logic                                 irq_enable_write;
-  logic                                 count_clear;
+  logic                                      write_cycle;
+  logic                                      ctrl_write;
+  logic               [       NUM_CORES-1:0] way_mask_write;
+  logic               [       NUM_CORES-1:0] log_share_write;
+  logic                                      maint_write;
+  logic                                      maint_status_write;
+  logic                                      err_status_write;
+  logic                                      irq_status_write;
+  logic                                      irq_enable_write;
+  logic                                      count_clear;
 
   // Control and per-core configuration
-  logic          [       NUM_CORES-1:0] stream_en_nxt;
-  logic          [       NUM_CORES-1:0] stream_en_r;
-  logic          [       NUM_CORES-1:0] log_en_nxt;
-  logic          [       NUM_CORES-1:0] log_en_r;
-  logic                                 mem_fill_en_nxt;
-  logic                                 mem_fill_en_r;
-  pb_way_mask_t                         way_mask_nxt       [             NUM_CORES];
-  pb_way_mask_t                         way_mask_r         [             NUM_CORES];
-  pb_log_share_t                        log_share_nxt      [             NUM_CORES];
-  pb_log_share_t                        log_share_r        [             NUM_CORES];
+  logic               [       NUM_CORES-1:0] stream_en_nxt;
+  logic               [       NUM_CORES-1:0] stream_en_r;
+  logic               [       NUM_CORES-1:0] log_en_nxt;
+  logic               [       NUM_CORES-1:0] log_en_r;
+  logic                                      mem_fill_en_nxt;
+  logic                                      mem_fill_en_r;
+  pb_way_mask_t                              way_mask_nxt       [             NUM_CORES];
+  pb_way_mask_t                              way_mask_r         [             NUM_CORES];
+  pb_log_share_t                             log_share_nxt      [             NUM_CORES];
+  pb_log_share_t                             log_share_r        [             NUM_CORES];
 
   // Configuration checks
-  logic          [       NUM_CORES-1:0] share_fits;
-  logic          [       NUM_CORES-1:0] share_bad_r;
-  logic          [       NUM_CORES-1:0] log_blocked_r;
-  logic          [       NUM_CORES-1:0] log_reported_r;
-  pb_way_mask_t                         closed_ways;
-  logic          [       NUM_CORES-1:0] mask_empty_nxt;
-  logic          [       NUM_CORES-1:0] mask_empty_r;
-  logic          [       NUM_CORES-1:0] mask_reported_r;
-  logic          [     NUM_CFG_ERR-1:0] cfg_err_valid;
-  pb_err_rec_t                          cfg_err            [           NUM_CFG_ERR];
+  logic               [       NUM_CORES-1:0] share_fits;
+  logic               [       NUM_CORES-1:0] share_bad_r;
+  logic               [       NUM_CORES-1:0] log_blocked_r;
+  logic               [       NUM_CORES-1:0] log_reported_r;
+  pb_way_mask_t                              closed_ways;
+  logic               [       NUM_CORES-1:0] mask_empty_nxt;
+  logic               [       NUM_CORES-1:0] mask_empty_r;
+  logic               [       NUM_CORES-1:0] mask_reported_r;
+  logic               [     NUM_CFG_ERR-1:0] cfg_err_valid;
+  pb_err_rec_t                               cfg_err            [           NUM_CFG_ERR];
 
   // Configuration outputs
-  logic          [       NUM_CORES-1:0] cfg_stream_en_r;
-  logic          [       NUM_CORES-1:0] cfg_log_en_r;
-  logic                                 cfg_mem_fill_en_r;
-  pb_way_mask_t                         cfg_way_mask_r     [             NUM_CORES];
-  pb_log_share_t                        cfg_log_share_r    [             NUM_CORES];
+  logic               [       NUM_CORES-1:0] cfg_stream_en_r;
+  logic               [       NUM_CORES-1:0] cfg_log_en_r;
+  logic                                      cfg_mem_fill_en_r;
+  pb_way_mask_t                              cfg_way_mask_r     [             NUM_CORES];
+  pb_log_share_t                             cfg_log_share_r    [             NUM_CORES];
 
   // Maintenance
-  logic          [  MAINT_CMD_OP_W-1:0] cmd_op;
-  logic          [MAINT_CMD_BANK_W-1:0] cmd_bank;
-  logic          [ MAINT_CMD_SET_W-1:0] cmd_set;
-  logic          [ MAINT_CMD_WAY_W-1:0] cmd_way;
-  logic                                 cmd_legal;
-  logic                                 maint_busy;
-  logic                                 maint_refuse;
-  logic                                 maint_accept;
-  pb_maint_cmd_t                        maint_cmd_nxt;
-  pb_maint_cmd_t                        maint_cmd_r;
-  logic                                 maint_valid_r;
-  logic                                 cmd_wait_nxt;
-  logic                                 cmd_wait_r;
-  logic                                 maint_done_nxt;
-  logic                                 maint_done_r;
-  logic                                 maint_error_nxt;
-  logic                                 maint_error_r;
+  logic               [  MAINT_CMD_OP_W-1:0] cmd_op;
+  logic               [MAINT_CMD_BANK_W-1:0] cmd_bank;
+  logic               [ MAINT_CMD_SET_W-1:0] cmd_set;
+  logic               [ MAINT_CMD_WAY_W-1:0] cmd_way;
+  logic                                      cmd_legal;
+  logic                                      maint_busy;
+  logic                                      maint_refuse;
+  logic                                      maint_accept;
+  pb_maint_cmd_t                             maint_cmd_nxt;
+  pb_maint_cmd_t                             maint_cmd_r;
+  logic                                      maint_valid_r;
+  logic                                      cmd_wait_nxt;
+  logic                                      cmd_wait_r;
+  logic                                      maint_done_nxt;
+  logic                                      maint_done_r;
+  logic                                      maint_error_nxt;
+  logic                                      maint_error_r;
 
   // Counters and error log
-  word_t                                core_window        [  CORE_COUNT_INSTANCES];
-  word_t                                bank_window        [  BANK_COUNT_INSTANCES];
-  word_t                                fabric_window      [FABRIC_COUNT_INSTANCES];
-  logic          [       NUM_BANKS-1:0] bank_fabric_id;
-  logic                                 err_valid;
-  logic                                 err_overflow;
-  pb_err_rec_t                          err_record;
-  word_t                                err_count;
-  logic          [           KINDS-1:0] irq_status;
-  logic          [           KINDS-1:0] irq_enable;
+  word_t                                     core_window        [  CORE_COUNT_INSTANCES];
+  word_t                                     bank_window        [  BANK_COUNT_INSTANCES];
+  word_t                                     fabric_window      [FABRIC_COUNT_INSTANCES];
+  pb_err_fabric_ids_t                        bank_fabric_id     [             NUM_BANKS];
+  logic                                      err_valid;
+  logic                                      err_overflow;
+  pb_err_rec_t                               err_record;
+  word_t                                     err_count;
+  logic               [           KINDS-1:0] irq_status;
+  logic               [           KINDS-1:0] irq_enable;
 
   // Register views
-  word_t                                geometry_value;
-  word_t                                ctrl_value;
-  word_t                                log_status_value;
-  word_t                                cfg_status_value;
-  word_t                                way_mask_value     [             NUM_CORES];
-  word_t                                log_share_value    [             NUM_CORES];
-  word_t                                maint_cmd_value;
-  word_t                                maint_status_value;
-  word_t                                err_status_value;
-  word_t                                err_info_value;
-  word_t                                err_addr_lo_value;
-  word_t                                err_addr_hi_value;
+  word_t                                     geometry_value;
+  word_t                                     ctrl_value;
+  word_t                                     log_status_value;
+  word_t                                     cfg_status_value;
+  word_t                                     way_mask_value     [             NUM_CORES];
+  word_t                                     log_share_value    [             NUM_CORES];
+  word_t                                     maint_cmd_value;
+  word_t                                     maint_status_value;
+  word_t                                     err_status_value;
+  word_t                                     err_info_value;
+  word_t                                     err_addr_lo_value;
+  word_t                                     err_addr_hi_value;
 
   function automatic logic fits_capacity(pb_log_share_t share, logic [1:0] log_ways);
     logic [SHARE_END_W-1:0] share_end;
@@ -629,7 +629,7 @@ module pb_regs
   // Count stray fabric IDs that a bank finds with those of the fabric interface
   always_comb begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      bank_fabric_id[bank] = i_bank_err_valid[bank] && i_bank_err[bank].kinds[ERR_FABRIC_ID];
+      bank_fabric_id[bank] = i_bank_err_valid[bank] ? i_bank_err[bank].fabric_ids : '0;
     end
   end
 

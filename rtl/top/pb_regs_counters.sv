@@ -9,10 +9,10 @@ module pb_regs_counters
     input logic i_rst_n,
 
     // Event pulses
-    input pb_core_events_t   i_core_events  [NUM_CORES],
-    input pb_bank_events_t   i_bank_events  [NUM_BANKS],
+    input pb_core_events_t i_core_events[NUM_CORES],
+    input pb_bank_events_t i_bank_events[NUM_BANKS],
     input pb_fabric_events_t i_fabric_events,
-    input logic [NUM_BANKS-1:0] i_bank_fabric_id,
+    input pb_err_fabric_ids_t i_bank_fabric_id[NUM_BANKS],
 
     // Clear and read windows
     input  logic                     i_clear,

@@ -125,6 +125,7 @@ module tb_pb_mshr;
   bit expect_wb_live;
   bit expect_full;
   int expect_count;
+  int expect_fabric_ids;
   pb_err_kinds_t expect_kinds;
   pb_err_rec_t expect_rec;
   int expect_rank;
@@ -239,6 +240,7 @@ module tb_pb_mshr;
   // stray completion (1), a poisoned fill (2).
   function automatic void expect_report(int rank, pb_err_rec_t rec);
     expect_count++;
+    if (rec.kind == ERR_FABRIC_ID) expect_fabric_ids++;
     expect_kinds[rec.kind] = 1'b1;
     if (rank < expect_rank) begin
       expect_rank = rank;
@@ -248,6 +250,7 @@ module tb_pb_mshr;
 
   function automatic void clear_reports();
     expect_count = 0;
+    expect_fabric_ids = 0;
     expect_kinds = '0;
     expect_rec = '0;
     expect_rank = 3;
@@ -1082,14 +1085,17 @@ module tb_pb_mshr;
       fail($sformatf("full-cycle count %0b, want %0b", events.mshr_full, expect_full));
     end
     if (err_valid != (expect_count != 0) || int'(err.count) != expect_count ||
-        err.kinds != expect_kinds || (expect_count != 0 && err.rec != expect_rec)) begin
+        int'(err.fabric_ids) != expect_fabric_ids || err.kinds != expect_kinds ||
+        (expect_count != 0 && err.rec != expect_rec)) begin
       fail($sformatf(
-           "error report %0b of %0d, kinds %h, record %s, want %0d, kinds %h, record %s",
+           "error report %0b of %0d (%0d FABRIC_ID), kinds %h, record %s, want %0d (%0d), kinds %h, record %s",
            err_valid,
            err.count,
+           err.fabric_ids,
            err.kinds,
            err.rec.kind.name(),
            expect_count,
+           expect_fabric_ids,
            expect_kinds,
            expect_rec.kind.name()
            ));
