@@ -5,10 +5,11 @@ Before design work started, the architecture of the block was reviewed by
 working concrete cases through it: operations meeting on the same state, full
 queues, errors and resets in mid-operation, and the throughput budgets. The
 findings DR-1 to DR-15 came from that review and SR-1 to SR-4 from a second
-one. TR-1 to TR-5 came from working cases through the exact L1-I presence,
-the prefetch skip and the stream start order. The protocol models then found one more case (PM-1), and the bank
-testbench and a reading of the bank RTL against the specification found the
-faults BT-1 to BT-7. Each fix below is part of the design as specified in
+one. TR-1 to TR-5 came from working cases through the exact L1-I presence, the
+prefetch skip and the stream start order. The protocol models then found one
+more case (PM-1), and the bank testbench and a reading of the bank RTL against
+the specification found the faults BT-1 to BT-7. Top-level tests at the ports
+later found TT-1 to TT-3. Each fix below is part of the design as specified in
 *Interface* and *Microarchitecture*, and no requirement was eased to make a
 case pass.
 
@@ -574,6 +575,65 @@ Requests that meet.
        an ending counts only for a block the stream itself issued (SR-4).
      - ``tc_stream_replacement_generation`` (top), with paused streams
        replaced
+     - Pass
+
+Faults found by the top-level tests
+-----------------------------------
+
+TT-1 to TT-3 were found by top-level tests driven at the ports. Each fix was
+checked by a test that fails on the RTL before it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 28 7 26 20 13
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - Status
+   * - TT-1
+     - A modified line becomes the victim of a miss while the fabric holds
+       data out. Its WriteBack waits in the writeback buffer, and a
+       ``FLUSH_ALL``, ``FLUSH_SET_WAY`` or ``GROW_LOG`` written 20 cycles
+       later reads ``DONE`` with that WriteBack never sent. The engine
+       waited only for the write-backs of its own walker MSHRs.
+     - High
+     - While a flushing command walks, every bank marks each MSHR with a
+       live write-back. After the last answer the engine waits until every
+       marked write-back has been completed by the fabric. Nothing is marked
+       after the walk, so traffic cannot hold the command off.
+     - ``tc_flush_done_held_writeback``, ``tc_flush_done_held_cbo``,
+       ``tc_flush_done_victim_traffic`` (top), ``tb_pb_maint``,
+       ``tb_pb_mshr`` (unit)
+     - Pass
+   * - TT-2
+     - A stray completion is taken in the cycle of a fill's first poisoned
+       beat. The bank sent one error record a cycle, so the fill's
+       ``POISON_FILL`` was lost, and a poisoned second beat did not report it
+       either. Unexpected snoop answers of several cores, a corrected and an
+       uncorrectable granule in one beat, and reports of two units of a bank
+       in one cycle were lost the same way.
+     - Medium
+     - Every unit of a bank reports the number and the kinds of its reports
+       in a cycle with the record of highest priority, the bank adds them up,
+       and the error log counts them all. ``FABRIC_ID_ERROR`` adds both stray
+       transfers that a bank takes in one cycle.
+     - ``tc_poison_meets_stray`` (top), ``tc_error_meet_bank`` (bank),
+       ``tb_pb_mshr``, ``tb_pb_coh``, ``tb_pb_data_pipe``, ``regs_full``
+       (unit)
+     - Pass
+   * - TT-3
+     - The fabric holds the response channel while it sends eight stray read
+       messages to one bank. The bank queued the CompAcks it owed in two
+       entries and dropped the rest, so only five were sent.
+     - Medium
+     - A bank's queue of owed CompAcks holds three, and from two in use the
+       bank holds the fabric's read data ready low, so no stray beat 1 can
+       find the queue full.
+     - ``tc_stray_compacks_held`` (top), ``tb_pb_mshr``,
+       ``tb_pb_fabric_if`` (unit)
      - Pass
 
 Rules that complete the review
