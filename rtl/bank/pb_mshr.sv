@@ -39,6 +39,7 @@ module pb_mshr
     input  pb_mshr_t          i_fill_idx,
     output pb_line_t          o_fill_line,
     output logic              o_release,
+    input  logic              i_wb_collect,
     output logic              o_walk_wb_live,
     output pb_bank_events_t   o_events,
     output logic              o_err_valid,
@@ -127,6 +128,8 @@ module pb_mshr
   logic alloc_prefetch;
   logic alloc_maint;
   logic walk_wb_live_r;
+  entry_vec_t wb_tracked_nxt;
+  entry_vec_t wb_tracked_r;
   entry_vec_t taken;
   entry_vec_t spare;
   entry_vec_t spare_rest;
@@ -327,14 +330,22 @@ module pb_mshr
     end
   end
 
+  // Track every write-back that is live while the maintenance engine collects
+  // them, until it ends. Nothing joins once collection stops, so the tracked
+  // set only shrinks while the engine drains it.
+  assign wb_tracked_nxt = entry_wb_live & (wb_tracked_r | {ENTRIES{i_wb_collect}});
+
   // Show the walker's write-backs from the cycle after their allocation until
-  // the cycle after their completion. T3 answers a flush with its allocation or
-  // later, and the maintenance engine counts the answer two cycles after T3.
+  // the cycle after their completion, and the tracked write-backs a cycle after
+  // they are tracked. T3 answers a flush with its allocation or later, and the
+  // maintenance engine counts the answer two cycles after T3.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      wb_tracked_r   <= '0;
       walk_wb_live_r <= 1'b0;
     end else begin
-      walk_wb_live_r <= (maint_count != '0);
+      wb_tracked_r   <= wb_tracked_nxt;
+      walk_wb_live_r <= (maint_count != '0) || (|wb_tracked_r);
     end
   end
 
@@ -695,6 +706,33 @@ module pb_mshr
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
       (maint_count != count_t'(alloc_maint)) |-> o_walk_wb_live)
   else $error("pb_mshr: a maintenance entry is live while the walker write-back level is low");
+
+  // A tracked write-back shows in the level, joins only while the engine collects and
+  // belongs to an entry whose write-back was live
+  entry_vec_t wb_tracked_last_r;
+  entry_vec_t wb_live_last_r;
+  logic collect_last_r;
+
+  always_ff @(posedge i_clk) begin
+    wb_tracked_last_r <= wb_tracked_r;
+    wb_live_last_r <= entry_wb_live;
+    collect_last_r <= i_wb_collect;
+  end
+
+  a_tracked_shown :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+      (wb_tracked_r != '0) |=> o_walk_wb_live)
+  else $error("pb_mshr: a tracked write-back is live while the write-back level is low");
+
+  a_tracked_joins_in_collect :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+      (wb_tracked_r & ~wb_tracked_last_r) != '0 |-> collect_last_r)
+  else $error("pb_mshr: a write-back joined the tracked set outside collection");
+
+  a_tracked_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+      (wb_tracked_r & ~wb_live_last_r) == '0)
+  else $error("pb_mshr: an entry is tracked with no live write-back");
 
   a_maint_alloc_ok :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)

@@ -162,6 +162,7 @@ module pb_l2_top
   logic               [  NUM_BANKS-1:0] walk_rsp_valid;
   pb_walk_rsp_t                         walk_rsp            [  NUM_BANKS];
   logic               [  NUM_BANKS-1:0] walk_wb_live;
+  logic                                 wb_collect;
 
   // Events and errors
   pb_bank_events_t                      bank_events         [  NUM_BANKS];
@@ -538,6 +539,7 @@ module pb_l2_top
         .i_walk               (walk[bank]),
         .o_walk_rsp_valid     (walk_rsp_valid[bank]),
         .o_walk_rsp           (walk_rsp[bank]),
+        .i_wb_collect         (wb_collect),
         .o_walk_wb_live       (walk_wb_live[bank]),
         .o_events             (bank_events[bank]),
         .o_err_valid          (bank_err_valid[bank]),
@@ -608,7 +610,8 @@ module pb_l2_top
       .o_walk          (walk),
       .i_walk_rsp_valid(walk_rsp_valid),
       .i_walk_rsp      (walk_rsp),
-      .i_walk_wb_live  (walk_wb_live)
+      .i_walk_wb_live  (walk_wb_live),
+      .o_wb_collect    (wb_collect)
   );
 
   // Route top-level errors. Unexpected snoop answers are caught by the

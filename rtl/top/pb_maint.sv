@@ -18,7 +18,8 @@ module pb_maint
     output pb_walk_req_t                 o_walk          [NUM_BANKS],
     input  logic         [NUM_BANKS-1:0] i_walk_rsp_valid,
     input  pb_walk_rsp_t                 i_walk_rsp      [NUM_BANKS],
-    input  logic         [NUM_BANKS-1:0] i_walk_wb_live
+    input  logic         [NUM_BANKS-1:0] i_walk_wb_live,
+    output logic                         o_wb_collect
 );
 
   // Operations a bank may hold, sent or waiting to be sent again
@@ -28,6 +29,10 @@ module pb_maint
   localparam int OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
   localparam int SETTLE_CYCLES = 4;
   localparam int SETTLE_W = $clog2(SETTLE_CYCLES + 1);
+  // Skip the first drain cycle. A write-back that joins in the last cycle of o_wb_collect shows at
+  // the engine two cycles later, through the bank's tracked register and its level register.
+  localparam int DRAIN_WAIT_CYCLES = 1;
+  localparam int DRAIN_WAIT_W = $clog2(DRAIN_WAIT_CYCLES + 1);
   localparam int LOG_WAYS_W = $clog2(LOG_WAYS_MAX + 1);
   localparam pb_set_t LAST_SET = pb_set_t'(SETS_PER_BANK - 1);
   localparam pb_way_t LAST_WAY = pb_way_t'(NUM_WAYS - 1);
@@ -38,6 +43,7 @@ module pb_maint
     ST_IDLE,
     ST_SETTLE,
     ST_WALK,
+    ST_DRAIN,
     ST_CLOSE
   } state_e;
 
@@ -47,6 +53,7 @@ module pb_maint
   } retry_t;
 
   typedef logic [CREDIT_W-1:0] credit_t;
+  typedef logic [DRAIN_WAIT_W-1:0] drain_wait_t;
 
   // Engine state
   state_e                       state_nxt;
@@ -65,6 +72,10 @@ module pb_maint
   logic                         log_pending_r;
   logic        [  SETTLE_W-1:0] settle_nxt;
   logic        [  SETTLE_W-1:0] settle_r;
+  drain_wait_t                  drain_wait_nxt;
+  drain_wait_t                  drain_wait_r;
+  logic                         collect_nxt;
+  logic                         collect_r;
   logic                         busy;
   logic                         cmd_take;
   logic                         cmd_refused;
@@ -98,7 +109,8 @@ module pb_maint
   assign all_idle = &bank_idle;
   assign any_error = |bank_error;
   assign any_wb_live = |i_walk_wb_live;
-  assign busy = (state_r == ST_SETTLE) || (state_r == ST_WALK) || (state_r == ST_CLOSE);
+  assign busy = (state_r == ST_SETTLE) || (state_r == ST_WALK) || (state_r == ST_DRAIN) ||
+      (state_r == ST_CLOSE);
 
   // Decode a command and step the engine
   always_comb begin
@@ -110,6 +122,7 @@ module pb_maint
     log_ways_nxt    = log_ways_r;
     log_pending_nxt = log_pending_r;
     settle_nxt      = settle_r;
+    drain_wait_nxt  = drain_wait_r;
     walk_op_nxt     = walk_op_r;
     walk_sweep_nxt  = walk_sweep_r;
     walk_single_nxt = walk_single_r;
@@ -194,12 +207,22 @@ module pb_maint
         end
       end
 
-      // End the walk once every answer is in and the fabric has completed the write-backs
-      // of the flushed lines. A bank shows a flushed line from the cycle after its answer,
-      // a cycle before the answer reaches the credit count, so no answered line is missed.
+      // Leave the walk once every answer is in
       ST_WALK: begin
         error_seen_nxt = error_seen_r || any_error;
-        if (all_idle && !any_wb_live) begin
+        if (all_idle) begin
+          drain_wait_nxt = drain_wait_t'(DRAIN_WAIT_CYCLES);
+          state_nxt = ST_DRAIN;
+        end
+      end
+
+      // Wait until the fabric has completed every write-back the banks show. A flushed line
+      // shows from the cycle after its answer, before the answer reaches the credit count, and
+      // the write-backs collected during the walk show once the wait is over.
+      ST_DRAIN: begin
+        if (drain_wait_r != '0) begin
+          drain_wait_nxt = drain_wait_r - 1'b1;
+        end else if (!any_wb_live) begin
           if (walk_grow_r) begin
             log_ways_nxt = log_ways_r + 1'b1;
             log_pending_nxt = 1'b0;
@@ -220,6 +243,9 @@ module pb_maint
     endcase
   end
 
+  // Collect the banks' write-backs during the walk of a flushing command
+  assign collect_nxt = (state_nxt == ST_SETTLE) || (state_nxt == ST_WALK);
+
   // Update the engine registers
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -231,6 +257,8 @@ module pb_maint
       log_ways_r    <= '0;
       log_pending_r <= 1'b0;
       settle_r      <= '0;
+      drain_wait_r  <= '0;
+      collect_r     <= 1'b0;
       walk_op_r     <= WALK_INIT;
       walk_sweep_r  <= 1'b0;
       walk_single_r <= 1'b0;
@@ -247,6 +275,8 @@ module pb_maint
       log_ways_r    <= log_ways_nxt;
       log_pending_r <= log_pending_nxt;
       settle_r      <= settle_nxt;
+      drain_wait_r  <= drain_wait_nxt;
+      collect_r     <= collect_nxt;
       walk_op_r     <= walk_op_nxt;
       walk_sweep_r  <= walk_sweep_nxt;
       walk_single_r <= walk_single_nxt;
@@ -268,7 +298,8 @@ module pb_maint
     o_status.log_pending = log_pending_r;
   end
 
-  assign o_init_done = init_done_r;
+  assign o_init_done  = init_done_r;
+  assign o_wb_collect = collect_r;
 
   // Per-bank walkers
 `ifndef SYNTHESIS
@@ -519,11 +550,24 @@ module pb_maint
     log_pending_r |-> busy && walk_grow_r && (state_r != ST_CLOSE))
   else $error("pb_maint: log_pending outside a grow");
 
-  // Walker write-backs exist only within a command
+  // Write-backs show only within a command and have all ended by its close, because
+  // the drain waits out the level's round trip
   a_wb_live_in_command :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
-    (state_r inside {ST_INIT, ST_IDLE}) |-> !any_wb_live)
-  else $error("pb_maint: a bank shows walker write-backs while no command runs");
+    (state_r inside {ST_INIT, ST_IDLE, ST_CLOSE}) |-> !any_wb_live)
+  else $error("pb_maint: a bank shows write-backs while no command runs");
+
+  // Collect only during the walk of a flushing command
+  a_collect_in_walk :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+    o_wb_collect == (state_r inside {ST_SETTLE, ST_WALK}))
+  else $error("pb_maint: o_wb_collect %0b in state %0d", o_wb_collect, state_r);
+
+  // Drain only after every answer is in
+  a_drain_after_walk :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+    (state_r == ST_DRAIN) |-> all_idle && !o_wb_collect)
+  else $error("pb_maint: draining with walker operations in flight");
 
   a_init_done_stays :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) init_done_r |=> init_done_r)
