@@ -560,10 +560,3 @@ Limitations
        ``toctree``, and the repository holds no configuration for one
      - The documents are checked one by one with docutils, which ignores the
        index
-   * - A flushing command waits for the WriteBacks and Evicts that it sent
-       itself. A victim or Cbo write-back that left its bank before the walk
-       reached that set can still be in the writeback buffer when ``DONE``
-       reads 1
-     - This is the rule of *Registers*. Before you remove power with traffic
-       stopped, read ``FABRIC_COUNT`` event ``WB_LINES`` twice. A difference
-       of zero shows that the buffer held no line in between

@@ -49,10 +49,10 @@ SystemVerilog for ASAP7 at 450 MHz with one clock and one synchronous active-low
 |---|---|---|
 | Common cells (FIFO, round-robin arbiter, LRU, SECDED with poison, RAM wrappers and macro models) | Built | Unit tests pass |
 | Registers and register header, with core, bank and fabric interface counters | Built | Unit test passes; error log, interrupt and counters tested at the top |
-| Maintenance engine (initialization walk, set/way flush, log resizing) | Built | Unit test passes; Cbo races, flushes and log resizing under streaming tested at the top, and a flushing command ends only after the fabric has completed its write-backs (`tc_flush_done_after_writeback`) |
+| Maintenance engine (initialization walk, set/way flush, log resizing) | Built | Unit test passes; Cbo races, flushes and log resizing under streaming tested at the top, and a flushing command ends only after the fabric has completed its own write-backs and those the block held when it was accepted (`tc_flush_done_after_writeback`, `tc_flush_done_held_writeback`) |
 | Fabric interface and 32-line writeback buffer | Built | Unit test passes |
 | Core ports and crossbar, with the L1-I victim of each fetch and the notice-only transfer of an SVB hit | Built | Unit tests pass |
-| Bank: input queues (`pb_bank_sources`) and their candidate ops (`pb_bank_candidates`), a start queue per core for new streams (`pb_bank_low_order`), the L1-I victim notice queue, an arbiter with a registered issue stage, two demand tiers, two heads per fetch queue and an urgent class for a promoted prefetch, tag pipeline with a registered stall and the prefetch skip, data pipeline, MSHRs, coherence engine, response lanes | Built, meets 450 MHz alone | Unit tests and the bank testbench pass |
+| Bank: input queues (`pb_bank_sources`) and their candidate ops (`pb_bank_candidates`), a start queue per core for new streams (`pb_bank_low_order`), the L1-I victim notice queue, an arbiter with a registered issue stage, two demand tiers, two heads per fetch queue and an urgent class for a promoted prefetch, tag pipeline with a registered stall and the prefetch skip, data pipeline, MSHRs, coherence engine, response lanes | Built | Unit tests and the bank testbench pass |
 | Streaming: SVB with the skipped ending, stream engine with its filter of recent fetch lines, paused-first replacement, a one-cycle share lookup that sends a new stream's first log read in the pointer's cycle and a count of lost pointers, and log writer of each core | Built and wired at the top | The unit testbenches of the SVB, stream engine and low channel arbiter pass; top-level streaming tests listed below |
 | Top level `pb_l2_top`, with the reset pin registered once behind its own cell (`pb_reset_reg`) | Built | Top-level testbench: every test in Verilator under `make test`, the latency, reset and random-mix tests also in the second simulator, and every test in both under `make regress` |
 | Proofs at small sizes: lane and FIFO order, SVB block endings, arbiter aging, MSHR waiters and lines, single L1-D owner, victim under a tracker | Written | `make formal` passes all seven, the arbiter aging proof unbounded by k-induction (36 s) |
