@@ -63,6 +63,7 @@ interface pb_bank_tb_if;
   pb_walk_req_t i_walk;
   logic o_walk_rsp_valid;
   pb_walk_rsp_t o_walk_rsp;
+  logic i_wb_collect;
   logic o_walk_wb_live;
 
   // Events and errors

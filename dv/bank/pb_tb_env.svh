@@ -229,6 +229,7 @@ class pb_tb_env;
     vif.i_comp_ack_ready = 0;
     vif.i_walk_valid = 0;
     vif.i_walk = '0;
+    vif.i_wb_collect = 0;
   endfunction
 
   // Outputs that must stay low from the first edge that samples reset low

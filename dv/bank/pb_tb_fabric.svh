@@ -78,9 +78,11 @@ class pb_tb_fabric;
   pb_pkg::pb_ext_snoop_rsp_t last_answer[pb_pkg::pb_line_addr_t];
   longint last_answer_at[pb_pkg::pb_line_addr_t];
 
-  // Hold the request channel or the writebacks in the buffer, and delay reads and writes at the home
+  // Hold the request channel, the writebacks in the buffer or those of some lines, and delay reads and
+  // writes at the home
   bit hold_requests = 0;
   bit hold_writebacks = 0;
+  bit hold_lines[pb_pkg::pb_line_addr_t];
   int home_read_delay = 0;
   int home_cmo_delay = 0;
   int home_write_delay = 0;
@@ -525,7 +527,8 @@ class pb_tb_fabric;
 
     // Send writebacks to the home
     foreach (wb[i]) begin
-      if (!wb[i].sent && !hold_writebacks && pb_tb_log::cycle >= wb[i].send_at) begin
+      if (!wb[i].sent && !hold_writebacks && !hold_lines.exists(wb[i].addr) &&
+          pb_tb_log::cycle >= wb[i].send_at) begin
         pb_tb_home_txn txn;
         txn = new();
         txn.kind = pb_tb_home_txn::H_WRITE;

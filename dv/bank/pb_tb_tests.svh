@@ -1694,7 +1694,99 @@ class pb_tb_tests;
     flush_wait(1, "flush of set 41");
     if (flush_pushes() != 2) pb_tb_log::error($sformatf("flush of set 41 pushed %0d lines, expected 2", flush_pushes()));
     if (env.fabric.counted("push FREQ_EVICT") == 0) pb_tb_log::error("the flush of a clean shared line pushed no Evict");
+
+    // A demand victim's WriteBack held in the buffer while the engine collects, and one made after
+    collected_write_back();
     env.sweep();
+  endtask
+
+  // Wait until the buffer has sent a held line and the fabric has completed it
+  local task wait_wb_gone(pb_pkg::pb_line_addr_t addr, string what, int limit = 2000);
+    longint start;
+    start = pb_tb_log::cycle;
+    while (env.fabric.wb_holds(addr)) begin
+      if (pb_tb_log::cycle - start > limit) begin
+        pb_tb_log::error($sformatf("%s not completed after %0d cycles", what, limit));
+        return;
+      end
+      env.cycles(1);
+    end
+  endtask
+
+  // Core 1 allocates in way 5 alone. Line X, modified in the L2 only, is the victim of core 1's
+  // ReadShared of Y, and its WriteBack is held in the buffer. The walker then flushes Y with
+  // collection on, and the level must stay high for X after Y's Evict has completed, until X's
+  // completion. A victim made after collection has ended must not show.
+  local task collected_write_back();
+    pb_tb_req r;
+    pb_pkg::pb_line_addr_t victim;
+    pb_pkg::pb_line_addr_t filled;
+    pb_pkg::pb_line_addr_t late_victim;
+    pb_pkg::pb_line_addr_t late_filled;
+    int evicts;
+    int high_cycles;
+    victim = line(43, 104);
+    filled = line(43, 105);
+    late_victim = line(43, 106);
+    late_filled = line(43, 107);
+    env.cfg.way_mask[1] = pb_pkg::pb_way_mask_t'(1 << 5);
+    make_dirty(1, victim);
+    env.drain();
+    env.fabric.hold_lines[victim] = 1;
+    r = env.cores[1].data_op(pb_pkg::RQ_READ_SHARED, filled);
+    env.wait_done(r);
+    wait_wb(victim);
+    env.cycles(20);
+    if (env.vif.o_walk_wb_live !== 0) pb_tb_log::error("write-back level high for a victim before collection");
+
+    // Flush Y with collection on, as the engine does from its command until the last answer
+    pb_tb_log::info("flushing set 43 way 5 with the victim's WriteBack held and collection on");
+    evicts = env.fabric.counted("push FREQ_EVICT");
+    env.walker.collect = 1;
+    env.walker.add(pb_pkg::WALK_FLUSH, 43, 5);
+    wait_walker();
+    env.cycles(2);
+    env.walker.collect = 0;
+
+    // The level stays high for the held WriteBack
+    high_cycles = 0;
+    repeat (3000) begin
+      env.cycles(1);
+      if (env.vif.o_walk_wb_live === 1) high_cycles++;
+    end
+    if (high_cycles != 3000) begin
+      pb_tb_log::error($sformatf("write-back level low in %0d of 3000 cycles while the collected WriteBack is held",
+                                 3000 - high_cycles));
+    end
+    if (!env.fabric.wb_holds(victim)) pb_tb_log::error("the victim's WriteBack left the buffer while held");
+    if (env.fabric.counted("push FREQ_EVICT") != evicts + 1) pb_tb_log::error("the flush of set 43 way 5 pushed no Evict");
+
+    // Release it, and the level falls in the third cycle after its completion
+    env.fabric.hold_lines.delete(victim);
+    wait_wb_gone(victim, "the victim's WriteBack");
+    while (pb_tb_log::cycle < env.fabric.last_wb_comp_at + 2) env.cycles(1);
+    if (env.vif.o_walk_wb_live !== 1) pb_tb_log::error("write-back level low in the second cycle after the collected completion");
+    env.cycles(1);
+    if (env.vif.o_walk_wb_live !== 0) pb_tb_log::error("write-back level high in the third cycle after the collected completion");
+    pb_tb_log::info($sformatf("collected WriteBack completed at %0d", env.fabric.last_wb_comp_at));
+
+    // A victim's WriteBack made after collection ended never shows
+    make_dirty(1, late_victim);
+    env.drain();
+    env.fabric.hold_lines[late_victim] = 1;
+    r = env.cores[1].data_op(pb_pkg::RQ_READ_SHARED, late_filled);
+    env.wait_done(r);
+    wait_wb(late_victim);
+    repeat (500) begin
+      env.cycles(1);
+      if (env.vif.o_walk_wb_live !== 0) begin
+        pb_tb_log::error("write-back level high for a victim made after collection");
+        break;
+      end
+    end
+    env.fabric.hold_lines.delete(late_victim);
+    wait_wb_gone(late_victim, "the late victim's WriteBack");
+    env.cfg.way_mask[1] = '1;
   endtask
 
   // DR-8 at the bank: the way becoming a log way is flushed under traffic and never allocated again

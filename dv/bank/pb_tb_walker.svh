@@ -11,6 +11,9 @@ class pb_tb_walker;
   longint started_at = 0;
   longint finished_at = -1;
 
+  // Collect the bank's write-backs, as the maintenance engine does during a flushing command
+  bit collect = 0;
+
   function new(virtual pb_bank_tb_if vif);
     this.vif = vif;
   endfunction
@@ -51,6 +54,7 @@ class pb_tb_walker;
   function void drive();
     vif.i_walk_valid = pending.size() > 0;
     vif.i_walk = pending.size() > 0 ? pending[0] : '0;
+    vif.i_wb_collect = collect;
   endfunction
 
   function void sample();
@@ -93,6 +97,7 @@ class pb_tb_walker;
   endfunction
 
   function void on_reset();
+    collect = 0;
     pending.delete();
     waiting.delete();
     answered = 0;

@@ -69,6 +69,7 @@ module tb_pb_bank #(
       .i_walk               (bank_if.i_walk),
       .o_walk_rsp_valid     (bank_if.o_walk_rsp_valid),
       .o_walk_rsp           (bank_if.o_walk_rsp),
+      .i_wb_collect         (bank_if.i_wb_collect),
       .o_walk_wb_live       (bank_if.o_walk_wb_live),
       .o_events             (bank_if.o_events),
       .o_err_valid          (bank_if.o_err_valid),

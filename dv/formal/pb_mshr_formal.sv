@@ -130,6 +130,7 @@ module pb_mshr_formal
       .i_fill_idx           ('0),
       .o_fill_line          (fill_line),
       .o_release            (release_pulse),
+      .i_wb_collect         (1'b0),
       .o_walk_wb_live       (walk_wb_live),
       .o_events             (events),
       .o_err_valid          (err_valid),

@@ -15,6 +15,9 @@ module tb_pb_maint;
   localparam int FULL_RATE_SLACK = 20;
   localparam int SETTLE_CYCLES = 4;
   localparam int LONG_HOLD = 3_000;
+  localparam int COLLECT_FALL = 3;
+  localparam int NEVER = 32'h7fff_ffff;
+  localparam int LATE_CYCLES = 20;
 
   // Design under test
   logic                             clk;
@@ -29,6 +32,7 @@ module tb_pb_maint;
   logic             [NUM_BANKS-1:0] walk_rsp_valid;
   pb_walk_rsp_t                     walk_rsp       [NUM_BANKS];
   logic             [NUM_BANKS-1:0] walk_wb_live;
+  logic                             wb_collect;
 
   pb_maint u_dut (
       .i_clk           (clk),
@@ -42,7 +46,8 @@ module tb_pb_maint;
       .o_walk          (walk),
       .i_walk_rsp_valid(walk_rsp_valid),
       .i_walk_rsp      (walk_rsp),
-      .i_walk_wb_live  (walk_wb_live)
+      .i_walk_wb_live  (walk_wb_live),
+      .o_wb_collect    (wb_collect)
   );
 
   int cycle;
@@ -69,6 +74,14 @@ module tb_pb_maint;
     int due;
   } flight_t;
 
+  // Write-back of a demand miss or a Cbo, live from its first to its last cycle
+  typedef struct {
+    int first;
+    int last;
+    bit tracked;
+    bit joined;
+  } demand_wb_t;
+
   class bank_model;
     int index;
     int ready_percent = 100;
@@ -81,6 +94,14 @@ module tb_pb_maint;
     int hold_max = 1;
     int live_until = 0;
     int holds = 0;
+    demand_wb_t demand[$];
+    bit tracked_level = 1'b0;
+    int traffic_percent = 0;
+    int traffic_min = 1;
+    int traffic_max = 1;
+    int joins = 0;
+    int due_last = -1;
+    int unanswered = 0;
     pb_walk_op_e expected_op;
     bit walking = 1'b0;
     bit expected[int];
@@ -100,8 +121,11 @@ module tb_pb_maint;
     // Drop everything, as a bank reset does
     function void reset();
       live_until = 0;
+      demand.delete();
+      tracked_level = 1'b0;
       flight.delete();
       expected.delete();
+      unanswered = 0;
       finals.delete();
       tries.delete();
       forced_retries.delete();
@@ -111,6 +135,7 @@ module tb_pb_maint;
 
     function void expect_walk(pb_walk_op_e op);
       expected.delete();
+      unanswered = 0;
       finals.delete();
       tries.delete();
       forced_retries.delete();
@@ -121,14 +146,14 @@ module tb_pb_maint;
     endfunction
 
     function void add(int set, int way);
+      if (!expected.exists(key_of(set, way))) unanswered++;
       expected[key_of(set, way)] = 1'b1;
     endfunction
 
+    // Count the unanswered operations rather than search the record, because the checks ask
+    // every cycle
     function bit complete();
-      foreach (expected[key]) begin
-        if (!finals.exists(key)) return 1'b0;
-      end
-      return flight.size() == 0;
+      return unanswered == 0 && flight.size() == 0;
     endfunction
 
     function int missing();
@@ -173,6 +198,70 @@ module tb_pb_maint;
       last_cycle = cycle + int'($urandom_range(hold_max, hold_min));
       if (last_cycle > live_until) live_until = last_cycle;
       holds++;
+    endfunction
+
+    // Start a demand write-back that is live from this cycle for the given number of cycles
+    function void start_demand(int cycles);
+      demand_wb_t item;
+      item.first = cycle;
+      item.last = cycle + cycles - 1;
+      item.tracked = 1'b0;
+      item.joined = 1'b0;
+      demand.push_back(item);
+    endfunction
+
+    function void demand_traffic();
+      if ($urandom_range(99) < traffic_percent) begin
+        start_demand(int'($urandom_range(traffic_max, traffic_min)));
+      end
+    endfunction
+
+    // Level in this cycle, from the walker's held write-backs and the tracked register of
+    // the cycle before, as the bank registers it
+    function bit level_now();
+      return wb_live_now() || tracked_level;
+    endfunction
+
+    // Step the tracked set as the bank does at the coming edge. A write-back joins while
+    // the engine collects and leaves at its end.
+    function void track(bit collect, bit collect_expected);
+      tracked_level = 1'b0;
+      foreach (demand[position]) begin
+        if (demand[position].tracked) tracked_level = 1'b1;
+      end
+      foreach (demand[position]) begin
+        bit live = demand[position].first <= cycle && cycle <= demand[position].last;
+        if (live && collect_expected && demand[position].last > due_last) begin
+          due_last = demand[position].last;
+        end
+        demand[position].tracked = live && (demand[position].tracked || collect);
+        if (demand[position].tracked && !demand[position].joined) begin
+          demand[position].joined = 1'b1;
+          joins++;
+        end
+      end
+      for (int position = demand.size() - 1; position >= 0; position--) begin
+        if (demand[position].last < cycle) demand.delete(position);
+      end
+    endfunction
+
+    // Check the demand write-backs at the done pulse of a flushing command, and count those
+    // started after the engine stopped collecting that are still live
+    function int check_demand(int accepted, int collect_end);
+      int passed = 0;
+      foreach (demand[position]) begin
+        bit held = demand[position].first <= accepted && demand[position].last >= accepted;
+        if ((held || demand[position].joined) && demand[position].last >= cycle) begin
+          fail($sformatf(
+               "bank %0d: done while the write-back live from cycle %0d to %0d is not complete",
+               index,
+               demand[position].first,
+               demand[position].last
+               ));
+        end
+        if (demand[position].first > collect_end && demand[position].last >= cycle) passed++;
+      end
+      return passed;
     endfunction
 
     function bit ready_now();
@@ -245,6 +334,7 @@ module tb_pb_maint;
       if (rsp.status == WALK_RETRY) begin
         retries++;
       end else begin
+        if (expected.exists(key) && !finals.exists(key)) unanswered--;
         finals[key] = finals.exists(key) ? finals[key] + 1 : 1;
         last_final_cycle = cycle;
         if (rsp.status == WALK_ERROR) error_answers++;
@@ -280,6 +370,15 @@ module tb_pb_maint;
   pb_maint_status_t last_status;
   int               ops_total;
   int               wb_live_cycle;
+  bit               cmd_flushes;
+  bit               collect_last;
+  int               collect_end;
+  bit               collect_expected;
+  int               late_percent;
+  int               late_starts;
+  bit               late_last_cycle;
+  int               late_bank;
+  int               passed_total;
 
   function automatic bit all_complete();
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
@@ -308,6 +407,17 @@ module tb_pb_maint;
       wb_live_cycle = cycle;
       if (phase != PH_COMMAND) fail("walker write-backs shown outside a command");
     end
+
+    // Collect from the cycle after a flushing command is taken until its last answer is counted
+    collect_expected = phase == PH_COMMAND && cmd_flushes && cycle > cmd_cycle &&
+        !(all_complete() && cycle >= last_final() + COLLECT_FALL);
+    if (phase != PH_RESET) begin
+      if (wb_collect !== collect_expected) begin
+        fail($sformatf("o_wb_collect %b, expected %b", wb_collect, collect_expected));
+      end
+      if (collect_last && !wb_collect && collect_end == NEVER) collect_end = cycle - 1;
+    end
+    collect_last = wb_collect;
 
     if (init_done !== status.init_done) fail("o_init_done differs from o_status.init_done");
     if (int'(status.log_ways) > LOG_WAYS_MAX) fail($sformatf("log_ways %0d", status.log_ways));
@@ -452,6 +562,20 @@ module tb_pb_maint;
     end else if (wb_live_cycle >= cmd_cycle && cycle == wb_live_cycle + 1) begin
       fail("done in the cycle in which the last write-back completed");
     end
+    // Every write-back held at the command or collected during its walk has ended, and done
+    // has not waited for those started after the walk
+    if (cmd_flushes) begin
+      int due = last_final();
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        passed_total += banks[bank].check_demand(cmd_cycle, collect_end);
+        if (banks[bank].due_last > due) due = banks[bank].due_last;
+        if (banks[bank].live_until > due) due = banks[bank].live_until;
+      end
+      if (cycle > due + END_LIMIT) begin
+        fail($sformatf("done %0d cycles after the last write-back it had to wait for", cycle - due
+             ));
+      end
+    end
     if (status.error != (expect_error || errors_answered > 0)) begin
       fail($sformatf("error pulse %b, expected %b", status.error, errors_answered > 0));
     end
@@ -514,10 +638,24 @@ module tb_pb_maint;
       monitor();
     end
 
+    // Start write-backs in the last cycles of collection, which the drain must wait for. One
+    // started in the very last cycle reaches the engine only after the drain's first cycle.
+    if (rst_n && phase == PH_COMMAND && wb_collect && all_complete()) begin
+      if (late_last_cycle && cycle == last_final() + COLLECT_FALL - 1) begin
+        banks[late_bank].start_demand(LATE_CYCLES);
+        late_starts++;
+      end else if ($urandom_range(99) < late_percent) begin
+        banks[$urandom_range(NUM_BANKS - 1)].start_demand(int'($urandom_range(8, 1)));
+        late_starts++;
+      end
+    end
+
     // Answer and drive ready for the next edge
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
       if (rst_n) begin
-        walk_wb_live[bank] = banks[bank].wb_live_now();
+        banks[bank].demand_traffic();
+        walk_wb_live[bank] = banks[bank].level_now();
+        banks[bank].track(wb_collect, collect_expected);
         banks[bank].respond(walk_rsp_valid[bank], walk_rsp[bank]);
         walk_ready[bank] = banks[bank].ready_now();
       end else begin
@@ -550,6 +688,16 @@ module tb_pb_maint;
       banks[bank].hold_min = min_cycles;
       banks[bank].hold_max = max_cycles;
     end
+  endtask
+
+  // Demand write-backs started in every bank, and in the last cycles of collection
+  task automatic set_traffic(int percent, int min_cycles, int max_cycles, int late);
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      banks[bank].traffic_percent = percent;
+      banks[bank].traffic_min = min_cycles;
+      banks[bank].traffic_max = max_cycles;
+    end
+    late_percent = late;
   endtask
 
   // Expect the initialization walk of every bank
@@ -616,7 +764,11 @@ module tb_pb_maint;
     pending_rise_cycle = -1;
     first_flush_cycle = -1;
     log_ways_before = log_ways_model;
+    cmd_flushes = (op inside {MAINT_FLUSH_ALL, MAINT_FLUSH_SET_WAY}) ||
+        (op == MAINT_GROW_LOG && log_ways_model < LOG_WAYS_MAX);
+    collect_end = NEVER;
     for (int index = 0; index < NUM_BANKS; index++) begin
+      banks[index].due_last = -1;
       case (op)
         MAINT_FLUSH_ALL: begin
           banks[index].expect_walk(WALK_FLUSH);
@@ -680,9 +832,37 @@ module tb_pb_maint;
     banks[bank].error_after[key_of(set, way)] = retries_first;
   endfunction
 
+  // Hold a demand write-back from before the command for LONG_HOLD cycles, which done must
+  // wait for, and start a longer one once the engine has stopped collecting, which it must not
+  task automatic held_demand(pb_maint_op_e op, int bank, int set, int way);
+    int held_last;
+    int late_last;
+    banks[NUM_BANKS-1].start_demand(LONG_HOLD);
+    held_last = cycle + LONG_HOLD - 1;
+    late_last = -1;
+    repeat (20) step();
+    send(op, bank, set, way);
+    while (phase == PH_COMMAND && collect_end == NEVER) step();
+    if (phase == PH_COMMAND) begin
+      banks[0].start_demand(2 * LONG_HOLD);
+      late_last = cycle + 2 * LONG_HOLD - 1;
+    end else begin
+      fail($sformatf("%s ended before the engine stopped collecting", op.name()));
+    end
+    wait_done();
+    if (done_cycle <= held_last) begin
+      fail($sformatf("done at cycle %0d before the held write-back ended at %0d", done_cycle,
+                     held_last));
+    end
+    if (late_last >= 0 && done_cycle > late_last) begin
+      fail("done waited for a write-back started after the engine stopped collecting");
+    end
+  endtask
+
   int retries_before;
   int retries_after;
   int holds_total;
+  int joins_total;
 
   initial begin
     rst_n = 1'b0;
@@ -692,6 +872,15 @@ module tb_pb_maint;
     errors = 0;
     ops_total = 0;
     wb_live_cycle = -1;
+    cmd_flushes = 1'b0;
+    collect_last = 1'b0;
+    collect_end = NEVER;
+    collect_expected = 1'b0;
+    late_percent = 0;
+    late_starts = 0;
+    late_last_cycle = 1'b0;
+    late_bank = 0;
+    passed_total = 0;
     phase = PH_RESET;
     log_ways_model = 0;
     last_status = '0;
@@ -714,10 +903,27 @@ module tb_pb_maint;
     send(MAINT_FLUSH_SET_WAY, NUM_BANKS - 1, SETS_PER_BANK - 1, LAST_WAY);
     wait_done();
 
-    // Flush every set and way under retries, with write-backs still held after some answers
+    // Flush every set and way under retries, with write-backs still held after some answers and
+    // demand write-backs starting in every bank from here on
     set_banks(70, 4, 1, 12, 10);
     set_holds(30, 1, 40);
+    set_traffic(2, 1, 300, 50);
     run_command(MAINT_FLUSH_ALL);
+
+    // A demand write-back held from before the command, like a victim whose data waits
+    set_banks(70, 3, 1, 6, 5);
+    set_holds(0, 1, 1);
+    held_demand(MAINT_FLUSH_SET_WAY, 0, 3, 5);
+
+    // Quiet banks, and a write-back started in the last cycle of collection alone
+    set_traffic(0, 1, 1, 0);
+    late_last_cycle = 1'b1;
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      late_bank = NUM_BANKS - 1 - bank;
+      run_command(MAINT_FLUSH_SET_WAY, bank, 6, 1);
+    end
+    late_last_cycle = 1'b0;
+    set_traffic(2, 1, 300, 50);
 
     // Hold one flushed line's write-back for 3,000 cycles, then for the shortest time
     set_holds(100, LONG_HOLD, LONG_HOLD);
@@ -774,6 +980,10 @@ module tb_pb_maint;
     plant_error(NUM_BANKS - 1, 17, 15, 1);
     wait_done();
 
+    // A grow with a demand write-back held from before it
+    set_banks(70, 3, 1, 6, 5);
+    held_demand(MAINT_GROW_LOG, 0, 0, 0);
+
     // Reset in the middle of a flush with write-backs held
     set_banks(70, 4, 1, 12, 10);
     set_holds(50, 1, 100);
@@ -816,6 +1026,15 @@ module tb_pb_maint;
     for (int bank = 0; bank < NUM_BANKS; bank++) holds_total += banks[bank].holds;
     $display("tb_pb_maint: %0d flush answers held a write-back", holds_total);
     if (holds_total == 0) fail("no flush answer held a write-back");
+    joins_total = 0;
+    for (int bank = 0; bank < NUM_BANKS; bank++) joins_total += banks[bank].joins;
+    $display("tb_pb_maint: %0d demand write-backs collected, %0d started in the last cycles",
+             joins_total, late_starts);
+    $display("tb_pb_maint: %0d demand write-backs started after collection were not waited for",
+             passed_total);
+    if (joins_total == 0 || late_starts == 0 || passed_total == 0) begin
+      fail("too few demand write-backs around the commands");
+    end
     if (errors == 0) begin
       $display("PASS tb_pb_maint");
       $finish;

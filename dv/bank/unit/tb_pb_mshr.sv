@@ -105,6 +105,7 @@ module tb_pb_mshr;
   pb_mshr_t fill_idx;
   pb_line_t fill_line;
   logic release_pulse;
+  logic wb_collect;
   logic walk_wb_live;
   pb_bank_events_t events;
   pb_bank_events_t pipe_events;
@@ -120,6 +121,14 @@ module tb_pb_mshr;
   pb_fab_id_t stray_acks[$];
   bit expect_release;
   bit expect_wb_live;
+  bit [ENTRIES-1:0] wb_tracked;
+  bit [ENTRIES-1:0] hold_wb;
+  bit collect_next;
+  bit collect_random;
+  bit directed_valid;
+  pb_line_addr_t directed_addr;
+  pb_line_addr_t directed_victim;
+  int directed_idx;
   bit expect_full;
   bit expect_err;
   pb_err_rec_t expect_err_rec;
@@ -156,6 +165,8 @@ module tb_pb_mshr;
   int promotions;
   int wb_comps;
   int wb_live_cycles;
+  int tracked_joins;
+  int tracked_cycles;
   int look_checks;
   bit reset_done;
 
@@ -195,6 +206,7 @@ module tb_pb_mshr;
       .i_fill_idx           (fill_idx),
       .o_fill_line          (fill_line),
       .o_release            (release_pulse),
+      .i_wb_collect         (wb_collect),
       .o_walk_wb_live       (walk_wb_live),
       .o_events             (events),
       .o_err_valid          (err_valid),
@@ -516,6 +528,33 @@ module tb_pb_mshr;
     end
     return -1;
   endfunction
+
+  // A demand miss of the directed line whose victim is written back, in the T2 slot
+  task automatic directed_alloc();
+    lookup(directed_addr, 1'b0, '0);
+    if (look_rsp.hit || !look_rsp.free) begin
+      fail($sformatf("no entry for the directed miss of %h", directed_addr));
+      directed_idx = -1;
+      return;
+    end
+    alloc = '0;
+    alloc.idx = look_rsp.free_idx;
+    alloc.kind = MK_DEMAND;
+    alloc.addr = directed_addr;
+    alloc.set = pb_addr_set(directed_addr);
+    alloc.way = pb_way_t'($urandom_range(NUM_WAYS - 1));
+    alloc.reserve = 1'b1;
+    alloc.fab_send = 1'b1;
+    alloc.fab_op = FREQ_READ_SHARED;
+    alloc.fill = 1'b1;
+    alloc.answer = 1'b1;
+    alloc.has_waiter = 1'b1;
+    alloc.waiter = random_waiter(1'b0);
+    alloc.wb_valid = 1'b1;
+    alloc.wb_addr = directed_victim;
+    alloc_valid = 1'b1;
+    directed_idx = int'(look_rsp.free_idx);
+  endtask
 
   // One T2 decision: a read, a CMO, a flush, the end of a local step or a promotion
   task automatic decide_t2();
@@ -920,7 +959,7 @@ module tb_pb_mshr;
     // Writebacks in the buffer complete some time after their push
     for (int entry = 0; entry < ENTRIES; entry++) begin
       if (model[entry].valid && model[entry].wb_live && !model[entry].wb_wait &&
-          !model[entry].wb_scheduled) begin
+          !model[entry].wb_scheduled && !hold_wb[entry]) begin
         fabric_event_t comp;
         comp = '0;
         comp.due = cycle + $urandom_range(3, 40);
@@ -948,10 +987,18 @@ module tb_pb_mshr;
     end
     expect_release = released;
 
-    // Walker write-backs show from the allocation until the completion, a cycle late
-    expect_wb_live = alloc_valid && (alloc.kind == MK_MAINT);
+    // Walker write-backs show from the allocation until the completion, a cycle late, and
+    // tracked write-backs a cycle after they are tracked. Every write-back live while the
+    // engine collects joins, and leaves when it ends.
+    expect_wb_live = (alloc_valid && (alloc.kind == MK_MAINT)) || (wb_tracked != '0);
     for (int entry = 0; entry < ENTRIES; entry++) begin
       if (prior[entry].valid && prior[entry].kind == MK_MAINT) expect_wb_live = 1'b1;
+      if (prior[entry].valid && prior[entry].wb_live && (wb_tracked[entry] || wb_collect)) begin
+        if (!wb_tracked[entry]) tracked_joins++;
+        wb_tracked[entry] = 1'b1;
+      end else begin
+        wb_tracked[entry] = 1'b0;
+      end
     end
   endtask
 
@@ -1006,6 +1053,7 @@ module tb_pb_mshr;
       fail($sformatf("walker write-back level %0b, want %0b", walk_wb_live, expect_wb_live));
     end
     if (walk_wb_live) wb_live_cycles++;
+    if (wb_tracked != '0) tracked_cycles++;
     if (events.mshr_full != expect_full) begin
       fail($sformatf("full-cycle count %0b, want %0b", events.mshr_full, expect_full));
     end
@@ -1052,8 +1100,15 @@ module tb_pb_mshr;
       end
     end
 
+    // Collect write-backs for the maintenance engine now and then
+    if (collect_random && $urandom_range(199) == 0) collect_next = !collect_next;
+    wb_collect = collect_next;
+
     // Only one op is in T2 each cycle
-    if (traffic_on && !fb_valid && $urandom_range(99) < 50) begin
+    if (directed_valid && !fb_valid) begin
+      directed_alloc();
+      directed_valid = 1'b0;
+    end else if (traffic_on && !fb_valid && $urandom_range(99) < 50) begin
       decide_t2();
     end else if (!traffic_on && !fb_valid) begin
       finish_local_step();
@@ -1135,6 +1190,7 @@ module tb_pb_mshr;
     stray_acks.delete();
     expect_release = 1'b0;
     expect_wb_live = 1'b0;
+    wb_tracked = '0;
     expect_full = 1'b0;
     expect_err = 1'b0;
     check_fill = 1'b0;
@@ -1154,6 +1210,73 @@ module tb_pb_mshr;
     $display("%0d orphaned reads answered after the reset", orphans.size());
   endtask
 
+  // A demand write-back live while the engine collects joins the level and leaves it after its
+  // completion, and one allocated after collection has ended never shows
+  task automatic collect_directed();
+    int first;
+    int second;
+    int completed;
+    $display("collection: a demand write-back live during it and one allocated after it");
+    traffic_on = 1'b0;
+    collect_random = 1'b0;
+    collect_next = 1'b0;
+    hold_wb = '1;
+
+    // A demand miss whose victim is written back, live before collection starts
+    directed_addr = pool[0];
+    directed_victim = pool[1];
+    directed_valid = 1'b1;
+    step();
+    first = directed_idx;
+    repeat (4) step();
+    if (walk_wb_live) fail("write-back level high before collection");
+
+    // Collect for four cycles, shown two cycles after the first
+    collect_next = 1'b1;
+    repeat (4) step();
+    collect_next = 1'b0;
+    step();
+    if (!walk_wb_live) fail("a demand write-back live during collection is not shown");
+
+    // A second demand miss with a write-back, allocated after collection ended
+    directed_addr   = pool[2];
+    directed_victim = pool[3];
+    directed_valid  = 1'b1;
+    step();
+    second = directed_idx;
+    repeat (20) step();
+    if (!walk_wb_live) fail("the collected write-back left the level before its completion");
+
+    // Complete the first write-back while the second is held
+    hold_wb[first] = 1'b0;
+    completed = -1;
+    for (int wait_cycle = 0; wait_cycle < 100 && completed < 0; wait_cycle++) begin
+      step();
+      if (!model[first].valid || !model[first].wb_live) completed = cycle;
+    end
+    if (completed < 0) fail("the collected write-back did not complete");
+    // It shows until the second cycle after its completion
+    repeat (2) step();
+    if (!walk_wb_live) fail("the collected write-back left the level too early");
+    step();
+    if (walk_wb_live) fail("the collected write-back shows past its completion");
+    repeat (20) begin
+      step();
+      if (walk_wb_live) fail("a write-back allocated after collection shows in the level");
+    end
+    if (second < 0 || !model[second].valid || !model[second].wb_live) begin
+      fail("the second write-back was not held through the check");
+    end
+    $display("collection: write-back of entry %0d completed at cycle %0d, entry %0d still held",
+             first, completed, second);
+
+    // Let the second write-back complete
+    hold_wb = '0;
+    repeat (100) step();
+    traffic_on = 1'b1;
+    collect_random = 1'b1;
+  endtask
+
   initial begin
     errors = 0;
     cycle = 0;
@@ -1168,6 +1291,8 @@ module tb_pb_mshr;
     promotions = 0;
     wb_comps = 0;
     wb_live_cycles = 0;
+    tracked_joins = 0;
+    tracked_cycles = 0;
     look_checks = 0;
     rst_n = 1'b0;
     cfg = '0;
@@ -1193,6 +1318,15 @@ module tb_pb_mshr;
     fill_idx = '0;
     expect_release = 1'b0;
     expect_wb_live = 1'b0;
+    wb_tracked = '0;
+    hold_wb = '0;
+    wb_collect = 1'b0;
+    collect_next = 1'b0;
+    collect_random = 1'b0;
+    directed_valid = 1'b0;
+    directed_addr = '0;
+    directed_victim = '0;
+    directed_idx = -1;
     expect_full = 1'b0;
     expect_err = 1'b0;
     check_fill = 1'b0;
@@ -1216,6 +1350,7 @@ module tb_pb_mshr;
 
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
+    collect_directed();
 
     // Random traffic with a reset in the middle
     reset_done = 1'b0;
@@ -1234,6 +1369,8 @@ module tb_pb_mshr;
     // Let every transaction finish
     $display("draining");
     traffic_on = 1'b0;
+    collect_random = 1'b0;
+    collect_next = 1'b0;
     for (int index = 0; index < 3000; index++) begin
       bit busy;
       busy = data_events.size() != 0 || comp_events.size() != 0 || flights.size() != 0 ||
@@ -1261,9 +1398,11 @@ module tb_pb_mshr;
     $display("%0d writeback completions, %0d CompAcks, %0d strays, %0d lookups checked", wb_comps,
              acks_seen, strays_sent, look_checks);
     $display("walker write-backs shown in %0d cycles", wb_live_cycles);
+    $display("%0d write-backs collected, tracked in %0d cycles", tracked_joins, tracked_cycles);
     $display("%0d fills poisoned in both beats", poisoned_twice);
     if (errors == 0 && fills_done > 0 && replays_done > 0 && cmos_done > 0 && strays_sent > 0 &&
-        promotions > 0 && wb_comps > 0 && wb_live_cycles > 0 && poisoned_twice > 0 && reset_done) begin
+        promotions > 0 && wb_comps > 0 && wb_live_cycles > 0 && poisoned_twice > 0 && reset_done &&
+        tracked_joins > 0 && tracked_cycles > 0) begin
       $display("PASS tb_pb_mshr");
     end else if (errors == 0) begin
       $display("FAIL tb_pb_mshr: traffic too thin to check");
