@@ -845,14 +845,30 @@ in place of the WriteBack. Core requests to the line wait throughout, and
 external snoops are answered from the present state.
 
 A maintenance entry owns the WriteBack or Evict of one flushed line until the
-fabric completes it. Each bank shows its maintenance entries to the
-maintenance engine as one registered level, ``o_walk_wb_live``, which is high
-from the cycle after an entry is allocated until the cycle after the
-completion that frees it. A walker answer leaves T3 in the cycle of the
-allocation when the line has no L1 or SVB copy, and with the tracker's push
-after it otherwise, so the level is high in the cycle after every answer that
-sent a line. The assertions ``a_walk_answer_shown`` in ``pb_bank`` and
-``a_walk_wb_shown`` in ``pb_mshr`` check this.
+fabric completes it. Each bank shows the write-backs that a flushing command
+waits for to the maintenance engine as one registered level,
+``o_walk_wb_live``. It is high from the cycle after a maintenance entry is
+allocated until the cycle after the completion that frees it. A walker answer
+leaves T3 in the cycle of the allocation when the line has no L1 or SVB copy,
+and with the tracker's push after it otherwise, so the level is high in the
+cycle after every answer that sent a line. The assertions
+``a_walk_answer_shown`` in ``pb_bank`` and ``a_walk_wb_shown`` in ``pb_mshr``
+check this.
+
+The level also covers the write-backs of the other entries (the victim of a
+demand or prefetch miss, and the WriteClean or WriteBack of a Cbo operation)
+that are live while the engine collects them. An entry's write-back is live
+from its allocation until the fabric's completion. While ``i_wb_collect`` is
+high, every entry with a live write-back joins a vector of tracked
+write-backs, and it leaves the vector when its write-back ends. The level is
+the registered OR of the maintenance entries and the tracked vector, so a
+tracked write-back shows from the second cycle after it joins until the second
+cycle after its completion. No entry joins while ``i_wb_collect`` is low, so
+new victims cannot hold the level up once the engine has stopped collecting.
+The bank takes ``i_wb_collect`` from the engine's register without a register
+of its own, because it feeds only the AND-OR in front of the tracked vector.
+The assertions ``a_tracked_shown``, ``a_tracked_joins_in_collect`` and
+``a_tracked_live`` in ``pb_mshr`` check the vector.
 
 An MSHR that is allocated for a line while another MSHR of that line still
 owes its CompAck holds its fabric request until that CompAck has left on the
@@ -1349,15 +1365,45 @@ An answer is ``WALK_DONE``, ``WALK_RETRY`` when the way is reserved for a fill
 has an uncorrectable error.
 
 A flush is answered when its line has been pushed toward the writeback
-buffer, not when the fabric has completed the WriteBack or Evict. The engine
-therefore ends a command only when every operation has been answered and no
-bank shows ``o_walk_wb_live`` (see *MSHRs*), and only then sets ``done``. The
-engine registers each answer and counts it a cycle later, one cycle after the
-bank's level has risen for it, so a line answered last is never missed. Only
-the end of the command waits. The walk keeps sending at its own rate, which
-the two maintenance MSHRs of each bank bound through ``WALK_RETRY``. The
-initialization walk sends no line, and the engine does not wait for the level
-there.
+buffer, not when the fabric has completed the WriteBack or Evict. A flushing
+command (``FLUSH_ALL``, ``FLUSH_SET_WAY`` or ``GROW_LOG``) must also wait for
+the write-backs that the block held when the command was accepted, such as a
+victim whose data still waits in the writeback buffer. The engine therefore
+drives ``o_wb_collect``, a registered level that the top routes to every bank.
+It is high from the cycle after a flushing command is accepted until the first
+cycle in which no walker operation is outstanding, and the banks track every
+write-back that is live meanwhile (see *MSHRs*). The engine then lowers it and
+goes from its walk state to its drain state.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - State
+     - What the engine does
+   * - ``ST_INIT``
+     - Runs the initialization walk after reset
+   * - ``ST_IDLE``
+     - Takes a command
+   * - ``ST_SETTLE``
+     - Holds the first flush of a grow back (see below), and collects
+   * - ``ST_WALK``
+     - Sends the walker operations and counts their answers, and collects
+   * - ``ST_DRAIN``
+     - Skips its first cycle, then waits until no bank shows
+       ``o_walk_wb_live``
+   * - ``ST_CLOSE``
+     - Sets ``done``, and ``error`` if the command failed
+
+The drain skips ``DRAIN_WAIT_CYCLES`` = 1 cycle before it looks at the level.
+A write-back that joins in the last cycle of ``o_wb_collect`` reaches the
+bank's tracked register a cycle later and its level register a cycle after
+that, which is the drain's second cycle. The engine registers each answer and
+counts it a cycle later, one cycle after the bank's level has risen for it,
+so a line answered last is never missed. Only the end of the command waits.
+The walk keeps sending at its own rate, which the two maintenance MSHRs of
+each bank bound through ``WALK_RETRY``. The initialization walk sends no line
+and collects nothing, and the engine does not wait for the level there.
 
 To grow the logs, the engine sets ``log_pending``, which makes way
 ``15 - log_ways`` the pending-log way and removes it from all allocation,
@@ -1365,7 +1411,7 @@ including the empty-mask fallback. Its first flush leaves at least
 ``SETTLE_CYCLES`` = 4 cycles after ``log_pending`` rises, so that the
 pending-log way has reached every tag pipeline and no allocation decided
 before it can still land in that way. It then flushes that way in all sets of all banks, and when
-the command ends, after the last completion, it raises ``log_ways`` and clears ``log_pending``. To
+the drain ends, after the last completion, it raises ``log_ways`` and clears ``log_pending``. To
 shrink the logs, ``log_ways`` is lowered at once. The way's tag entries are
 already invalid, so it simply becomes allocatable. A log read or write that
 reaches a bank for a way that is no longer a log way is answered without
@@ -1543,11 +1589,15 @@ ports. Arrays are indexed by core ``c`` and lane ``l`` (``pb_lane_e``).
      - out
      - ``pb_walk_rsp_t``
      - Walker answer
+   * - ``i_wb_collect``
+     - in
+     - 1
+     - The maintenance engine collects write-backs for a flushing command
    * - ``o_walk_wb_live``
      - out
      - 1
-     - A maintenance MSHR still owns the WriteBack or Evict of a flushed
-       line, registered
+     - A maintenance MSHR, or an MSHR whose write-back was live while
+       ``i_wb_collect`` was high, still owns its write-back, registered
    * - ``o_events``
      - out
      - ``pb_bank_events_t``

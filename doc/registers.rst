@@ -84,8 +84,11 @@ command failed. Both stay set until you write 1 to them or the next command is a
 flushed lines back, and leave the flushed entries invalid. The log ways hold no cached lines, so a
 flush leaves the log lines in place and readable, and ``FLUSH_SET_WAY`` on a log way has no
 effect. A command that flushes lines (``FLUSH_ALL``, ``FLUSH_SET_WAY`` and ``GROW_LOG``) finishes
-only after the fabric has completed every WriteBack and Evict that the command sent, so when
-``DONE`` reads 1 nothing of the flushed lines is left in the block and you can remove its power.
+only after the fabric has completed every WriteBack and Evict that the command sent or that the
+block held when the command was accepted. When ``DONE`` reads 1, neither the flushed lines nor a
+write-back from before the command is left in the block, and you can remove its power. A
+write-back that starts during the command's walk can delay ``DONE`` as well, but none that starts
+after the walk has ended.
 The completion is seen only in ``MAINT_STATUS``, and a read of it in any cycle after the accepted
 write returns ``BUSY`` or ``DONE``. ``o_irq`` carries the error log alone.
 
