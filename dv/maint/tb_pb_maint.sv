@@ -101,6 +101,7 @@ module tb_pb_maint;
     int traffic_max = 1;
     int joins = 0;
     int due_last = -1;
+    int unanswered = 0;
     pb_walk_op_e expected_op;
     bit walking = 1'b0;
     bit expected[int];
@@ -124,6 +125,7 @@ module tb_pb_maint;
       tracked_level = 1'b0;
       flight.delete();
       expected.delete();
+      unanswered = 0;
       finals.delete();
       tries.delete();
       forced_retries.delete();
@@ -133,6 +135,7 @@ module tb_pb_maint;
 
     function void expect_walk(pb_walk_op_e op);
       expected.delete();
+      unanswered = 0;
       finals.delete();
       tries.delete();
       forced_retries.delete();
@@ -143,14 +146,14 @@ module tb_pb_maint;
     endfunction
 
     function void add(int set, int way);
+      if (!expected.exists(key_of(set, way))) unanswered++;
       expected[key_of(set, way)] = 1'b1;
     endfunction
 
+    // Count the unanswered operations rather than search the record, because the checks ask
+    // every cycle
     function bit complete();
-      foreach (expected[key]) begin
-        if (!finals.exists(key)) return 1'b0;
-      end
-      return flight.size() == 0;
+      return unanswered == 0 && flight.size() == 0;
     endfunction
 
     function int missing();
@@ -331,6 +334,7 @@ module tb_pb_maint;
       if (rsp.status == WALK_RETRY) begin
         retries++;
       end else begin
+        if (expected.exists(key) && !finals.exists(key)) unanswered--;
         finals[key] = finals.exists(key) ? finals[key] + 1 : 1;
         last_final_cycle = cycle;
         if (rsp.status == WALK_ERROR) error_answers++;
