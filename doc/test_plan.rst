@@ -748,7 +748,12 @@ under measured targets, and DR-14 by that test and ``tc_index_drop``.
        pushed line is not completed and from the cycle after the last answer
        until the last completion, and low from the second cycle after it. A
        second set, holding a modified line and a line shared by a core, is
-       then flushed with the buffer sending at once
+       then flushed with the buffer sending at once. Then a core limited to
+       one way makes a modified line the victim of a miss while the fabric
+       holds its WriteBack, and a set flush runs with ``i_wb_collect`` high:
+       the level must stay high for 3,000 cycles and fall three cycles after
+       that WriteBack completes, and a victim made after collection must
+       never raise it
      - Passes
    * - ``maint_full``, ``maint_small``
      - unit
@@ -756,13 +761,20 @@ under measured targets, and DR-14 by that test and ``tc_index_drop``.
        its answer for 1 to 3,000 cycles, in FLUSH_SET_WAY, FLUSH_ALL and
        GROW_LOG and across a reset. ``done`` and the raised ``log_ways`` must
        come after the last shown write-back has completed, and ``done``
-       within 12 cycles of it
+       within 12 cycles of it. The models also hold demand write-backs that
+       join the level only while ``o_wb_collect`` is high, whose cycles are
+       checked exactly: one held from before FLUSH_SET_WAY and GROW_LOG and
+       one started in the last collect cycle must delay ``done``, and one
+       started after collection fell must not
      - Both pass
    * - ``tb_pb_mshr``
      - unit
-     - ``o_walk_wb_live`` against the model's maintenance entries in every
-       cycle, high from the cycle after an allocation until the cycle after
-       the completion that frees the entry
+     - ``o_walk_wb_live`` against the model's maintenance entries and
+       collected write-backs in every cycle, high from the cycle after an
+       allocation until the cycle after the completion that frees the entry.
+       ``i_wb_collect`` is driven at random and in a directed case, in which
+       a write-back live during collection shows until the second cycle after
+       its completion and one allocated after collection never shows
      - Passes
    * - ``tc_flush_all``
      - top
