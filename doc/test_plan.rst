@@ -1590,7 +1590,10 @@ Every point of the list below is written:
 * each Cbo operation with the line in each state and with an external snoop
   during the maintenance request
 * a correctable tag error stall, a hard tag error, a double-bit tag error,
-  data errors in each beat and granule, a poisoned fill, a log line error
+  data errors in each beat and granule, a poisoned fill, a log line error,
+  and several reports of one bank in one cycle
+* a bank holding read data for its stray CompAcks, and a write-back that a
+  flushing command collected, waited for in the engine's drain
 * an aged head joining the demand round robin, and a demand head waiting on
   class 1
 * a second fetch head picked while the first is in the pipeline, a fetch held

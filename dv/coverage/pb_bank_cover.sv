@@ -62,6 +62,8 @@ module pb_bank_cover
   cover property (@(posedge i_clk) disable iff (!i_rst_n) o_err_valid && o_err.kinds[ERR_LOG_DOUBLE]);
   c_err_fabric_id :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) o_err_valid && o_err.kinds[ERR_FABRIC_ID]);
+  c_err_several :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_err_valid && o_err.count > 1);
 
   // Events
   c_prefetch_dropped :

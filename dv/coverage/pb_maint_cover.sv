@@ -29,6 +29,7 @@ module pb_maint_cover
   // Engine states in their declared order
   localparam logic [2:0] STATE_INIT = 3'd0;
   localparam logic [2:0] STATE_WALK = 3'd3;
+  localparam logic [2:0] STATE_DRAIN = 3'd4;
 
   c_grow_walk :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) state_r == STATE_WALK && walk_grow_r);
@@ -37,7 +38,7 @@ module pb_maint_cover
       state_r == STATE_WALK && walk_grow_r && walk_retry);
   c_walk_waits_write_back :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      state_r == STATE_WALK && all_idle && i_walk_wb_live != '0);
+      state_r == STATE_DRAIN && all_idle && i_walk_wb_live != '0);
   c_reset_during_init :
   cover property (@(posedge i_clk) i_rst_n ##1 !i_rst_n && state_r == STATE_INIT);
   c_reset_during_walk :

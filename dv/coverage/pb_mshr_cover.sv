@@ -12,7 +12,9 @@ module pb_mshr_cover
     input logic                                  i_promote_valid,
     input logic             [MSHRS_PER_BANK-1:0] promote_sel,
     input logic                                  data_stray,
-    input logic                                  comp_stray
+    input logic                                  comp_stray,
+    input logic                                  stray_hold_r,
+    input logic             [MSHRS_PER_BANK-1:0] wb_tracked_r
 );
 
   int prefetch_live;
@@ -49,6 +51,12 @@ module pb_mshr_cover
   cover property (@(posedge i_clk) disable iff (!i_rst_n) data_stray);
   c_stray_completion :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) comp_stray);
+  c_stray_hold :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) stray_hold_r);
+
+  // A write-back that a flushing command waits for
+  c_write_back_collected :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) wb_tracked_r != '0);
 
 endmodule
 
