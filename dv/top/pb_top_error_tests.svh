@@ -827,7 +827,6 @@
     bit on[NUM_CORES];
     bit off[NUM_CORES];
     longint stray_reports;
-    longint per_line;
     longint count_before;
     longint id_before;
     int stray_comps;
@@ -906,14 +905,15 @@
       fail($sformatf("WB_LINES went from %0d to %0d with the buffer empty", wb_level, value));
 
     // Read data and completions for no live transaction, one at a time, then a completion and a
-    // line of read data in the same cycles
+    // line of read data in the same cycles. Each is reported and counted once, read data at its beat 1.
     stray_comps = 3;
     stray_reads = 2;
     stray_reports = 0;
-    per_line = 0;
     for (int i = 0; i < stray_comps + stray_reads + 1; i++) begin
       longint reports_now;
       longint ids_now;
+      longint expected_now;
+      string kind;
       error_stray_counts(count_before, id_before);
       if (i < stray_comps || i == stray_comps + stray_reads) stray_completion(i % NUM_BANKS, i + 1);
       if (i >= stray_comps) stray_read_data((i + 1) % NUM_BANKS, i + 4);
@@ -922,19 +922,17 @@
       error_stray_counts(reports_now, ids_now);
       reports_now -= count_before;
       ids_now -= id_before;
-      $display("[test] cycle %0d: stray transfer %0d: %0d reports, %0d FABRIC_ID_ERROR events",
-               env.cycle, i, reports_now, ids_now);
-      if (i >= stray_comps && i < stray_comps + stray_reads) begin
-        if (reports_now < 1 || reports_now > 2 || (per_line != 0 && reports_now != per_line))
-          fail($sformatf("%0d reports for a line of stray read data", reports_now));
-        per_line = reports_now;
-      end else if (reports_now != (i < stray_comps ? 1 : 1 + per_line)) begin
-        fail($sformatf("%0d reports for stray transfer %0d, expected %0d", reports_now, i,
-                       i < stray_comps ? 1 : 1 + per_line));
-      end
-      if (ids_now != reports_now)
-        fail($sformatf("%0d FABRIC_ID_ERROR events for %0d reports of stray transfers", ids_now, reports_now));
-      stray_reports += reports_now;
+      if (i < stray_comps) kind = "a stray completion";
+      else if (i < stray_comps + stray_reads) kind = "a line of stray read data";
+      else kind = "a stray completion and a line of stray read data";
+      expected_now = i == stray_comps + stray_reads ? 2 : 1;
+      $display("[test] cycle %0d: stray transfer %0d, %s: %0d reports and %0d FABRIC_ID_ERROR events, %0d expected",
+               env.cycle, i, kind, reports_now, ids_now, expected_now);
+      if (reports_now != expected_now)
+        fail($sformatf("ERR_COUNT rose by %0d for %s, expected %0d", reports_now, kind, expected_now));
+      if (ids_now != expected_now)
+        fail($sformatf("FABRIC_ID_ERROR rose by %0d for %s, expected %0d", ids_now, kind, expected_now));
+      stray_reports += expected_now;
     end
     if (env.fabric.stray_acks.size() != 0) fail("stray read data got no CompAck");
 
@@ -1026,7 +1024,7 @@
       fail($sformatf("WB_FULL %0d above WB_LINES %0d over the buffer size", counts[pb_regs_map_pkg::FABRIC_COUNT_WB_FULL],
                      counts[pb_regs_map_pkg::FABRIC_COUNT_WB_LINES]));
     if (longint'(counts[pb_regs_map_pkg::FABRIC_COUNT_FABRIC_ID_ERROR]) != stray_reports) begin
-      fail($sformatf("FABRIC_ID_ERROR %0d for %0d reports of stray transfers",
+      fail($sformatf("FABRIC_ID_ERROR %0d, expected %0d for the stray transfers",
                      counts[pb_regs_map_pkg::FABRIC_COUNT_FABRIC_ID_ERROR], stray_reports));
     end
     if (longint'(counts[pb_regs_map_pkg::FABRIC_COUNT_WB_LINES]) < port_wb_cycles
@@ -1037,8 +1035,8 @@
     if (port_writes == 0 || port_evicts == 0 || port_cmos == 0 || port_snoop_data == 0)
       fail("the traffic made no write, Evict, maintenance request or snoop data");
 
-    // ERR_COUNT: one report for each error read and each stray completion, one or two for each
-    // line of stray read data
+    // Expect one report in ERR_COUNT for each error read, each stray completion and each line
+    // of stray read data
     reports += stray_reports;
     apb.read(pb_regs_map_pkg::REG_ERR_COUNT, value);
     $display("[test] ERR_COUNT %0d, %0d reports expected", value, reports);

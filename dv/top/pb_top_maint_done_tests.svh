@@ -119,12 +119,13 @@
     return $sformatf("no %s taken by the fabric", op.name());
   endfunction
 
-  // At DONE every WriteBack and Evict of the flushed lines has completed and memory holds the data.
+  // At DONE every WriteBack and Evict of the flushed lines and every WriteClean of the cleaned lines has
+  // completed, and memory holds the data.
   // A read returns two edges after the end of its first access cycle, in which MAINT_STATUS is
   // sampled. The test and the clock loop wake at the same edge in either order, so the bound is
   // taken one edge before the return, which is at most one edge late.
   function void done_check_at_done(string what, pb_line_addr_t modified[$], pb_line_addr_t clean[$],
-                                   longint from, longint done_at);
+                                   pb_line_addr_t cleaned[$], longint from, longint done_at);
     longint bound;
     int late;
     bound = done_at - 1;
@@ -153,23 +154,41 @@
                        done_fabric_state(clean[i], FREQ_EVICT, from)));
       end
     end
+    foreach (cleaned[i]) begin
+      int at;
+      at = done_closed(cleaned[i], FREQ_WRITE_CLEAN, from);
+      if (at < 0 || env.fabric.closed[at].completed > bound) begin
+        late++;
+        fail($sformatf("%s: DONE read at cycle %0d, line %0h cleaned: %s", what, done_at, cleaned[i],
+                       done_fabric_state(cleaned[i], FREQ_WRITE_CLEAN, from)));
+      end
+      if (!pb_top_line_matches(env.ref_model.current(cleaned[i]), env.fabric.memory_value(cleaned[i]), 0))
+        fail($sformatf("%s: DONE read at cycle %0d, memory of line %0h does not hold its cleaned data: %s",
+                       what, done_at, cleaned[i],
+                       pb_top_line_diff(env.ref_model.current(cleaned[i]),
+                                        env.fabric.memory_value(cleaned[i]))));
+    end
     foreach (env.fabric.txns[id]) begin
-      if (env.fabric.txns[id].req.op inside {FREQ_WRITEBACK, FREQ_EVICT} && env.fabric.txns[id].accepted >= from)
+      if (env.fabric.txns[id].req.op inside {FREQ_WRITEBACK, FREQ_WRITE_CLEAN, FREQ_EVICT}
+          && env.fabric.txns[id].accepted >= from)
         fail($sformatf("%s: DONE read at cycle %0d with %s of line %0h open since cycle %0d", what, done_at,
                        env.fabric.txns[id].req.op.name(), env.fabric.txns[id].req.addr,
                        env.fabric.txns[id].accepted));
     end
     foreach (modified[i]) env.ref_model.check_gone(modified[i], done_at, {what, " at DONE"});
     foreach (clean[i]) env.ref_model.check_gone(clean[i], done_at, {what, " at DONE"});
-    $display("[test] cycle %0d: %s, DONE read at cycle %0d, %0d of %0d WriteBacks and Evicts completed before it",
-             env.cycle, what, done_at, modified.size() + clean.size() - late, modified.size() + clean.size());
+    $display("[test] cycle %0d: %s, DONE read at cycle %0d, %0d of %0d WriteBacks, WriteCleans and Evicts completed before it",
+             env.cycle, what, done_at, modified.size() + clean.size() + cleaned.size() - late,
+             modified.size() + clean.size() + cleaned.size());
   endfunction
 
-  // Once the fabric is free again each flushed line went out exactly once, as WriteBack or Evict
+  // Once the fabric is free again each flushed line went out exactly once, as WriteBack or Evict, and each
+  // cleaned line was written exactly once with a WriteClean
   function void done_check_after(string what, pb_line_addr_t modified[$], pb_line_addr_t clean[$],
-                                 longint from);
+                                 pb_line_addr_t cleaned[$], longint from);
     int writes[pb_line_addr_t];
     int evicts[pb_line_addr_t];
+    int cleans[pb_line_addr_t];
     int others;
     others = 0;
     foreach (env.fabric.closed[i]) begin
@@ -178,7 +197,8 @@
       line = env.fabric.closed[i].addr;
       if (env.fabric.closed[i].op == FREQ_WRITEBACK) writes[line] = writes.exists(line) ? writes[line] + 1 : 1;
       else if (env.fabric.closed[i].op == FREQ_EVICT) evicts[line] = evicts.exists(line) ? evicts[line] + 1 : 1;
-      if (!(line inside {modified, clean})) others++;
+      else if (env.fabric.closed[i].op == FREQ_WRITE_CLEAN) cleans[line] = cleans.exists(line) ? cleans[line] + 1 : 1;
+      if (!(line inside {modified, clean, cleaned})) others++;
     end
     foreach (modified[i]) begin
       if (!writes.exists(modified[i]) || writes[modified[i]] != 1 || evicts.exists(modified[i]))
@@ -193,6 +213,13 @@
                        what, clean[i], evicts.exists(clean[i]) ? evicts[clean[i]] : 0,
                        writes.exists(clean[i]) ? writes[clean[i]] : 0));
     end
+    foreach (cleaned[i]) begin
+      if (!cleans.exists(cleaned[i]) || cleans[cleaned[i]] != 1 || writes.exists(cleaned[i]))
+        fail($sformatf("%s: cleaned line %0h written clean %0d times and written back %0d times, expected one WriteClean",
+                       what, cleaned[i], cleans.exists(cleaned[i]) ? cleans[cleaned[i]] : 0,
+                       writes.exists(cleaned[i]) ? writes[cleaned[i]] : 0));
+      env.ref_model.check_memory_current(cleaned[i], env.cycle, {what, ", memory once the fabric is free"});
+    end
     if (others != 0) fail($sformatf("%s: %0d transactions for lines the test did not place", what, others));
   endfunction
 
@@ -206,6 +233,7 @@
     longint written;
     longint done_at;
     bit refused;
+    pb_line_addr_t cleaned[$];
     from = env.cycle;
     if (triggered) env.fabric.hold_ready_after(trigger, !data_out, data_out, DONE_HOLD_CYCLES);
     else env.fabric.hold_ready(!data_out, data_out, DONE_HOLD_CYCLES);
@@ -237,7 +265,7 @@
       end
     end
     if (status[pb_regs_map_pkg::MAINT_STATUS_ERROR_LSB]) fail($sformatf("%s ended with ERROR", what));
-    done_check_at_done(what, modified, clean, from, done_at);
+    done_check_at_done(what, modified, clean, cleaned, from, done_at);
 
     // Let the held ready go and the traffic end
     while (env.cycle < env.fabric.req_held_until || env.cycle < env.fabric.dout_held_until) env.wait_cycles(1);
@@ -248,7 +276,7 @@
     foreach (clean[i]) begin
       $display("[test] %s: line %0h %s", what, clean[i], done_fabric_state(clean[i], FREQ_EVICT, from));
     end
-    done_check_after(what, modified, clean, from);
+    done_check_after(what, modified, clean, cleaned, from);
   endtask
 
   // Lines of a FLUSH_ALL round in several states, modified ones and clean ones. Ten lie in early
@@ -486,13 +514,14 @@
              DONE_GAP_MAX + 1);
   endtask
 
-  // WriteBacks and Evicts that the fabric accepted between two cycles and had not completed by the DONE read
+  // WriteBacks, WriteCleans and Evicts that the fabric accepted between two cycles and had not completed by the
+  // DONE read
   function void held_check_older(string what, longint since, longint cutoff, longint done_at);
     int late;
     late = 0;
     foreach (env.fabric.txns[id]) begin
-      if (env.fabric.txns[id].req.op inside {FREQ_WRITEBACK, FREQ_EVICT} && env.fabric.txns[id].accepted >= since
-          && env.fabric.txns[id].accepted < cutoff) begin
+      if (env.fabric.txns[id].req.op inside {FREQ_WRITEBACK, FREQ_WRITE_CLEAN, FREQ_EVICT}
+          && env.fabric.txns[id].accepted >= since && env.fabric.txns[id].accepted < cutoff) begin
         late++;
         if (late <= 4)
           fail($sformatf("%s: DONE read at cycle %0d with %s of line %0h open since cycle %0d, %0d of %0d data beats taken",
@@ -501,8 +530,9 @@
       end
     end
     foreach (env.fabric.closed[i]) begin
-      if (env.fabric.closed[i].op inside {FREQ_WRITEBACK, FREQ_EVICT} && env.fabric.closed[i].accepted >= since
-          && env.fabric.closed[i].accepted < cutoff && env.fabric.closed[i].completed >= done_at) begin
+      if (env.fabric.closed[i].op inside {FREQ_WRITEBACK, FREQ_WRITE_CLEAN, FREQ_EVICT}
+          && env.fabric.closed[i].accepted >= since && env.fabric.closed[i].accepted < cutoff
+          && env.fabric.closed[i].completed >= done_at) begin
         late++;
         if (late <= 4)
           fail($sformatf("%s: DONE read at cycle %0d, %s of line %0h accepted at cycle %0d completed only at cycle %0d",
@@ -511,39 +541,39 @@
       end
     end
     if (late > 0)
-      $display("[test] %s: %0d WriteBacks and Evicts accepted before cycle %0d were not completed at DONE", what, late,
-               cutoff);
+      $display("[test] %s: %0d WriteBacks, WriteCleans and Evicts accepted before cycle %0d were not completed at DONE",
+               what, late, cutoff);
   endfunction
 
-  // Wait until the fabric has accepted a WriteBack of the line and, for a core that is given, until it has
-  // nothing outstanding. The command follows a few cycles later.
-  task held_wait_writeback(string what, int core, pb_line_addr_t line, output bit seen);
+  // Wait until the fabric has accepted a WriteBack or WriteClean of the line and, for a core that is given,
+  // until it has nothing outstanding. The command follows a few cycles later.
+  task held_wait_writeback(string what, int core, pb_line_addr_t line, pb_fab_req_op_e op, output bit seen);
     seen = 0;
     for (int waited = 0; waited < HELD_SETUP_MAX && !seen; waited++) begin
-      if (env.fabric.txn_by_line.exists(line) && env.fabric.txns[env.fabric.txn_by_line[line]].req.op == FREQ_WRITEBACK
+      if (env.fabric.txn_by_line.exists(line) && env.fabric.txns[env.fabric.txn_by_line[line]].req.op == op
           && (core < 0 || env.cores[core].idle()))
         seen = 1;
       else env.wait_cycles(1);
     end
     if (!seen) begin
-      fail($sformatf("%s: no WriteBack of line %0h open at the fabric %0d cycles into the hold", what, line,
+      fail($sformatf("%s: no %s of line %0h open at the fabric %0d cycles into the hold", what, op.name(), line,
                      HELD_SETUP_MAX));
       env.fabric.release_holds();
       return;
     end
-    $display("[test] cycle %0d: %s, WriteBack of line %0h accepted at cycle %0d, data out held until cycle %0d",
-             env.cycle, what, line, env.fabric.txns[env.fabric.txn_by_line[line]].accepted,
+    $display("[test] cycle %0d: %s, %s of line %0h accepted at cycle %0d, data out held until cycle %0d",
+             env.cycle, what, op.name(), line, env.fabric.txns[env.fabric.txn_by_line[line]].accepted,
              env.fabric.dout_held_until);
     env.wait_cycles(HELD_COMMAND_DELAY);
   endtask
 
-  // Leave a line modified in the L2 alone and hold data out. Then either a CboFlush of that line or a
-  // ReadShared of another line of its set, in the one way the core's mask allows, sends its WriteBack.
-  task held_setup(string what, bit cbo, int way, int tag, int set, int bank, int hold_cycles,
+  // Leave a line modified in the L2 alone and hold data out. Then a CboFlush or CboClean of that line, or a
+  // ReadShared (OP_LOAD) of another line of its set in the one way the core's mask allows, sends its write.
+  task held_setup(string what, pb_top_op_e source, int way, int tag, int set, int bank, int hold_cycles,
                   output pb_line_addr_t line, output pb_line_addr_t fill, output longint from, output bit ready);
     line = pb_top_line_at(tag, set, bank);
     fill = pb_top_line_at(tag + 1, set, bank);
-    if (cbo) begin
+    if (source != OP_LOAD) begin
       done_place_modified(1, line, way);
     end else begin
       done_way_mask(1, 32'(1) << way);
@@ -559,12 +589,12 @@
     env.fabric.hold_ready(0, 1, hold_cycles);
 
     // Send the write-back that the command will meet in the block
-    if (cbo) begin
-      env.cores[1].push_op(OP_CBO_FLUSH, line);
-      held_wait_writeback(what, -1, line, ready);
+    if (source != OP_LOAD) begin
+      env.cores[1].push_op(source, line);
+      held_wait_writeback(what, -1, line, source == OP_CBO_CLEAN ? FREQ_WRITE_CLEAN : FREQ_WRITEBACK, ready);
     end else begin
       env.cores[1].push_op(OP_LOAD, fill);
-      held_wait_writeback(what, 1, line, ready);
+      held_wait_writeback(what, 1, line, FREQ_WRITEBACK, ready);
       if (ready && env.cores[1].l1d_state_of(fill) == MESI_I)
         fail($sformatf("%s: core 1 has no copy of line %0h after its ReadShared", what, fill));
     end
@@ -573,7 +603,7 @@
   // Write a command while data out is held and judge its DONE against the held write-backs. A DONE read
   // before the fabric opens has failed already, so the hold ends at once to save time.
   task held_judge(string what, pb_maint_op_e op, int bank, int set, int way, pb_line_addr_t modified[$],
-                  pb_line_addr_t clean[$], longint from);
+                  pb_line_addr_t clean[$], pb_line_addr_t cleaned[$], longint from);
     logic [31:0] status;
     longint written;
     longint done_at;
@@ -596,7 +626,7 @@
     $display("[test] cycle %0d: %s written at cycle %0d, MAINT_STATUS reads %08h at cycle %0d, %0d cycles later, data out held until cycle %0d",
              env.cycle, what, written, status, done_at, done_at - written, opened);
     if (status[pb_regs_map_pkg::MAINT_STATUS_ERROR_LSB]) fail($sformatf("%s ended with ERROR", what));
-    done_check_at_done(what, modified, clean, from, done_at);
+    done_check_at_done(what, modified, clean, cleaned, from, done_at);
     held_check_older(what, 0, from, done_at);
 
     // DONE within a bound of the fabric opening and of the last flushed line
@@ -616,6 +646,11 @@
         at = done_closed(clean[i], FREQ_EVICT, from);
         if (at >= 0 && env.fabric.closed[at].completed > settled) settled = env.fabric.closed[at].completed;
       end
+      foreach (cleaned[i]) begin
+        int at;
+        at = done_closed(cleaned[i], FREQ_WRITE_CLEAN, from);
+        if (at >= 0 && env.fabric.closed[at].completed > settled) settled = env.fabric.closed[at].completed;
+      end
       if (done_at - settled > longint'(HELD_OPEN_BOUND))
         fail($sformatf("%s: DONE read at cycle %0d, %0d cycles after the fabric opened at cycle %0d and the flushed lines completed, bound %0d",
                        what, done_at, done_at - settled, opened, HELD_OPEN_BOUND));
@@ -632,71 +667,119 @@
     foreach (clean[i]) begin
       $display("[test] %s: line %0h %s", what, clean[i], done_fabric_state(clean[i], FREQ_EVICT, from));
     end
-    done_check_after(what, modified, clean, from);
+    foreach (cleaned[i]) begin
+      $display("[test] %s: line %0h %s", what, cleaned[i], done_fabric_state(cleaned[i], FREQ_WRITE_CLEAN, from));
+    end
+    done_check_after(what, modified, clean, cleaned, from);
   endtask
 
-  // Flushing commands accepted while the block holds a victim's or a CboFlush's WriteBack whose data the
-  // fabric does not take
+  // Flushing commands accepted while the block holds a victim's or a CboFlush's WriteBack, or a CboClean's
+  // WriteClean, whose data the fabric does not take
   task flush_done_held(bit cbo);
+    logic [31:0] status;
+    longint done_at;
+    bit refused;
+    cfg.grant_dirty_pct = 0;
+    cfg.watchdog = HELD_WATCHDOG;
+    env.fabric.keep_closed = 1;
+    boot();
+    if (!cbo) begin
+      held_round(OP_LOAD, 0);
+      check_no_errors();
+      return;
+    end
+    held_round(OP_CBO_FLUSH, 0);
+
+    // Return way 15 to normal use, so that the next GROW_LOG takes it again
+    apb.maint_try(MAINT_SHRINK_LOG, 0, 0, 0, refused);
+    if (refused) fail("SHRINK_LOG refused on an idle engine");
+    else done_poll("SHRINK_LOG", status, done_at);
+    check_log_ways(0, "after SHRINK_LOG");
+
+    held_round(OP_CBO_CLEAN, 100);
+    check_no_errors();
+  endtask
+
+  // One command of each flushing kind, each with one write held at the fabric. A CboClean leaves its line
+  // in the L2, so a flush of that line sends an Evict after the WriteClean, and GROW_LOG leaves it in place.
+  task held_round(pb_top_op_e source, int tag_offset);
     pb_line_addr_t modified[$];
     pb_line_addr_t clean[$];
+    pb_line_addr_t cleaned[$];
     pb_line_addr_t line;
     pb_line_addr_t fill;
     longint from;
     bit ready;
     string held;
     string what;
-    cfg.grant_dirty_pct = 0;
-    cfg.watchdog = HELD_WATCHDOG;
-    env.fabric.keep_closed = 1;
-    boot();
-    held = cbo ? "a CboFlush WriteBack held" : "a victim WriteBack held";
+    case (source)
+      OP_CBO_FLUSH: held = "a CboFlush WriteBack held";
+      OP_CBO_CLEAN: held = "a CboClean WriteClean held";
+      default: held = "a victim WriteBack held";
+    endcase
 
     // FLUSH_ALL, with a clean line in the last set of each bank to mark the end of the walk
     what = {"FLUSH_ALL with ", held};
     clean.delete();
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      line = pb_top_line_at(610 + bank, SETS_PER_BANK - 1, bank);
+      line = pb_top_line_at(610 + tag_offset + bank, SETS_PER_BANK - 1, bank);
       done_place_clean(2, line, 0);
       clean.push_back(line);
     end
-    held_setup(what, cbo, 4, 600, 44, 1, HELD_ALL_CYCLES, line, fill, from, ready);
+    held_setup(what, source, 4, 600 + tag_offset, 44, 1, HELD_ALL_CYCLES, line, fill, from, ready);
     if (!ready) return;
-    modified = '{line};
-    if (!cbo) clean.push_back(fill);
-    held_judge(what, MAINT_FLUSH_ALL, 0, 0, 0, modified, clean, from);
+    held_lists(source, 1, line, fill, modified, clean, cleaned);
+    held_judge(what, MAINT_FLUSH_ALL, 0, 0, 0, modified, clean, cleaned, from);
     done_way_mask(1, DONE_ALL_WAYS);
-    env.report_progress("FLUSH_ALL judged");
+    env.report_progress({what, " judged"});
 
     // FLUSH_SET_WAY of the entry that held the line
     what = {"FLUSH_SET_WAY with ", held};
     clean.delete();
-    held_setup(what, cbo, 7, 620, 130, 0, HELD_SET_WAY_CYCLES, line, fill, from, ready);
+    held_setup(what, source, 7, 620 + tag_offset, 130, 0, HELD_SET_WAY_CYCLES, line, fill, from, ready);
     if (!ready) return;
-    modified = '{line};
-    if (!cbo) clean.push_back(fill);
+    held_lists(source, 1, line, fill, modified, clean, cleaned);
     held_judge(what, MAINT_FLUSH_SET_WAY, int'(pb_addr_bank(line)), int'(pb_addr_set(line)), 7, modified, clean,
-               from);
+               cleaned, from);
     done_way_mask(1, DONE_ALL_WAYS);
-    env.report_progress("FLUSH_SET_WAY judged");
+    env.report_progress({what, " judged"});
 
     // GROW_LOG of way 15, the held line in way 3, with a clean line of way 15 in the last set of each bank
     what = {"GROW_LOG with ", held};
     clean.delete();
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      line = pb_top_line_at(650 + bank, SETS_PER_BANK - 1, bank);
+      line = pb_top_line_at(650 + tag_offset + bank, SETS_PER_BANK - 1, bank);
       done_place_clean(2, line, 15);
       clean.push_back(line);
     end
-    held_setup(what, cbo, 3, 640, 200, 1, HELD_GROW_CYCLES, line, fill, from, ready);
+    held_setup(what, source, 3, 640 + tag_offset, 200, 1, HELD_GROW_CYCLES, line, fill, from, ready);
     if (!ready) return;
-    modified = '{line};
-    held_judge(what, MAINT_GROW_LOG, 0, 0, 0, modified, clean, from);
+    held_lists(source, 0, line, fill, modified, clean, cleaned);
+    held_judge(what, MAINT_GROW_LOG, 0, 0, 0, modified, clean, cleaned, from);
     done_way_mask(1, DONE_ALL_WAYS);
     check_log_ways(1, "after GROW_LOG");
-    env.report_progress("GROW_LOG judged");
-    check_no_errors();
+    env.report_progress({what, " judged"});
   endtask
+
+  // Add the held line, and the victim's fill when the command flushes it, to the lists that the command is
+  // judged by
+  function void held_lists(pb_top_op_e source, bit flushed, pb_line_addr_t line, pb_line_addr_t fill,
+                           ref pb_line_addr_t modified[$], ref pb_line_addr_t clean[$],
+                           ref pb_line_addr_t cleaned[$]);
+    modified.delete();
+    cleaned.delete();
+    case (source)
+      OP_CBO_CLEAN: begin
+        cleaned.push_back(line);
+        if (flushed) clean.push_back(line);
+      end
+      OP_CBO_FLUSH: modified.push_back(line);
+      default: begin
+        modified.push_back(line);
+        if (flushed) clean.push_back(fill);
+      end
+    endcase
+  endfunction
 
   // Write a command under victim traffic while data out is held, then let the fabric go. DONE must not be read
   // before the write-backs that the fabric had accepted before the command completed, and must be read
