@@ -838,10 +838,11 @@ under measured targets, and DR-14 by that test and ``tc_index_drop``.
    * - ``tc_flush_done_held_cbo``
      - top
      - The same three commands and checks, with the held WriteBack sent by a
-       CboFlush of a line modified in the L2 alone
-     - Fails in both simulators. ``DONE`` is read while the CboFlush's
-       WriteBack has sent no data, about 24,590 cycles after FLUSH_ALL, 16
-       after FLUSH_SET_WAY and about 1,600 after GROW_LOG
+       CboFlush of a line modified in the L2 alone, then again after a
+       SHRINK_LOG with a held WriteClean sent by a CboClean of such a line.
+       ``DONE`` must not be read before the fabric has completed the
+       WriteClean, and a flush of the cleaned line must send one Evict
+     - Passes
    * - ``tc_flush_done_victim_traffic``
      - top
      - Four cores, each masked to two ways, store to 80 lines of four sets
@@ -1140,7 +1141,9 @@ under measured targets, and DR-14 by that test and ``tc_index_drop``.
      - top
      - Data and code traffic with Cbo operations, evictions, external snoops,
        stream prefetches, stray read data and completions, then errors
-       injected in every bank. The bank and fabric interface counters and
+       injected in every bank. Each stray completion and each line of stray
+       read data must add exactly one to ``ERR_COUNT`` and to
+       ``FABRIC_ID_ERROR``. The bank and fabric interface counters and
        ``ERR_COUNT`` match the counts taken at the ports, and
        ``CTRL.COUNT_CLEAR`` clears them
      - Passes
