@@ -844,9 +844,10 @@ under measured targets, and DR-14 by that test and ``tc_index_drop``.
        cycles of the later of the fabric opening and the last flushed line's
        completion. Once the fabric is free each line must have left exactly
        once
-     - Fails in both simulators. ``DONE`` is read while the victim's
-       WriteBack has sent no data, 24,588 cycles after FLUSH_ALL, 44 to 48
-       after FLUSH_SET_WAY and about 1,590 after GROW_LOG
+     - Passes. Before the mend it failed in both simulators, with ``DONE``
+       read while the victim's WriteBack had sent no data, 24,588 cycles
+       after FLUSH_ALL, 44 to 48 after FLUSH_SET_WAY and about 1,590 after
+       GROW_LOG
    * - ``tc_flush_done_held_cbo``
      - top
      - The same three commands and checks, with the held WriteBack sent by a
@@ -867,11 +868,10 @@ under measured targets, and DR-14 by that test and ``tc_index_drop``.
        and in those cycles the fabric must hold a WriteBack or Evict open in
        every cycle, so that the writeback buffer never empties. Memory is
        checked line by line after the traffic
-     - Fails in both simulators. ``DONE`` is read 16 to 20 cycles after
-       FLUSH_SET_WAY and about 1,890 after GROW_LOG, with 13 to 16
-       WriteBacks accepted before the command still open. The bound and the
-       load check cannot fail on this design, because it does not wait for
-       those WriteBacks
+     - Passes. Before the mend it failed in both simulators, with ``DONE``
+       read 16 to 20 cycles after FLUSH_SET_WAY and about 1,890 after
+       GROW_LOG while 13 to 16 WriteBacks accepted before the command were
+       still open
    * - ``tc_aging``
      - bank
      - Low queue starved by demand, head served after joining the demand round
@@ -1130,7 +1130,8 @@ under measured targets, and DR-14 by that test and ``tc_index_drop``.
        in ``ERR_COUNT`` (stray transfers also in ``FABRIC_ID_ERROR``) and
        sets its kind's bit, and one of them is recorded whole with
        ``OVERFLOW`` set
-     - Fails in both simulators: a report is lost when two meet in one bank
+     - Passes. Before the mend it failed in both simulators, losing a report
+       when two met in one bank
    * - ``tc_stray_compacks_held``
      - top
      - The fabric holds the response channel for 300 cycles while it sends
@@ -1140,7 +1141,8 @@ under measured targets, and DR-14 by that test and ``tc_index_drop``.
        Within 1,000 cycles of the channel opening, every stray read gets
        exactly one CompAck after its beat 1, and each is counted once as
        ``FABRIC_ID``
-     - Fails in both simulators: CompAcks owed to a bank are lost
+     - Passes. Before the mend it failed in both simulators, losing 3 of 8
+       CompAcks owed to one bank
    * - ``tc_error_interrupt``
      - top
      - ``o_irq`` against ``ERR_IRQ_ENABLE`` and ``ERR_IRQ_STATUS``. A kind seen
