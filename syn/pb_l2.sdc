@@ -403,6 +403,12 @@ port_budget pb_fabric_if output o_wb_ready 0.5
 port_budget pb_bank output o_stray_hold 0.62
 port_budget pb_fabric_if input i_bank_stray_hold 0.45
 
+# The maintenance engine's collect flag leaves a register and passes a few gates into the tracked
+# write-back register of each bank's MSHRs. Its clock-to-Q into the wire's load and the wire take
+# most of the bank's default share, so the two units split what is left of the period evenly.
+port_budget pb_bank input i_wb_collect 0.60
+port_budget pb_maint output o_wb_collect 0.46
+
 # The log ways pass from the maintenance engine's state through the register block as wires into the
 # configuration of the banks and the streaming units, and the walk and log windows come from read
 # selects and share checks.
