@@ -26,9 +26,15 @@ Layout and netlist checks
        every sign-off figure, the core port, the fabric interface, the
        maintenance engine and the registers also on the merged RTL of
        ``cce0ebf``, and ``make equiv`` proves both netlists of each equal
-       to their RTL. The crossbar misses setup, as the next row gives. The
-       bank has no sign-off figures. Its third layout keeps the pins
-       between the macro columns on a core of 1,046.52 um. Global routing
+       to their RTL. The fabric interface, the maintenance engine and the
+       registers meet every figure again on the RTL of ``921d529``, which
+       adds the stray CompAck hold, the bank's error reports and the
+       write-back collect, under the constraints of ``50908c6``, and both
+       netlists of each are proved equal (``make pnr PNR_UNIT=<unit>`` and
+       ``make equiv PNR_UNIT=<unit>`` on ``50908c6``). The crossbar misses
+       setup, as the next row gives. The bank has no sign-off figures. Its
+       third layout keeps the pins between the macro columns on a core of
+       1,046.52 um. Global routing
        left 2,544 tracks over the adjusted capacity, detailed routing
        failed with 12,554 violations, 12,406 of them at the M4 pins of the
        tag RAM columns, and setup missed by 504.0 ps after global routing
@@ -95,41 +101,51 @@ Timing
 
    * - Issue
      - Reason
-   * - The full-size top misses 450 MHz by 164.3 ps, with a total negative
-       slack of -35,253.7 ps on 489 of the 1,000 reported endpoints (``make
-       synth`` on commit ``3391eb7``, merged RTL of ``cce0ebf``, peak memory
-       3.0 GB). The layout estimate misses by 143 ps. On ``f62fc70``, before
-       the merge, it missed by 155.6 ps
-     - 396 failing endpoints lie in the stream engines, on the prefetch beat
-       chain from a crossbar lane register through the core port into the
-       stream engine's lookup setup, which the stream engine alone meets in
-       layout, and 83 inside a bank from its reservation register. On
-       ``f62fc70`` 44 ran from the chip's ``i_fab_req_ready`` into a bank's
-       MSHR request register (the fabric request ready chain below). No path
-       from the reset register is among the 1,000 worst
-   * - Synthesis of the two-bank top misses 450 MHz by 195.6 ps, with a total
-       negative slack of -30,280.8 ps on 409 of the 1,000 reported endpoints
-       (``make synth-small`` on commit ``55c48ea``, merged RTL of
-       ``cce0ebf``, peak memory 5.1 GB), and the layout estimate misses by
-       93 ps. On ``54d8666``, before the merge, it missed by 120.7 ps
-     - 404 failing endpoints lie in the stream engines, on the prefetch beat
-       chain from a crossbar lane register through the core port's lane
-       decode and fetch pointer into the stream engine's lookup setup, with
-       nets of up to 43 loads on small drivers. No path from the reset
+   * - The full-size top misses 450 MHz by 332.4 ps, with a total negative
+       slack of -60,201.6 ps on 635 of the 1,000 reported endpoints (``make
+       synth`` on commit ``50908c6``, RTL of ``921d529``, peak memory 2.9
+       GB). The layout estimate misses by 165 ps. On ``3391eb7``, merged RTL
+       of ``cce0ebf``, it missed by 164.3 ps on 489 endpoints
+     - 311 failing endpoints lie in the streaming units, 248 of them on the
+       prefetch beat chain from a crossbar lane register through the core
+       port into the stream engine, which the stream engine alone meets in
+       layout, and 60 from the SVB's claimed entries. 322 lie inside bank
+       blocks, from the reservation into the issue register and the
+       coherence engine's request (-177.7 ps) and from the T2 operation into
+       the T3 row (-31.6 ps), paths that the bank built alone does not have
+       among its 1,000 worst. Two run from the chip's ``i_fab_req_ready``
+       into the fabric interface's write-back buffer. No failing endpoint
+       starts or ends at a port that the stray hold, the error reports or
+       the write-back collect add or widen, and no path from the reset
        register is among the 1,000 worst
-   * - One full-size bank misses its budgets by 91.9 ps, with a total
-       negative slack of -9,081.0 ps on 397 endpoints (``make synth-bank``
-       on commit ``55c48ea``, merged RTL of ``cce0ebf``). On ``f62fc70`` it
-       missed by 100.4 ps and on ``f5c4947`` by 81.3 ps
-     - Every failing endpoint starts at a crossing port: 336 at the low
-       queue valids into the sources, 32 at the fabric interface's request
-       ready into the MSHR request register, 24 at the lane readies into the
-       lanes' room registers and four at the log ways of ``i_cfg`` into the
-       T2 victim choice. The last three chains need more than the period by
-       the units' own times (below). The low channel chain fits the period
-       (2,184 ps by its budgets), but the bank took more than its 633 ps in
-       this run, and its figure has moved by up to 300 ps between runs of
-       nearly the same RTL
+   * - Synthesis of the two-bank top misses 450 MHz by 242.4 ps, with a total
+       negative slack of -61,448.4 ps on 477 of the 1,000 reported endpoints
+       (``make synth-small`` on commit ``50908c6``, RTL of ``921d529``, peak
+       memory 5.2 GB), and the layout estimate misses by 161 ps. On
+       ``55c48ea``, merged RTL of ``cce0ebf``, it missed by 195.6 ps
+     - Every failing endpoint lies in the streaming units of the cores. 432
+       lie on the prefetch beat chain from a crossbar lane register through
+       the core port's lane decode and fetch pointer into the stream
+       engine's lookup setup and low channel request. The worst path passes
+       a ripple of full adders and nets of up to 45 loads on small drivers.
+       The RTL of
+       these units has not changed since ``cce0ebf``. No failing endpoint
+       starts or ends at a changed port, and no path from the reset register
+       is among the 1,000 worst
+   * - One full-size bank misses its budgets by 100.8 ps, with a total
+       negative slack of -2,354.7 ps on 50 endpoints (``make synth-bank`` on
+       commit ``50908c6``, RTL of ``921d529``). On ``55c48ea`` it missed by
+       91.9 ps on 397 endpoints, on ``f62fc70`` by 100.4 ps and on
+       ``f5c4947`` by 81.3 ps
+     - Every failing endpoint starts at a crossing port: 24 at the lane
+       readies into the lanes' room registers, 22 at the fabric interface's
+       request ready into the MSHR request register and four at the log ways
+       of ``i_cfg`` into the T2 victim choice. These three chains need more
+       than the period by the units' own times (below). The low queue valids,
+       which failed on 336 endpoints on ``55c48ea``, are met in this run, and
+       the bank's figure has moved by up to 300 ps between runs of nearly the
+       same RTL. No failing endpoint starts or ends at the collect input or
+       the widened error report
    * - The lane ready chain needs about 2,234 ps: a crossbar lane register
        (322 ps into its load), the core port's lane ready from the beat,
        the crossbar's lane arbiter and the bank's lane room, with three
@@ -159,7 +175,12 @@ Timing
      - Every miss lies on a crossing port. The layouts of all four meet
        every sign-off figure after repair. On the merged RTL of ``cce0ebf``
        the core port missed by 83.0 ps and the fabric interface by 8.1 ps,
-       and their layouts met again
+       and their layouts met again. On commit ``50908c6``, RTL of
+       ``921d529``, the fabric interface missed by 83.8 ps on 19 endpoints
+       from the bank's write-back valid into the write-back buffer's
+       operation registers, through an inverter with 23 loads, and its
+       layout met again. The registers and the maintenance engine met their
+       budgets in the same runs
 
 Missed targets
 --------------
