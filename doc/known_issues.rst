@@ -105,7 +105,10 @@ Timing
        slack of -60,201.6 ps on 635 of the 1,000 reported endpoints (``make
        synth`` on commit ``50908c6``, RTL of ``921d529``, peak memory 2.9
        GB). The layout estimate misses by 165 ps. On ``3391eb7``, merged RTL
-       of ``cce0ebf``, it missed by 164.3 ps on 489 endpoints
+       of ``cce0ebf``, it missed by 164.3 ps on 489 endpoints, and a rerun
+       of ``make synth`` on ``2681aaa``, the commit before these changes,
+       gave the same -164.3 ps. The worst path of ``50908c6`` lies on the
+       prefetch beat chain, whose RTL these changes leave as it was
      - 311 failing endpoints lie in the streaming units, 248 of them on the
        prefetch beat chain from a crossbar lane register through the core
        port into the stream engine, which the stream engine alone meets in
