@@ -584,3 +584,10 @@ Limitations
        ``toctree``, and the repository holds no configuration for one
      - The documents are checked one by one with docutils, which ignores the
        index
+   * - A bank's event pulses are ORed across its units, so a tag and a data
+       uncorrectable error in one cycle add one to ``BANK_COUNT`` event
+       ``UNCORRECTABLE``, where the error log counts both
+     - The error log, ``ERR_COUNT`` and ``FABRIC_ID_ERROR`` count every
+       report. The bank counters count cycles in which an event is
+       signalled, and this one event can come from two units at once. It was
+       found by reading the bank's event merge and is not tested
