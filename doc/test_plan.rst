@@ -701,7 +701,9 @@ under measured targets, and DR-14 by that test and ``tc_index_drop``.
        Core 3 moves below the smaller capacity and core 2 stops logging, so
        its streams on pointers into the removed way end without a prefetch.
        The removed way then takes data, and cores 2 and 3 log and stream in
-       new shares
+       new shares. Like every shrink of the log tests, the command is
+       written in the cycle after a log writer sends a line, so that it meets
+       log writes that wait for their acknowledgment
      - Passes
    * - ``tc_log_disable_live``
      - top
@@ -1385,7 +1387,9 @@ seed has a line of its own, named with a number at the end.
      - Fourteen random steps of log grows, shrinks, shares (some of one or
        two lines) and log and stream enables, each done as software must,
        while every core loops over lines of its own beside data traffic, on
-       seeds 1 and 2
+       seeds 1 and 2. A step that would shrink or program shares with no log
+       way left grows the logs instead, and each shrink is written just
+       after a log line is sent
      - Passes
    * - ``rt_stream_1`` to ``_5``
      - stream

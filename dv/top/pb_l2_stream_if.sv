@@ -30,4 +30,7 @@ interface pb_l2_stream_if (
   logic [2:0] stream_state[NUM_CORES][STREAMS];
   logic [STREAM_GEN_W-1:0] stream_gen[NUM_CORES][STREAMS];
 
+  // A log writer sends a full log line to the bank
+  logic log_offer[NUM_CORES];
+
 endinterface

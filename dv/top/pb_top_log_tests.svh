@@ -6,6 +6,8 @@
   // Cycles after a change in which work started before it may still finish
   localparam int LOG_SETTLE_CYCLES = 3000;
   localparam int LOG_RESIZE_STEPS = 14;
+  // Cycles a shrink waits for a log line to be sent
+  localparam int LOG_OFFER_WAIT = 2000;
   // Lines of a share whose sets are filled with data around a resize
   localparam int LOG_FILL_LINES = 16;
   // Sets of the way check, away from the code loops and the data pool
@@ -130,10 +132,28 @@
     $display("[test] cycle %0d: logs grown to %0d ways under traffic", env.cycle, ways_before + 1);
   endtask
 
-  // Shrink the logs by one way and check the count
+  // Wait for a log writer to send a line, so that a command written next meets a log write
+  // that still waits for its acknowledgment. Cores that have all stopped logging send none, and
+  // the command then goes ahead after the limit.
+  task log_wait_write_offer(int limit);
+    for (int cycle = 0; cycle < limit; cycle++) begin
+      @(posedge env.stream_vif.i_clk);
+      foreach (env.stream_vif.log_offer[core]) begin
+        if (env.stream_vif.log_offer[core]) begin
+          $display("[test] cycle %0d: core %0d sends a log line", env.cycle, core);
+          return;
+        end
+      end
+    end
+    $display("[test] cycle %0d: no log line sent in %0d cycles", env.cycle, limit);
+  endtask
+
+  // Shrink the logs by one way and check the count. The shrink is written just after a log line
+  // is sent, so that it can meet log writes in flight.
   task log_shrink();
     int ways_before;
     ways_before = env.ref_model.streams.log_ways;
+    log_wait_write_offer(LOG_OFFER_WAIT);
     resize_logs(0);
     if (env.ref_model.streams.log_ways != ways_before - 1)
       fail($sformatf("LOG_STATUS.WAYS reads %0d after a shrink from %0d ways",
@@ -506,7 +526,8 @@
       int action;
       action = $urandom_range(3);
       if (action == 0 && ways == 2) action = 1;
-      if (action == 1 && ways == 0) action = 0;
+      // Shrink or program shares only where a log way is left, and grow instead
+      if (action inside {1, 2} && ways == 0) action = 0;
       case (action)
         0: begin
           log_grow_watched();

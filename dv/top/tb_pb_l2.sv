@@ -104,6 +104,7 @@ module tb_pb_l2;
       assign stream_if.stream_gen[core][stream] =
           u_dut.g_core[core].u_stream_engine.g_stream[stream].u_stream.gen_r;
     end
+    assign stream_if.log_offer[core] = u_dut.g_core[core].u_log_writer.offer;
   end
 
 `endif
