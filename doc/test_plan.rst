@@ -100,11 +100,11 @@ list passed at its listed seed in the simulators that ``make test`` runs it in.
      - Passes
    * - ``dv/top/tests.txt``
      - Tests of the top-level testbench, listed below
-     - Every test passes in Verilator under ``make test`` on commit
-       ``e06ad79``, except the 2 tests marked ``known-issue``, which *Known
-       issues* lists with their reasons. The tests marked ``regress`` last ran
-       in the second simulator one by one on their own branches, not
-       together under ``make regress``
+     - Every test passes under ``make test`` in the CI run of commit
+       ``f3e6612``, the unmarked lines in both simulators, except the 2 tests
+       marked ``known-issue``, which *Known issues* lists with their reasons.
+       The tests marked ``regress`` last ran in the second simulator one by
+       one on their own branches, not together under ``make regress``
 
 Tests named in this plan but in no list are planned and not written yet.
 
@@ -1703,13 +1703,11 @@ takes the coverage files of the runs that ``make test`` has just passed
 instead of running them again. Only lines that hold a statement count as
 lines. Points inside ```ifndef SYNTHESIS`` blocks are left out, and
 ``dv/coverage/exclusions.txt`` gives every other exclusion with its reason.
-With the full-top tests counted, the runner and report of ``make coverage``
-measured 99.4 % of lines, 98.6 % of branches and 126 of 131 cover points hit. Three of the other five
-are known gaps with the tests that tried them, and two cannot happen in this
-design (see ``dv/coverage/README.rst`` for the tests that ran). Of those gaps,
-``c_retire_dropped`` is now hit by the Verilator run of
-``tc_retire_queue_full``. That test was written after the measurement and has
-not been through ``make coverage``.
+With the full-top tests counted, ``make coverage`` in the CI run of commit
+``f3e6612`` measured 99.5 % of lines, 98.9 % of branches and 153 of 156 cover
+points hit. The other three are listed in ``dv/coverage/exclusions.txt``, one
+as a known gap with the tests that tried it and two that cannot happen in this
+design (see ``dv/coverage/README.rst`` for the tests that ran).
 
 Formal proofs
 -------------
