@@ -339,23 +339,16 @@ CI
 
    * - Issue
      - Reason
-   * - ``.ci/run`` misses its time budget on the host of its latest run.
-       On eight cores the run of commit ``d3093fa`` took 3,048 s (51
-       minutes, against 30) and 17,852 s of processor time, so a two-core
-       run on that host would take about 150 minutes, against 100. The last
-       two-core run, on commit ``7cf1eba`` and a faster host, took 4,433 s
-       with 8,116 s of processor time
-     - The same Verilator model of the full top, built from commit
-       ``e5bb9df`` before this round's RTL changes, ran ``tc_log_disable_live``
-       in 233 s of processor time on the idle host, against 89 s recorded
-       in ``dv/test_times.txt`` on the earlier host, and the model of
-       ``d3093fa`` ran it in 245 s. The test step dominates: Verilator builds
-       of 3,428 s, Verilator runs of 11,148 s and second simulator runs of
-       1,736 s. A full-top Verilator cycle costs about four times a
-       second-simulator cycle, because Verilator evaluates every bank each
-       cycle, and coverage adds about 30 % to it. The runner's time table
-       now holds the figures of this host, where ``tc_log_traffic`` uses
-       946 s of the 1,200 s processor time limit of a run
+   * - The two-core time of ``.ci/run`` has not been measured on the RTL
+       of this round. On eight cores the run of commit ``f3e6612`` took
+       1,175 s with 7,489 s of processor time. The last complete two-core
+       run, on commit ``7cf1eba``, took 4,433 s with 8,116 s of processor
+       time
+     - A two-core run (``taskset -c 0,1``) of ``f3e6612`` was started but
+       did not finish in the time left for it. The earlier run of
+       ``d3093fa`` took 17,852 s of processor time on a host that ran the
+       same models about 2.6 times slower, and the runner's time table now
+       holds the figures of the run of ``f3e6612``
    * - The streaming tests that moved to the two-bank build place their
        L1-I conflict loops in two L2 sets there, so they pass with less
        margin against the stream model than on the full top

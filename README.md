@@ -112,7 +112,7 @@ with the cores it ran on.
 | Line and branch coverage of the RTL, every model, the full top included | 99.5 % of lines, 98.9 % of branches (`f3e6612`) | 90 % | `make coverage` |
 | Cover points of the test plan | 153 of 156 hit, the other 3 listed with their reasons (`f3e6612`) | every point | `make coverage` |
 | Mutants killed | 85 of 87 killed, M11 proved equivalent, M91 waived (`f3e6612`) | every row, at most two waived | `make mutants` |
-| `.ci/run` on two cores (`taskset -c 0,1`) | 4,433 s wall, 8,116 s processor time, commit `7cf1eba`, on a faster host; on the host of the latest run the processor time is 17,852 s, about 150 minutes on two cores (missed, not measured on two cores, see the known issues) | within 100 minutes | `.ci/run` |
+| `.ci/run` on two cores (`taskset -c 0,1`) | 4,433 s wall, 8,116 s processor time, commit `7cf1eba`; not measured on `f3e6612`, whose eight-core run took 7,489 s of processor time (see the known issues) | within 100 minutes | `.ci/run` |
 | `.ci/run` on eight cores | 1,175 s wall, 7,489 s processor time, commit `f3e6612`, 218 passed, 0 failed | within 30 minutes on eight | `.ci/run` |
 
 The traces come from two sources kept in `dv/cases`: a call-graph generator with hammocks, traps
