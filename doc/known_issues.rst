@@ -344,8 +344,9 @@ CI
        1,175 s with 7,489 s of processor time. The last complete two-core
        run, on commit ``7cf1eba``, took 4,433 s with 8,116 s of processor
        time
-     - A two-core run (``taskset -c 0,1``) of ``f3e6612`` was started but
-       did not finish in the time left for it. The earlier run of
+     - A two-core run (``taskset -c 0,1``) of ``f3e6612`` was stopped after
+       33 minutes with 12 of its 360 test runs done, because no time was
+       left for it to finish. The earlier run of
        ``d3093fa`` took 17,852 s of processor time on a host that ran the
        same models about 2.6 times slower, and the runner's time table now
        holds the figures of the run of ``f3e6612``
