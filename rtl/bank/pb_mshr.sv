@@ -177,6 +177,7 @@ module pb_mshr
   logic data_ours;
   logic data_taken;
   logic data_stray;
+  logic data_stray_done;
   pb_txn_id_t comp_txn;
   logic comp_ours;
   logic comp_taken;
@@ -529,6 +530,9 @@ module pb_mshr
       entry_data_expected[data_txn.mshr][i_fab_data.beat];
   assign data_stray = i_fab_data_valid && !data_taken;
 
+  // Stray read data is reported and owes its CompAck at beat 1
+  assign data_stray_done = data_stray && i_fab_data.beat;
+
   assign comp_txn = pb_txn_id_t'(i_fab_comp.id[TXN_ID_W-1:0]);
   assign comp_ours = (i_fab_comp.id[FAB_ID_W-1:TXN_ID_W] == '0) &&
       (comp_txn.bank == pb_bank_t'(BANK_ID));
@@ -538,7 +542,7 @@ module pb_mshr
   assign comp_stray = i_fab_comp_valid && !comp_taken;
 
   // Queue a CompAck for stray read data after its beat 1
-  assign stray_push = data_stray && i_fab_data.beat;
+  assign stray_push = data_stray_done;
 
   pb_fifo #(
       .WIDTH(FAB_ID_W),
@@ -608,15 +612,14 @@ module pb_mshr
   // beats counts once.
   assign poison_fill = data_taken && (i_fab_data.poison != '0) &&
       !entry_fill_poisoned[data_txn.mshr];
-  assign err_valid_nxt = (data_stray && i_fab_data.beat) || comp_stray || poison_fill;
+  assign err_valid_nxt = data_stray_done || comp_stray || poison_fill;
 
   always_comb begin
     err_nxt = '0;
-    err_nxt.count = pb_err_count_t'(data_stray && i_fab_data.beat) + pb_err_count_t'(comp_stray) +
+    err_nxt.count = pb_err_count_t'(data_stray_done) + pb_err_count_t'(comp_stray) +
         pb_err_count_t'(poison_fill);
-    err_nxt.kinds[ERR_FABRIC_ID] = (data_stray && i_fab_data.beat) || comp_stray;
-    err_nxt.fabric_ids = pb_err_fabric_ids_t'(data_stray && i_fab_data.beat) +
-        pb_err_fabric_ids_t'(comp_stray);
+    err_nxt.kinds[ERR_FABRIC_ID] = data_stray_done || comp_stray;
+    err_nxt.fabric_ids = pb_err_fabric_ids_t'(data_stray_done) + pb_err_fabric_ids_t'(comp_stray);
     err_nxt.kinds[ERR_POISON_FILL] = poison_fill;
     err_nxt.rec.bank = pb_bank_t'(BANK_ID);
     if (err_nxt.kinds[ERR_FABRIC_ID]) begin
