@@ -413,6 +413,12 @@ T3 writes it back. The operation is not replayed through arbitration. If the
 next read of that row after the rewrite shows a correctable error again, it is
 reported as ``ERR_TAG_HARD``.
 
+T1 chooses two victims side by side, one among the ways of the core's mask and
+one among the ways of the fallback, and takes the second only when the core's
+mask leaves no way. The way masks and log ways reach the bank late in the
+cycle, so the empty mask selects after the choice, which gives the same victim
+as a choice among the selected ways.
+
 An uncorrectable way is cleared in T1, on its way into the T2 row register. It
 becomes invalid with a distant re-reference value, and its bit is taken out of
 the hit mask. T2 therefore decides on registers alone, and the mask of

@@ -145,8 +145,18 @@ module pb_tag_pipe
   pb_way_mask_t t1_log_mask;
   pb_way_mask_t t1_pending_mask;
   pb_way_mask_t t1_allowed;
+  pb_way_mask_t t1_fallback;
+  pb_way_mask_t t1_free;
   logic t1_mask_empty;
+  pb_way_mask_t t1_masked_eligible;
+  pb_way_mask_t t1_fallback_eligible;
   pb_way_mask_t t1_eligible;
+  logic masked_victim_valid;
+  pb_way_t masked_victim_way;
+  logic [RRIP_W-1:0] masked_victim_rrip[NUM_WAYS];
+  logic fallback_victim_valid;
+  pb_way_t fallback_victim_way;
+  logic [RRIP_W-1:0] fallback_victim_rrip[NUM_WAYS];
   logic t1_victim_valid;
   pb_way_t t1_victim_way;
   logic [RRIP_W-1:0] t1_victim_rrip[NUM_WAYS];
@@ -360,21 +370,46 @@ module pb_tag_pipe
     t1_mask_empty = (t1_allowed == '0);
 
     // Fall back to every open way, because the register block reports the empty mask once
-    if (t1_mask_empty) begin
-      t1_allowed = ~t1_log_mask & ~t1_pending_mask;
-    end
-    t1_eligible = t1_allowed & ~i_mshr_look.set_ways & ~i_mshr_look.ack_ways & ~i_trk_look.set_ways;
+    t1_fallback = ~t1_log_mask & ~t1_pending_mask;
+    t1_free = ~i_mshr_look.set_ways & ~i_mshr_look.ack_ways & ~i_trk_look.set_ways;
+    t1_masked_eligible = t1_allowed & t1_free;
+    t1_fallback_eligible = t1_fallback & t1_free;
   end
 
   // Choose the victim of a miss on the raw row. A row with a tag error holds
   // T2 for a cycle, and the victim is chosen again on the corrected row.
+  // Both masks are tried, and the empty mask selects after the choice, because
+  // the configuration arrives late in the cycle.
   pb_tag_victim u_victim (
       .i_row     (t1_raw),
-      .i_eligible(t1_eligible),
-      .o_valid   (t1_victim_valid),
-      .o_way     (t1_victim_way),
-      .o_rrip    (t1_victim_rrip)
+      .i_eligible(t1_masked_eligible),
+      .o_valid   (masked_victim_valid),
+      .o_way     (masked_victim_way),
+      .o_rrip    (masked_victim_rrip)
   );
+
+  pb_tag_victim u_fallback_victim (
+      .i_row     (t1_raw),
+      .i_eligible(t1_fallback_eligible),
+      .o_valid   (fallback_victim_valid),
+      .o_way     (fallback_victim_way),
+      .o_rrip    (fallback_victim_rrip)
+  );
+
+  // Take the fallback choice when the core's mask leaves no way
+  always_comb begin
+    if (t1_mask_empty) begin
+      t1_eligible = t1_fallback_eligible;
+      t1_victim_valid = fallback_victim_valid;
+      t1_victim_way = fallback_victim_way;
+      t1_victim_rrip = fallback_victim_rrip;
+    end else begin
+      t1_eligible = t1_masked_eligible;
+      t1_victim_valid = masked_victim_valid;
+      t1_victim_way = masked_victim_way;
+      t1_victim_rrip = masked_victim_rrip;
+    end
+  end
 
   pb_tag_victim u_redo_victim (
       .i_row     (t2_row_r),
