@@ -417,7 +417,10 @@ T1 chooses two victims side by side, one among the ways of the core's mask and
 one among the ways of the fallback, and takes the second only when the core's
 mask leaves no way. The way masks and log ways reach the bank late in the
 cycle, so the empty mask selects after the choice, which gives the same victim
-as a choice among the selected ways.
+as a choice among the selected ways. T1 also decodes the operation that enters
+T2 into one flag per operation, plus the tagless, core request and read flags,
+and T2 registers them beside the operation, so the decision starts from those
+flags rather than from the operation code.
 
 An uncorrectable way is cleared in T1, on its way into the T2 row register. It
 becomes invalid with a distant re-reference value, and its bit is taken out of

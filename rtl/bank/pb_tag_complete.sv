@@ -6,39 +6,40 @@ module pb_tag_complete
 #(
     parameter int BANK_ID = 0
 ) (
-    input  pb_bk_op_t         i_op,
-    input  pb_tag_row_t       i_row,
-    input  pb_bk_trk_info_t   i_info,
-    input  pb_bk_mshr_look_t  i_mshr,
-    input  logic              i_trk_hit,
-    input  pb_way_mask_t      i_trk_ways,
-    input  logic              i_wb_ok,
-    input  logic              i_snp_ok,
-    input  pb_bk_mshr_alloc_t i_mshr_alloc,
-    input  pb_bk_trk_alloc_t  i_trk_alloc,
-    input  pb_bk_dcmd_t       i_dcmd,
-    input  pb_walk_rsp_t      i_walk_rsp,
-    output pb_tag_row_t       o_row,
-    output logic              o_retry,
-    output logic              o_answer,
-    output pb_lane_kind_e     o_answer_kind,
-    output pb_beats_t         o_answer_beats,
-    output logic              o_answer_data,
-    output pb_grant_e         o_answer_grant,
-    output logic              o_snoop,
-    output pb_core_vec_t      o_snoop_d,
-    output pb_core_vec_t      o_inv_i,
-    output logic              o_mshr_alloc_valid,
-    output pb_bk_mshr_alloc_t o_mshr_alloc,
-    output logic              o_wb_done_valid,
-    output pb_bk_wb_done_t    o_wb_done,
-    output pb_bk_trk_alloc_t  o_trk_alloc,
-    output logic              o_dcmd_valid,
-    output pb_bk_dcmd_t       o_dcmd,
-    output logic              o_walk_rsp_valid,
-    output pb_walk_rsp_t      o_walk_rsp,
-    output logic              o_writeback,
-    output logic              o_fill
+    input  pb_bk_op_t                          i_op,
+    input  logic              [BOP_COH_DONE:0] i_kind,
+    input  pb_tag_row_t                        i_row,
+    input  pb_bk_trk_info_t                    i_info,
+    input  pb_bk_mshr_look_t                   i_mshr,
+    input  logic                               i_trk_hit,
+    input  pb_way_mask_t                       i_trk_ways,
+    input  logic                               i_wb_ok,
+    input  logic                               i_snp_ok,
+    input  pb_bk_mshr_alloc_t                  i_mshr_alloc,
+    input  pb_bk_trk_alloc_t                   i_trk_alloc,
+    input  pb_bk_dcmd_t                        i_dcmd,
+    input  pb_walk_rsp_t                       i_walk_rsp,
+    output pb_tag_row_t                        o_row,
+    output logic                               o_retry,
+    output logic                               o_answer,
+    output pb_lane_kind_e                      o_answer_kind,
+    output pb_beats_t                          o_answer_beats,
+    output logic                               o_answer_data,
+    output pb_grant_e                          o_answer_grant,
+    output logic                               o_snoop,
+    output pb_core_vec_t                       o_snoop_d,
+    output pb_core_vec_t                       o_inv_i,
+    output logic                               o_mshr_alloc_valid,
+    output pb_bk_mshr_alloc_t                  o_mshr_alloc,
+    output logic                               o_wb_done_valid,
+    output pb_bk_wb_done_t                     o_wb_done,
+    output pb_bk_trk_alloc_t                   o_trk_alloc,
+    output logic                               o_dcmd_valid,
+    output pb_bk_dcmd_t                        o_dcmd,
+    output logic                               o_walk_rsp_valid,
+    output pb_walk_rsp_t                       o_walk_rsp,
+    output logic                               o_writeback,
+    output logic                               o_fill
 );
 
   localparam pb_bank_t BANK = pb_bank_t'(BANK_ID);
@@ -71,7 +72,7 @@ module pb_tag_complete
 
   // Fields other op kinds use
   logic unused_fields;
-  assign unused_fields = ^{i_op, i_info, i_mshr, way_entry};
+  assign unused_fields = ^{i_op, i_kind, i_info, i_mshr, way_entry};
 
   // Finish a tracker, fill a line, end a CMO or step the walker
   always_comb begin
@@ -100,7 +101,7 @@ module pb_tag_complete
     o_writeback = 1'b0;
     o_fill = 1'b0;
 
-    if (i_op.op == BOP_FILL) begin
+    if (i_kind[BOP_FILL]) begin
       // Wait behind a tracker on the line
       o_retry = i_trk_hit;
       new_entry = '0;
@@ -140,12 +141,12 @@ module pb_tag_complete
       o_fill = 1'b1;
 
 
-    end else if (i_op.op == BOP_CMO_DONE) begin
+    end else if (i_kind[BOP_CMO_DONE]) begin
       o_answer = 1'b1;
       o_answer_kind = LB_ACK;
       o_answer_beats = pb_beats_t'(1);
 
-    end else if (i_op.op == BOP_COH_DONE) begin
+    end else if (i_kind[BOP_COH_DONE]) begin
       new_entry = done_entry;
       o_dcmd.row = pb_bk_data_row(i_op.set, i_info.way);
       o_dcmd.src = DSRC_COH;
@@ -232,7 +233,7 @@ module pb_tag_complete
       end
       o_row[i_info.way] = new_entry;
 
-    end else if (i_op.op == BOP_WALK_INIT) begin
+    end else if (i_kind[BOP_WALK_INIT]) begin
       for (int way = 0; way < NUM_WAYS; way++) begin
         o_row[way] = '0;
         o_row[way].state = TS_I;
@@ -240,11 +241,11 @@ module pb_tag_complete
       end
       o_walk_rsp_valid = 1'b1;
 
-    end else if (i_op.op == BOP_WALK_CLEAR) begin
+    end else if (i_kind[BOP_WALK_CLEAR]) begin
       o_row[i_op.way]  = pb_bk_cleared(i_row[i_op.way].rrip);
       o_walk_rsp_valid = 1'b1;
 
-    end else if (i_op.op == BOP_WALK_FLUSH) begin
+    end else if (i_kind[BOP_WALK_FLUSH]) begin
       o_walk_rsp_valid = 1'b1;
       o_trk_alloc.way = i_op.way;
       o_trk_alloc.addr = pb_bk_line(way_entry.tag, i_op.set, BANK);

@@ -6,46 +6,55 @@ module pb_tag_decide
 #(
     parameter int BANK_ID = 0
 ) (
-    input  logic                           i_valid,
-    input  pb_bk_op_t                      i_op,
-    input  pb_tag_row_t                    i_row,
-    input  pb_way_mask_t                   i_hit,
-    input  logic                           i_victim_valid,
-    input  pb_way_t                        i_victim_way,
-    input  logic              [RRIP_W-1:0] i_victim_rrip       [ NUM_WAYS],
-    input  pb_way_mask_t                   i_log_mask,
-    input  logic                           i_mem_fill_en,
-    input  pb_bk_mshr_look_t               i_mshr,
-    input  pb_bk_trk_look_t                i_trk,
-    input  pb_bk_trk_info_t                i_info,
-    input  pb_lane_room_t                  i_lane_room         [NUM_CORES][NUM_LANES],
-    input  logic                           i_wb_ok,
-    input  logic                           i_snp_ok,
-    output pb_tag_row_t                    o_row,
-    output logic                           o_fb_valid,
-    output pb_bk_fb_t                      o_fb,
-    output logic                           o_mshr_alloc_valid,
-    output pb_bk_mshr_alloc_t              o_mshr_alloc,
-    output logic                           o_mshr_merge_valid,
-    output pb_bk_mshr_merge_t              o_mshr_merge,
-    output logic                           o_wb_done_valid,
-    output pb_bk_wb_done_t                 o_wb_done,
-    output logic                           o_trk_alloc_valid,
-    output pb_bk_trk_alloc_t               o_trk_alloc,
-    output logic                           o_lane_push_valid,
-    output pb_bk_lane_push_t               o_lane_push,
-    output logic                           o_snoop_push_valid,
-    output pb_bk_snoop_push_t              o_snoop_push,
-    output logic                           o_pointer_push_valid,
-    output pb_bk_lane_push_t               o_pointer_push,
-    output logic                           o_dcmd_valid,
-    output pb_bk_dcmd_t                    o_dcmd,
-    output logic                           o_walk_rsp_valid,
-    output pb_walk_rsp_t                   o_walk_rsp,
-    output pb_bank_events_t                o_events
+    input  logic                               i_valid,
+    input  pb_bk_op_t                          i_op,
+    input  logic              [BOP_COH_DONE:0] i_kind,
+    input  logic                               i_tagless,
+    input  logic                               i_core_request,
+    input  logic                               i_read,
+    input  pb_tag_row_t                        i_row,
+    input  pb_way_mask_t                       i_hit,
+    input  logic                               i_victim_valid,
+    input  pb_way_t                            i_victim_way,
+    input  logic              [    RRIP_W-1:0] i_victim_rrip       [ NUM_WAYS],
+    input  pb_way_mask_t                       i_log_mask,
+    input  logic                               i_mem_fill_en,
+    input  pb_bk_mshr_look_t                   i_mshr,
+    input  pb_bk_trk_look_t                    i_trk,
+    input  pb_bk_trk_info_t                    i_info,
+    input  pb_lane_room_t                      i_lane_room         [NUM_CORES][NUM_LANES],
+    input  logic                               i_wb_ok,
+    input  logic                               i_snp_ok,
+    output pb_tag_row_t                        o_row,
+    output logic                               o_fb_valid,
+    output pb_bk_fb_t                          o_fb,
+    output logic                               o_mshr_alloc_valid,
+    output pb_bk_mshr_alloc_t                  o_mshr_alloc,
+    output logic                               o_mshr_merge_valid,
+    output pb_bk_mshr_merge_t                  o_mshr_merge,
+    output logic                               o_wb_done_valid,
+    output pb_bk_wb_done_t                     o_wb_done,
+    output logic                               o_trk_alloc_valid,
+    output pb_bk_trk_alloc_t                   o_trk_alloc,
+    output logic                               o_lane_push_valid,
+    output pb_bk_lane_push_t                   o_lane_push,
+    output logic                               o_snoop_push_valid,
+    output pb_bk_snoop_push_t                  o_snoop_push,
+    output logic                               o_pointer_push_valid,
+    output pb_bk_lane_push_t                   o_pointer_push,
+    output logic                               o_dcmd_valid,
+    output pb_bk_dcmd_t                        o_dcmd,
+    output logic                               o_walk_rsp_valid,
+    output pb_walk_rsp_t                       o_walk_rsp,
+    output pb_bank_events_t                    o_events
 );
 
   localparam pb_bank_t BANK = pb_bank_t'(BANK_ID);
+
+  // Ops whose outcome comes from the completion unit, and those of them that
+  // change the row themselves
+  logic done_op;
+  logic own_row_op;
 
   // Line and way of the operation
   logic hit;
@@ -114,6 +123,10 @@ module pb_tag_decide
   logic done_writeback;
   logic done_fill;
 
+  assign own_row_op = i_kind[BOP_FILL] || i_kind[BOP_COH_DONE] || i_kind[BOP_WALK_INIT] ||
+      i_kind[BOP_WALK_CLEAR] || i_kind[BOP_WALK_FLUSH];
+  assign done_op = own_row_op || i_kind[BOP_CMO_DONE];
+
   // Look at the hit way
   always_comb begin
     hit_way = '0;
@@ -180,6 +193,7 @@ module pb_tag_decide
       .BANK_ID(BANK_ID)
   ) u_complete (
       .i_op              (i_op),
+      .i_kind            (i_kind),
       .i_row             (i_row),
       .i_info            (i_info),
       .i_mshr            (i_mshr),
@@ -218,6 +232,10 @@ module pb_tag_decide
       .BANK_ID(BANK_ID)
   ) u_core_op (
       .i_op              (i_op),
+      .i_kind            (i_kind),
+      .i_tagless         (i_tagless),
+      .i_core_request    (i_core_request),
+      .i_read            (i_read),
       .i_row             (i_row),
       .i_hit             (i_hit),
       .i_hit_way         (hit_way),
@@ -308,8 +326,7 @@ module pb_tag_decide
     o_events = '0;
 
     // Take the outcome of the op's own kind
-    if (i_op.op inside {BOP_FILL, BOP_CMO_DONE, BOP_COH_DONE, BOP_WALK_INIT, BOP_WALK_CLEAR,
-                        BOP_WALK_FLUSH}) begin
+    if (done_op) begin
       o_row = done_row;
       retry = done_retry;
       answer = done_answer;
@@ -360,7 +377,7 @@ module pb_tag_decide
       o_mshr_alloc.kind = miss_kind;
       o_mshr_alloc.fab_send = 1'b1;
       o_mshr_alloc.fab_op = miss_op;
-      o_mshr_alloc.fab_prefetch = (i_op.op == BOP_PREFETCH) && !i_op.hurry;
+      o_mshr_alloc.fab_prefetch = i_kind[BOP_PREFETCH] && !i_op.hurry;
       o_mshr_alloc.fill = 1'b1;
       o_mshr_alloc.reserve = 1'b1;
       o_mshr_alloc.has_waiter = 1'b1;
@@ -431,11 +448,11 @@ module pb_tag_decide
     o_snoop_push.addr = o_trk_alloc.addr;
 
     // Answer the requester
-    if (answer && answer_data && (i_op.op != BOP_LOG_READ || i_log_mask[i_op.way])) begin
+    if (answer && answer_data && (!i_kind[BOP_LOG_READ] || i_log_mask[i_op.way])) begin
       o_dcmd_valid = 1'b1;
       o_dcmd.to_lane = 1'b1;
-      o_dcmd.log_read = (i_op.op == BOP_LOG_READ);
-      if (!(i_op.op inside {BOP_FILL, BOP_COH_DONE})) begin
+      o_dcmd.log_read = i_kind[BOP_LOG_READ];
+      if (!(i_kind[BOP_FILL] || i_kind[BOP_COH_DONE])) begin
         o_dcmd.array_read = 1'b1;
       end
     end
@@ -452,9 +469,9 @@ module pb_tag_decide
     o_lane_push.grant = answer_grant;
     o_lane_push.idx_ptr = '0;
     if (answer_kind == LB_FETCH_DATA && i_op.demand) begin
-      if (i_op.op == BOP_FETCH) begin
+      if (i_kind[BOP_FETCH]) begin
         o_lane_push.idx_ptr = entry.idx_ptr;
-      end else if (i_op.op == BOP_COH_DONE) begin
+      end else if (i_kind[BOP_COH_DONE]) begin
         o_lane_push.idx_ptr = done_ptr;
       end
     end
@@ -469,19 +486,16 @@ module pb_tag_decide
     o_pointer_push.id = i_op.id;
     o_pointer_push.addr = i_op.addr;
     o_pointer_push.idx_ptr = entry.idx_ptr;
-    o_pointer_push_valid = answer && answer_kind == LB_FETCH_DATA && i_op.op == BOP_FETCH &&
+    o_pointer_push_valid = answer && answer_kind == LB_FETCH_DATA && i_kind[BOP_FETCH] &&
         i_op.demand && entry.idx_ptr.valid &&
         int'(i_lane_room[i_op.core][LANE_PREFETCH]) >= SNOOP_ROOM_MIN;
     if (o_pointer_push_valid) begin
       o_lane_push.idx_ptr = '0;
     end
-    o_lane_push.log_bad = (i_op.op == BOP_LOG_READ) && !i_log_mask[i_op.way];
+    o_lane_push.log_bad = i_kind[BOP_LOG_READ] && !i_log_mask[i_op.way];
 
     // Write the updated entry of a hit
-    if (hit && !(i_op.op inside {BOP_FILL, BOP_COH_DONE, BOP_WALK_INIT, BOP_WALK_CLEAR,
-                                 BOP_WALK_FLUSH}) && !pb_bk_tagless(
-            i_op.op
-        )) begin
+    if (hit && !own_row_op && !i_tagless) begin
       for (int way = 0; way < NUM_WAYS; way++) begin
         if (i_hit[way]) begin
           o_row[way] = new_entry;
@@ -490,7 +504,7 @@ module pb_tag_decide
     end
 
     // Count the access of a core request
-    o_events.access = pb_bk_is_core_op(i_op.op) && !i_op.replay;
+    o_events.access = i_core_request && !i_op.replay;
 
     // Undo everything of a retried op, which comes back later. Its row is
     // put back in T3, which keeps the retry off the row.

@@ -63,6 +63,10 @@ module pb_tag_pipe
   // T2 registers
   logic t2_valid_r;
   pb_bk_op_t t2_op_r;
+  logic [BOP_COH_DONE:0] t2_kind_r;
+  logic t2_tagless_r;
+  logic t2_core_request_r;
+  logic t2_read_r;
   pb_line_t t2_line_r;
   pb_tag_row_t t2_row_r;
   pb_way_mask_t t2_hit_r;
@@ -142,6 +146,7 @@ module pb_tag_pipe
   logic t1_from_ram;
   logic t1_checked;
   pb_tag_t t1_tag;
+  logic [BOP_COH_DONE:0] t1_kind;
   pb_way_mask_t t1_log_mask;
   pb_way_mask_t t1_pending_mask;
   pb_way_mask_t t1_allowed;
@@ -240,10 +245,9 @@ module pb_tag_pipe
   assign t2_next_valid = redo || (t1_valid_r && !interlock);
   assign t2_next_op = redo ? t2_op_r.op : t1_op_r.op;
   assign t2_next_set = redo ? t2_op_r.set : t1_op_r.set;
-  assign touch_nxt = decide && !pb_bk_tagless(
-      t2_op_r.op
-  ) && (dec_mshr_alloc_valid || dec_mshr_merge_valid || dec_wb_done_valid || dec_trk_alloc_valid ||
-        (dec_fb_valid && !dec_fb.retry && (dec_fb.src.kind inside {SRC_MSHR, SRC_COH})));
+  assign touch_nxt = decide && !t2_tagless_r &&
+      (dec_mshr_alloc_valid || dec_mshr_merge_valid || dec_wb_done_valid || dec_trk_alloc_valid ||
+       (dec_fb_valid && !dec_fb.retry && (dec_fb.src.kind inside {SRC_MSHR, SRC_COH})));
 
   // Stall the next cycle on its own tag error or interlock
   assign redo_nxt = !redo && t1_valid_r && !interlock && ((t1_single | t1_double) != '0);
@@ -344,6 +348,13 @@ module pb_tag_pipe
   end
 
   assign t1_tag = pb_addr_tag(t1_op_r.addr);
+
+  // Decode the op for T2, one flag per kind
+  always_comb begin
+    for (int kind = 0; kind <= int'(BOP_COH_DONE); kind++) begin
+      t1_kind[kind] = (t1_op_r.op == pb_bk_op_e'(kind));
+    end
+  end
   assign t1_from_ram = !(t1_on_t3_r || t1_on_last_r);
 
   // Compare the set of next cycle's T1 op with the rows that T3 and the
@@ -356,7 +367,7 @@ module pb_tag_pipe
       t1_on_t3_r   <= 1'b0;
       t1_on_last_r <= 1'b0;
     end else begin
-      t1_on_t3_r   <= decide && !pb_bk_tagless(t2_op_r.op) && (t2_op_r.set == t1_next_set);
+      t1_on_t3_r   <= decide && !t2_tagless_r && (t2_op_r.set == t1_next_set);
       t1_on_last_r <= t3_valid_r && t3_write_r && (t3_set_r == t1_next_set);
     end
   end
@@ -469,6 +480,10 @@ module pb_tag_pipe
   ) u_decide (
       .i_valid             (decide),
       .i_op                (t2_op_r),
+      .i_kind              (t2_kind_r),
+      .i_tagless           (t2_tagless_r),
+      .i_core_request      (t2_core_request_r),
+      .i_read              (t2_read_r),
       .i_row               (t2_row_r),
       .i_hit               (t2_hit_r),
       .i_victim_valid      (t2_victim_valid_r),
@@ -561,6 +576,11 @@ module pb_tag_pipe
       t2_victim_rrip_r <= redo_victim_rrip;
     end else if (t1_valid_r && !interlock) begin
       t2_op_r <= t1_op_r;
+      // Decode the op a stage early, because its decodes steer every field of the decision
+      t2_kind_r <= t1_kind;
+      t2_tagless_r <= pb_bk_tagless(t1_op_r.op);
+      t2_core_request_r <= pb_bk_is_core_op(t1_op_r.op);
+      t2_read_r <= pb_bk_is_read(t1_op_r.op);
       t2_line_r <= t1_line_r;
       t2_row_r <= t1_fixed;
       t2_hit_r <= t1_hit & ~t1_double;
@@ -604,7 +624,7 @@ module pb_tag_pipe
       t3_wb_done_valid_r <= dec_wb_done_valid;
       t3_trk_alloc_valid_r <= dec_trk_alloc_valid;
       t3_valid_r <= decide;
-      t3_write_r <= decide && !pb_bk_tagless(t2_op_r.op);
+      t3_write_r <= decide && !t2_tagless_r;
       t3_lane_push_valid_r <= dec_lane_push_valid;
       t3_snoop_push_valid_r <= dec_snoop_push_valid;
       t3_pointer_push_valid_r <= dec_pointer_push_valid;
@@ -631,7 +651,7 @@ module pb_tag_pipe
       t3_mshr_merge_r <= dec_mshr_merge;
       t3_wb_done_r <= dec_wb_done;
       t3_trk_alloc_r <= dec_trk_alloc;
-      if (t2_op_r.op == BOP_WALK_FLUSH && t2_double_r[t2_op_r.way]) begin
+      if (t2_kind_r[BOP_WALK_FLUSH] && t2_double_r[t2_op_r.way]) begin
         t3_walk_rsp_r.status <= WALK_ERROR;
       end
     end
@@ -753,6 +773,18 @@ module pb_tag_pipe
       t2_op_r.op
   ) && (t1_op_r.set == t2_op_r.set)) || (t3_touch_r && (t1_op_r.set == t3_set_r))))))
   else $error("pb_tag_pipe: registered stall differs from the stall of the ops in T1 to T3");
+
+  // The op decodes of T2 are those of its op
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) t2_valid_r |-> $onehot(
+      t2_kind_r
+  ) && t2_kind_r[t2_op_r.op] && t2_tagless_r == pb_bk_tagless(
+      t2_op_r.op
+  ) && t2_core_request_r == pb_bk_is_core_op(
+      t2_op_r.op
+  ) && t2_read_r == pb_bk_is_read(
+      t2_op_r.op
+  ))
+  else $error("pb_tag_pipe: registered op decode differs from the T2 op");
 
   // A tag error in T2 always holds the pipeline
   // Exactly one of the early beat and the fetch data carries a pointer
