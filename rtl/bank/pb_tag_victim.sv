@@ -13,17 +13,22 @@ module pb_tag_victim
 
   pb_way_mask_t invalid;
   pb_way_mask_t distant[1<<RRIP_W];
-  pb_way_mask_t pick;
+  pb_way_t first_invalid;
+  pb_way_t first_distant[1<<RRIP_W];
   logic [RRIP_W-1:0] top;
   logic [RRIP_W-1:0] age;
 
-  function automatic pb_way_mask_t lowest(pb_way_mask_t mask);
-    pb_way_mask_t below;
-    below[0] = 1'b0;
+  // Number of the lowest way set in a mask, or 0 when none is. Each way looks at
+  // all the ways below it at once, so that the choice is no chain across the row.
+  function automatic pb_way_t lowest(pb_way_mask_t mask);
+    pb_way_t number;
+    number = '0;
     for (int way = 1; way < NUM_WAYS; way++) begin
-      below[way] = below[way-1] | mask[way-1];
+      if (mask[way] && ((mask & ((pb_way_mask_t'(1) << way) - 1'b1)) == '0)) begin
+        number = number | pb_way_t'(way);
+      end
     end
-    return mask & ~below;
+    return number;
   endfunction
 
   // Sort the eligible ways by state and RRIP value
@@ -49,18 +54,25 @@ module pb_tag_victim
     age = RRIP_DISTANT - top;
   end
 
-  // Prefer an invalid way, else the first way at the largest value
-  assign pick = (invalid != '0) ? lowest(invalid) : lowest(distant[top]);
-  assign o_valid = (i_eligible != '0);
-
+  // Prefer an invalid way, else the first way at the largest value. The first
+  // way of every value is found side by side, and the largest value picks last.
   always_comb begin
-    o_way = '0;
-    for (int way = 0; way < NUM_WAYS; way++) begin
-      if (pick[way]) begin
-        o_way = o_way | pb_way_t'(way);
+    first_invalid = lowest(invalid);
+    for (int value = 0; value < (1 << RRIP_W); value++) begin
+      first_distant[value] = lowest(distant[value]);
+    end
+    o_way = first_distant[0];
+    for (int value = 1; value < (1 << RRIP_W); value++) begin
+      if (distant[value] != '0) begin
+        o_way = first_distant[value];
       end
     end
+    if (invalid != '0) begin
+      o_way = first_invalid;
+    end
   end
+
+  assign o_valid = (i_eligible != '0);
 
   // Age every valid way so that the victim reads as distant
   always_comb begin
