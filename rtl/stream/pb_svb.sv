@@ -76,6 +76,16 @@ module pb_svb
     return entry;
   endfunction
 
+  // Set every bit that has a set bit of the vector below it
+  function automatic entry_mask_t below_any(entry_mask_t value);
+    entry_mask_t span;
+    span = value << 1;
+    for (int step = 1; step < SVB_BLOCKS; step = step * 2) begin
+      span = span | (span << step);
+    end
+    return span;
+  endfunction
+
   // Entry state, one bit per entry and state. An entry in none is invalid.
   entry_mask_t                        pending_r;
   entry_mask_t                        pending_nxt;
@@ -90,11 +100,16 @@ module pb_svb
   entry_mask_t                        filled_r;
   entry_mask_t                        filled_nxt;
 
+  // Next states before this cycle's delivery
+  entry_mask_t                        claimed_kept;
+  entry_mask_t                        filled_kept;
+  entry_mask_t                        deliver_taken;
+
   // Entry contents
-  pb_line_addr_t                      line_r          [   SVB_BLOCKS];
-  logic            [    STREAM_W-1:0] stream_r        [   SVB_BLOCKS];
-  logic            [STREAM_GEN_W-1:0] gen_r           [   SVB_BLOCKS];
-  logic            [  FETCH_ID_W-1:0] claim_id_r      [   SVB_BLOCKS];
+  pb_line_addr_t                      line_r            [   SVB_BLOCKS];
+  logic            [    STREAM_W-1:0] stream_r          [   SVB_BLOCKS];
+  logic            [STREAM_GEN_W-1:0] gen_r             [   SVB_BLOCKS];
+  logic            [  FETCH_ID_W-1:0] claim_id_r        [   SVB_BLOCKS];
   entry_mask_t                        claim_next_r;
 
   // Line matches
@@ -124,12 +139,20 @@ module pb_svb
   entry_t                             hit_idx;
 
   // Claimed lines with their data
-  entry_mask_t                        ready_vec;
+  entry_mask_t                        priority_mask_r;
+  entry_mask_t                        priority_mask_nxt;
+  entry_mask_t                        masked_ready;
+  entry_mask_t                        masked_below;
+  entry_mask_t                        ready_below;
+  logic                               masked_any_r;
+  logic                               masked_any_nxt;
   entry_mask_t                        deliver_pick;
+  entry_mask_t                        deliver_after;
   entry_t                             deliver_idx;
   logic                               deliver_any;
   pb_line_addr_t                      deliver_line;
   logic                               deliver_killed;
+  entry_mask_t                        deliver_open;
   logic                               deliver_fire;
   entry_mask_t                        deliver_vec;
 
@@ -156,7 +179,7 @@ module pb_svb
   // Fetches to resend, by fetch id
   id_mask_t                           resend_r;
   id_mask_t                           resend_nxt;
-  pb_line_addr_t                      resend_addr_r   [    FETCH_IDS];
+  pb_line_addr_t                      resend_addr_r     [    FETCH_IDS];
   id_mask_t                           resend_next_r;
   logic                               kill_resend;
   pb_fetch_req_t                      kill_retry;
@@ -178,8 +201,8 @@ module pb_svb
   pb_fetch_req_t                      retry_nxt;
 
   // Endings
-  pb_svb_end_t                        end_nxt         [SVB_END_KINDS];
-  pb_svb_end_t                        end_r           [SVB_END_KINDS];
+  pb_svb_end_t                        end_nxt           [SVB_END_KINDS];
+  pb_svb_end_t                        end_r             [SVB_END_KINDS];
   entry_t                             discard_idx;
   entry_t                             kill_idx;
   logic                               hit_r;
@@ -243,21 +266,36 @@ module pb_svb
   assign o_hit = lookup_go && (hit_line != '0);
   assign o_claim = lookup_go && (claim_line != '0);
 
-  // Offer claimed entries with data round robin, unless this cycle's kill
-  // takes the one offered
-  assign ready_vec = claimed_r & filled_r;
+  // Offer filled entries round robin, from the first at or above the
+  // pointer, else from the lowest. A filled entry is always claimed, so
+  // filled_r alone is the request, and both searches run from registers.
+  assign masked_ready = filled_r & priority_mask_r;
+  assign masked_below = below_any(masked_ready);
+  assign ready_below = below_any(filled_r);
+  assign deliver_any = (filled_r != '0);
+  assign deliver_pick = masked_any_r ? (masked_ready & ~masked_below) : (filled_r & ~ready_below);
+  assign deliver_idx = entry_encode(deliver_pick);
 
-  pb_rr_arb #(
-      .N(SVB_BLOCKS)
-  ) u_deliver_arb (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_req      (ready_vec),
-      .i_advance  (deliver_fire),
-      .o_grant    (deliver_pick),
-      .o_grant_idx(deliver_idx),
-      .o_any      (deliver_any)
-  );
+  // Move the pointer past the offered entry. The search that won already
+  // holds the bits below it.
+  assign deliver_after = masked_any_r ? masked_below : ready_below;
+  assign priority_mask_nxt = deliver_fire ? deliver_after : priority_mask_r;
+
+  // Register whether a filled entry lies at or above the next pointer, so the
+  // search's late select comes from a flop. A delivered entry lies below its
+  // own pointer, so the kept states stand for the next ones.
+  assign masked_any_nxt = deliver_fire ? ((filled_kept & deliver_after) != '0) :
+      ((filled_kept & priority_mask_r) != '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      priority_mask_r <= '1;
+      masked_any_r    <= 1'b0;
+    end else begin
+      priority_mask_r <= priority_mask_nxt;
+      masked_any_r    <= masked_any_nxt;
+    end
+  end
 
   // Compare the kill with the offered line alone, which is selected from
   // registers before the kill arrives
@@ -272,8 +310,12 @@ module pb_svb
 
   assign deliver_killed = i_kill_valid && (i_kill_addr == deliver_line);
   assign o_deliver_valid = deliver_any && !deliver_killed;
-  assign deliver_fire = o_deliver_valid && i_deliver_ready;
-  assign deliver_vec = deliver_fire ? deliver_pick : '0;
+
+  // Take the delivery from the offered entry's own kill match instead, which
+  // skips the line select. The offered entry is live, so the two agree.
+  assign deliver_open = deliver_pick & ~kill_match;
+  assign deliver_vec = i_deliver_ready ? deliver_open : '0;
+  assign deliver_fire = i_deliver_ready && (deliver_open != '0);
 
   // Decode the prefetch lane
   assign pf_id = pb_prefetch_id_t'(i_pf_beat.id);
@@ -327,7 +369,7 @@ module pb_svb
   );
 
   // Move every entry through its states. A kill goes first, then the lookup,
-  // then the lane, then the delivery and the allocation.
+  // then the lane and the allocation, and the delivery last.
   always_comb begin
     pending_nxt = pending_r;
     claimed_nxt = claimed_r;
@@ -365,8 +407,6 @@ module pb_svb
           claimed_nxt[e] = 1'b0;
         end else if (fill_vec[e]) begin
           filled_nxt[e] = 1'b1;
-        end else if (deliver_vec[e]) begin
-          claimed_nxt[e] = 1'b0;
         end
       end
 
@@ -382,7 +422,12 @@ module pb_svb
       end
     end
 
-    filled_nxt = filled_nxt & claimed_nxt;
+    // Apply the delivery last, where neither a drop nor data takes the entry
+    claimed_kept = claimed_nxt;
+    filled_kept = filled_nxt & claimed_kept;
+    deliver_taken = deliver_vec & ~drop_vec & ~fill_vec;
+    claimed_nxt = claimed_kept & ~deliver_taken;
+    filled_nxt = filled_kept & ~deliver_taken;
   end
 
   always_ff @(posedge i_clk) begin
@@ -716,6 +761,43 @@ module pb_svb
     o_deliver_valid |-> !(i_kill_valid && i_kill_addr == line_r[deliver_idx]))
   else $error("pb_svb %0d: claimed line %0h offered as it is killed", CORE_ID, i_kill_addr);
 
+  // The offer is the first filled entry at or above the pointer, else the
+  // lowest, and a delivery moves the pointer just past it
+  function automatic entry_mask_t lowest_set(entry_mask_t value);
+    for (int i = 0; i < SVB_BLOCKS; i++) begin
+      if (value[i]) begin
+        return entry_mask_t'(1) << i;
+      end
+    end
+    return '0;
+  endfunction
+
+  entry_mask_t masked_expected;
+  entry_mask_t ready_expected;
+  entry_mask_t offer_expected;
+  entry_mask_t pointer_expected;
+
+  assign masked_expected  = lowest_set(filled_r & priority_mask_r);
+  assign ready_expected   = lowest_set(filled_r);
+  assign offer_expected   = (masked_expected != '0) ? masked_expected : ready_expected;
+  assign pointer_expected = ~((deliver_pick << 1) - entry_mask_t'(1));
+
+  a_deliver_round_robin :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+    deliver_any == ((claimed_r & filled_r) != '0) && deliver_pick == offer_expected)
+  else $error("pb_svb %0d: offered %h from filled %h", CORE_ID, deliver_pick, filled_r);
+
+  a_masked_any :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+    masked_any_r == ((filled_r & priority_mask_r) != '0))
+  else $error("pb_svb %0d: registered pointer match differs from the filled entries", CORE_ID);
+
+  a_deliver_pointer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+    deliver_fire |-> priority_mask_nxt == pointer_expected)
+  else
+    $error("pb_svb %0d: pointer %h after delivering %0d", CORE_ID, priority_mask_nxt, deliver_idx);
+
   // The late-combined verdicts equal those judged entry by entry
   a_verdict_per_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
@@ -723,6 +805,11 @@ module pb_svb
       claim_vec == (i_lookup_valid ? (lookup_match & pending_r & ~kill_match) : '0) &&
       o_deliver_valid == (deliver_any && ((deliver_pick & kill_match) == '0)))
   else $error("pb_svb %0d: lookup or delivery verdict differs from the entry match", CORE_ID);
+
+  a_deliver_fire :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+    deliver_fire == (o_deliver_valid && i_deliver_ready))
+  else $error("pb_svb %0d: delivery taken against the offer", CORE_ID);
 
   // One line reserved a cycle
   a_one_reserve :
