@@ -1136,6 +1136,19 @@ line of the offered entry, which is selected from registers before the kill
 arrives, so the kill passes one compare on its way to ``o_deliver_valid``. An
 assertion checks these verdicts against the entry-by-entry forms.
 
+Claimed entries whose data has arrived are offered round robin, from the first
+one at or above a pointer, else from the lowest, and a delivery moves the
+pointer just past the delivered entry. Every filled entry is claimed, so the
+filled bits alone form the request and the search runs from registers. Whether
+a filled entry lies at or above the pointer is kept in a register of its own,
+written from the entry states before the cycle's delivery, because a delivered
+entry always lies below the pointer that it leaves. The entry states take the
+delivery from the offered entry's own kill match rather than from
+``o_deliver_valid``, and apply it after every other event of the cycle, so the
+port's ready passes a single gate into each entry. Assertions compare the
+offer, the pointer and the registered bit with the round robin that they
+stand for.
+
 Stream engine
 -------------
 
