@@ -80,6 +80,7 @@ module pb_bank
   pb_bk_lane_resv_t resv;
   logic resv_valid_r;
   pb_bk_lane_resv_t resv_r;
+  pb_beats_t resv_lane_r[NUM_CORES][NUM_LANES];
   logic lane_push_valid;
   pb_bk_lane_push_t lane_push;
   logic snoop_push_valid;
@@ -165,14 +166,25 @@ module pb_bank
     end
   end
 
+  // Keep a copy of the reservation decoded by lane, so that each lane's room
+  // reads a register of its own rather than the shared reservation
+  always_ff @(posedge i_clk) begin
+    for (int core = 0; core < NUM_CORES; core++) begin
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        if (!i_rst_n) begin
+          resv_lane_r[core][lane] <= '0;
+        end else begin
+          resv_lane_r[core][lane] <= (resv_valid && (resv.core == pb_core_t'(core)) &&
+                                      (resv.lane == pb_lane_e'(lane))) ? resv.beats : '0;
+        end
+      end
+    end
+  end
+
   always_comb begin
     for (int core = 0; core < NUM_CORES; core++) begin
       for (int lane = 0; lane < NUM_LANES; lane++) begin
-        issue_room[core][lane] = lane_room[core][lane];
-        if (resv_valid_r && (resv_r.core == pb_core_t'(core)) &&
-            (resv_r.lane == pb_lane_e'(lane))) begin
-          issue_room[core][lane] = lane_room[core][lane] - pb_lane_room_t'(resv_r.beats);
-        end
+        issue_room[core][lane] = lane_room[core][lane] - pb_lane_room_t'(resv_lane_r[core][lane]);
       end
     end
   end
@@ -445,6 +457,17 @@ module pb_bank
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
       o_err_valid |-> o_err.kinds[o_err.rec.kind] && (o_err.rec.bank == pb_bank_t'(BANK_ID)))
   else $error("pb_bank: error record %s of bank %0d", o_err.rec.kind.name(), o_err.rec.bank);
+
+  // The lane copy of the reservation equals the reservation's decode
+  for (genvar core = 0; core < NUM_CORES; core++) begin : g_resv_check
+    for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
+      assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+          resv_lane_r[core][lane] == ((resv_valid_r && (resv_r.core == pb_core_t'(core)) &&
+                                       (resv_r.lane == pb_lane_e'(lane))) ? resv_r.beats : '0))
+      else
+        $error("pb_bank: lane copy of the reservation differs for core %0d lane %0d", core, lane);
+    end
+  end
 
   // Handshakes out of the bank hold until taken
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)

@@ -48,12 +48,15 @@ module pb_bank_candidates
   localparam int SOURCES = ARB_SOURCES;
 
   typedef logic [SOURCES-1:0] src_vec_t;
+  typedef logic [NUM_CORES-1:0][NUM_LANES-1:0] room_vec_t;
 
   pb_bk_op_t cand_op[SOURCES];
   src_vec_t cand_ready;
-  logic [FETCH_QUEUE_DEPTH-1:0] entry_room_ok[2*NUM_CORES];
+  room_vec_t room_one;
+  room_vec_t room_two;
+  room_vec_t need_one[SOURCES];
+  room_vec_t need_two[SOURCES];
   logic [FETCH_QUEUE_DEPTH-1:0] entry_slot[2*NUM_CORES];
-  logic [INDEX_QUEUE_DEPTH-1:0] index_room_ok;
   logic [INDEX_QUEUE_DEPTH-1:0] index_slot;
   logic head_room_ok[CORE_QUEUES];
   logic head_slot[CORE_QUEUES];
@@ -73,6 +76,20 @@ module pb_bank_candidates
   // Room for an op's reserved beats in its lane
   function automatic logic has_room(pb_core_t core, pb_lane_e lane, int beats);
     return int'(lane_room(core, lane)) >= beats;
+  endfunction
+
+  // Lane whose room an op needs for at least the given number of beats
+  function automatic room_vec_t room_need(pb_core_t core, pb_lane_e lane, pb_beats_t beats,
+                                          int least);
+    room_vec_t need;
+    need = '0;
+    for (int index = 0; index < NUM_CORES; index++) begin
+      for (int lane_index = 0; lane_index < NUM_LANES; lane_index++) begin
+        need[index][lane_index] = (core == pb_core_t'(index)) &&
+            (lane == pb_lane_e'(lane_index)) && (int'(beats) >= least);
+      end
+    end
+    return need;
   endfunction
 
   // Build an op from a core request
@@ -195,34 +212,68 @@ module pb_bank_candidates
     cand_op[SRC_COH_Q].data_slot = i_coh_req.data_slot;
   end
 
-  // Judge the lane room and slot need of every queued entry, not only of the
-  // head. The inputs are all registers, so the head's result is then a one-hot
-  // select by the queue's offer pointer, which keeps the head mux, the op decode
-  // and the room compare off the pick.
+  // Find the lane and beats that every queue head needs, not only from the
+  // head. The inputs are all registers, so the head's need is then a one-hot
+  // select by the queue's offer pointer, which keeps the head mux and the op
+  // decode off the pick. An op answers on one lane with at most two beats.
   always_comb begin
     for (int queue = 0; queue < 2 * NUM_CORES; queue++) begin
+      need_one[queue] = '0;
+      need_two[queue] = '0;
       for (int entry = 0; entry < FETCH_QUEUE_DEPTH; entry++) begin
         pb_bk_op_e op;
+        room_vec_t offered;
         op = pb_bk_op_e'({1'b0, i_entries[queue][entry].op});
-        entry_room_ok[queue][entry] = has_room(pb_core_t'(queue % NUM_CORES), pb_bk_resp_lane(op),
-                                               int'(pb_bk_resp_beats(op)));
+        offered = room_vec_t'({$bits(room_vec_t) {i_offer[queue][entry]}});
+        need_one[queue] = need_one[queue] |
+            (offered & room_need(pb_core_t'(queue % NUM_CORES), pb_bk_resp_lane(op),
+                                 pb_bk_resp_beats(op), 1));
+        need_two[queue] = need_two[queue] |
+            (offered & room_need(pb_core_t'(queue % NUM_CORES), pb_bk_resp_lane(op),
+                                 pb_bk_resp_beats(op), 2));
         entry_slot[queue][entry] = pb_bk_needs_slot(op);
       end
-      head_room_ok[queue] = |(i_offer[queue] & entry_room_ok[queue]);
       head_slot[queue] = |(i_offer[queue] & entry_slot[queue]);
     end
 
-    // Take the low heads from their order blocks
+    // Take the low heads' room from their order blocks
     for (int core = 0; core < NUM_CORES; core++) begin
-      head_room_ok[2*NUM_CORES+core] = i_low_room_ok[core];
+      need_one[2*NUM_CORES+core]  = '0;
+      need_two[2*NUM_CORES+core]  = '0;
       head_slot[2*NUM_CORES+core] = i_low_slot[core];
     end
+
+    need_one[SRC_INDEX_Q] = '0;
+    need_two[SRC_INDEX_Q] = '0;
     for (int entry = 0; entry < INDEX_QUEUE_DEPTH; entry++) begin
       pb_bk_op_e op;
+      room_vec_t offered;
       op = pb_bk_op_e'({1'b0, i_index_entries[entry].op});
-      index_room_ok[entry] =
-          has_room(i_index_entries[entry].core, pb_bk_resp_lane(op), int'(pb_bk_resp_beats(op)));
+      offered = room_vec_t'({$bits(room_vec_t) {i_index_offer[entry]}});
+      need_one[SRC_INDEX_Q] = need_one[SRC_INDEX_Q] |
+          (offered &
+           room_need(i_index_entries[entry].core, pb_bk_resp_lane(op), pb_bk_resp_beats(op), 1));
+      need_two[SRC_INDEX_Q] = need_two[SRC_INDEX_Q] |
+          (offered &
+           room_need(i_index_entries[entry].core, pb_bk_resp_lane(op), pb_bk_resp_beats(op), 2));
       index_slot[entry] = pb_bk_needs_slot(op);
+    end
+
+    for (int source = SRC_WALK_Q; source < SOURCES; source++) begin
+      need_one[source] =
+          room_need(cand_op[source].core, cand_op[source].lane, cand_op[source].resv_beats, 1);
+      need_two[source] =
+          room_need(cand_op[source].core, cand_op[source].lane, cand_op[source].resv_beats, 2);
+    end
+  end
+
+  // Note the lanes with room for one and for two beats
+  always_comb begin
+    for (int core = 0; core < NUM_CORES; core++) begin
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        room_one[core][lane] = int'(i_lane_room[core][lane]) >= 1;
+        room_two[core][lane] = int'(i_lane_room[core][lane]) >= 2;
+      end
     end
   end
 
@@ -231,10 +282,19 @@ module pb_bank_candidates
     src_vec_t present;
     src_vec_t room_ok;
     src_vec_t slot;
+    for (int source = 0; source < SOURCES; source++) begin
+      room_ok[source] = ((need_one[source] & ~room_one) | (need_two[source] & ~room_two)) == '0;
+    end
+    for (int queue = 0; queue < 2 * NUM_CORES; queue++) begin
+      head_room_ok[queue] = room_ok[queue];
+    end
     for (int queue = 0; queue < CORE_QUEUES; queue++) begin
       present[queue] = i_head_valid[queue];
-      room_ok[queue] = head_room_ok[queue];
       slot[queue] = head_slot[queue];
+    end
+    for (int core = 0; core < NUM_CORES; core++) begin
+      head_room_ok[2*NUM_CORES+core] = i_low_room_ok[core];
+      room_ok[2*NUM_CORES+core] = i_low_room_ok[core];
     end
     present[SRC_INDEX_Q] = i_index_valid;
     present[SRC_WALK_Q] = i_walk_valid;
@@ -242,11 +302,8 @@ module pb_bank_candidates
     present[SRC_MSHR_Q] = i_mshr_req_valid;
     present[SRC_COH_Q] = i_coh_req_valid;
     present[SRC_NOTICE_Q] = i_notice_valid;
-    room_ok[SRC_INDEX_Q] = |(i_index_offer & index_room_ok);
     slot[SRC_INDEX_Q] = |(i_index_offer & index_slot);
     for (int source = SRC_WALK_Q; source < SOURCES; source++) begin
-      room_ok[source] =
-          has_room(cand_op[source].core, cand_op[source].lane, int'(cand_op[source].resv_beats));
       slot[source] = cand_op[source].data_slot;
     end
     for (int source = 0; source < SOURCES; source++) begin
