@@ -96,6 +96,8 @@ module pb_bank_arb
   logic                             idle_idx;
 
   // Grants
+  src_vec_t                         pick_select;
+  src_vec_t                         cand_resv;
   src_vec_t                         pick_onehot;
   src_vec_t                         done_vec;
   src_vec_t                         retry_vec;
@@ -117,11 +119,6 @@ module pb_bank_arb
   logic                             low_any;
   logic                             pick;
   pb_bk_op_t                        pick_op;
-  pb_bk_op_t                        urgent_op;
-  pb_bk_op_t                        demand_op;
-  pb_bk_op_t                        data_op;
-  pb_bk_op_t                        silent_op;
-  pb_bk_op_t                        low_op;
   logic                             hold;
   logic                             slot_busy;
   logic                             prefetch_aged;
@@ -316,38 +313,38 @@ module pb_bank_arb
   assign pick = !hold && (urgent_any || demand_any || silent_any || low_any || idle_any);
 
   // Gate each class's grant by the classes above it. A grant implies its class
-  // has a request, so the pick itself need not gate the grants.
+  // has a request, so the pick itself need not gate the grants. The op is
+  // selected before the hold gates the pick, which keeps the takes and the
+  // queue issues apart from the wide op select.
   always_comb begin
-    pick_onehot = '0;
-    if (!hold) begin
-      pick_onehot[SRC_MSHR_Q]  = urgent_grant[0];
-      pick_onehot[SRC_COH_Q]   = urgent_grant[1];
-      pick_onehot[SRC_SNOOP_Q] = urgent_grant[2];
-      for (int core = 0; core < NUM_CORES; core++) begin
-        pick_onehot[2*NUM_CORES+core] = urgent_grant[3+core];
+    pick_select = '0;
+    pick_select[SRC_MSHR_Q] = urgent_grant[0];
+    pick_select[SRC_COH_Q] = urgent_grant[1];
+    pick_select[SRC_SNOOP_Q] = urgent_grant[2];
+    for (int core = 0; core < NUM_CORES; core++) begin
+      pick_select[2*NUM_CORES+core] = urgent_grant[3+core];
+    end
+    if (!urgent_any) begin
+      for (int queue = 0; queue < CORE_QUEUES; queue++) begin
+        pick_select[queue] = demand_grant[queue];
       end
-      if (!urgent_any) begin
-        for (int queue = 0; queue < CORE_QUEUES; queue++) begin
-          pick_onehot[queue] = demand_grant[queue];
+      pick_select[SRC_WALK_Q] = demand_grant[3*NUM_CORES];
+      if (!first_any) begin
+        for (int core = 0; core < NUM_CORES; core++) begin
+          pick_select[NUM_CORES+core] = data_grant[core];
         end
-        pick_onehot[SRC_WALK_Q] = demand_grant[3*NUM_CORES];
-        if (!first_any) begin
-          for (int core = 0; core < NUM_CORES; core++) begin
-            pick_onehot[NUM_CORES+core] = data_grant[core];
-          end
-          pick_onehot[SRC_COH_Q] = data_grant[NUM_CORES];
-          if (!data_any) begin
-            pick_onehot[SRC_MSHR_Q] = silent_grant[0];
-            pick_onehot[SRC_COH_Q]  = silent_grant[1];
-            if (!silent_any) begin
-              for (int core = 0; core < NUM_CORES; core++) begin
-                pick_onehot[2*NUM_CORES+core] = low_grant[core];
-              end
-              pick_onehot[SRC_WALK_Q] = low_grant[NUM_CORES];
-              if (!low_any) begin
-                pick_onehot[SRC_INDEX_Q]  = idle_grant[0];
-                pick_onehot[SRC_NOTICE_Q] = idle_grant[1];
-              end
+        pick_select[SRC_COH_Q] = data_grant[NUM_CORES];
+        if (!data_any) begin
+          pick_select[SRC_MSHR_Q] = silent_grant[0];
+          pick_select[SRC_COH_Q]  = silent_grant[1];
+          if (!silent_any) begin
+            for (int core = 0; core < NUM_CORES; core++) begin
+              pick_select[2*NUM_CORES+core] = low_grant[core];
+            end
+            pick_select[SRC_WALK_Q] = low_grant[NUM_CORES];
+            if (!low_any) begin
+              pick_select[SRC_INDEX_Q]  = idle_grant[0];
+              pick_select[SRC_NOTICE_Q] = idle_grant[1];
             end
           end
         end
@@ -355,70 +352,31 @@ module pb_bank_arb
     end
   end
 
-  // Select each class's op by its own grant, so that the class order then
-  // chooses among five ops. Without a pick the op is not used.
+  assign pick_onehot = hold ? '0 : pick_select;
+
+  // Select the picked op by the class-gated grants, which come last in the
+  // cycle. Without a pick the op is not used.
   always_comb begin
-    urgent_op = '0;
-    silent_op = '0;
-    for (int offer = 0; offer < SILENT_N; offer++) begin
-      if (urgent_grant[offer]) begin
-        urgent_op = urgent_op | cand_op[SRC_MSHR_Q+offer];
-      end
-      if (silent_grant[offer]) begin
-        silent_op = silent_op | cand_op[SRC_MSHR_Q+offer];
-      end
-    end
-    if (urgent_grant[2]) begin
-      urgent_op = urgent_op | cand_op[SRC_SNOOP_Q];
-    end
-    for (int core = 0; core < NUM_CORES; core++) begin
-      if (urgent_grant[3+core]) begin
-        urgent_op = urgent_op | cand_op[2*NUM_CORES+core];
-      end
-    end
-
-    demand_op = demand_grant[3*NUM_CORES] ? cand_op[SRC_WALK_Q] : '0;
-    for (int queue = 0; queue < CORE_QUEUES; queue++) begin
-      if (demand_grant[queue]) begin
-        demand_op = demand_op | cand_op[queue];
-      end
-    end
-
-    data_op = data_grant[NUM_CORES] ? cand_op[SRC_COH_Q] : '0;
-    low_op  = low_grant[NUM_CORES] ? cand_op[SRC_WALK_Q] : '0;
-    for (int core = 0; core < NUM_CORES; core++) begin
-      if (data_grant[core]) begin
-        data_op = data_op | cand_op[NUM_CORES+core];
-      end
-      if (low_grant[core]) begin
-        low_op = low_op | cand_op[2*NUM_CORES+core];
-      end
-    end
-  end
-
-  always_comb begin
-    if (urgent_any) begin
-      pick_op = urgent_op;
-    end else if (first_any) begin
-      pick_op = demand_op;
-    end else if (data_any) begin
-      pick_op = data_op;
-    end else if (silent_any) begin
-      pick_op = silent_op;
-    end else if (low_any) begin
-      pick_op = low_op;
-    end else begin
-      pick_op = idle_grant[1] ? cand_op[SRC_NOTICE_Q] : cand_op[SRC_INDEX_Q];
+    pick_op = '0;
+    for (int source = 0; source < SOURCES; source++) begin
+      pick_op = pick_op | (cand_op[source] & {$bits(pb_bk_op_t) {pick_select[source]}});
     end
   end
 
   assign o_mshr_req_take = pick_onehot[SRC_MSHR_Q];
-  assign o_coh_req_take = pick_onehot[SRC_COH_Q];
+  assign o_coh_req_take  = pick_onehot[SRC_COH_Q];
 
-  // Reserve room for the answer at the pick
-  assign o_resv_valid = pick && (pick_op.resv_beats != '0);
-  assign o_resv.core = pick_op.core;
-  assign o_resv.lane = pick_op.lane;
+  // Reserve room for the answer at the pick, from each source's own beats
+  always_comb begin
+    for (int source = 0; source < SOURCES; source++) begin
+      cand_resv[source] = (cand_op[source].resv_beats != '0);
+    end
+  end
+
+  assign o_resv_valid = |(pick_onehot & cand_resv);
+
+  assign o_resv.core  = pick_op.core;
+  assign o_resv.lane  = pick_op.lane;
   assign o_resv.beats = pick_op.resv_beats;
 
   // Register the issued op. Its line stays at the head of its queue, which is
@@ -518,21 +476,16 @@ module pb_bank_arb
   always_ff @(posedge i_clk) check_en_r <= i_rst_n;
 
 
-  // The op taken by class is the op of the picked source
-  pb_bk_op_t onehot_op;
+  // A pick takes exactly one source, and no source is taken without a pick
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) pick ? $onehot(
+      pick_onehot
+  ) : (pick_onehot == '0))
+  else $error("pb_bank_arb: picked sources %h do not follow the pick", pick_onehot);
 
-  always_comb begin
-    onehot_op = '0;
-    for (int source = 0; source < SOURCES; source++) begin
-      if (pick_onehot[source]) begin
-        onehot_op = onehot_op | cand_op[source];
-      end
-    end
-  end
-
+  // The reservation follows the picked op
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
-      pick |-> pick_op == onehot_op)
-  else $error("pb_bank_arb: op taken by class differs from the picked source");
+      o_resv_valid == (pick && (pick_op.resv_beats != '0)))
+  else $error("pb_bank_arb: reservation differs from the picked op");
 
   // One winner at most
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) $onehot0(pick_onehot))
