@@ -535,6 +535,29 @@ module pb_bank_arb_formal
         assert (int'(u_arb.u_sources.g_queue[queue].u_queue.wr_ptr_r) ==
             (int'(u_arb.u_sources.g_queue[queue].u_queue.rd_ptr_r) +
              int'(u_arb.u_sources.g_queue[queue].u_queue.count_r)) % DEPTH);
+        a_offer_copy :
+        assert (u_arb.u_sources.g_queue[queue].u_queue.head_sel_r ==
+            (DEPTH'(1'b1) << u_arb.u_sources.g_queue[queue].u_queue.rd_ptr_r));
+      end
+    end
+  end
+
+  // The one-hot offer copies of the index and start queues follow their read pointers
+  always_comb begin
+    if (i_rst_n && started_r) begin
+      a_index_offer_copy :
+      assert (u_arb.u_sources.u_index_queue.head_sel_r ==
+          (INDEX_QUEUE_DEPTH'(1'b1) << u_arb.u_sources.u_index_queue.rd_ptr_r));
+    end
+  end
+
+  for (genvar core = 0; core < NUM_CORES; core++) begin : g_start_offer
+    always_comb begin
+      if (i_rst_n && started_r) begin
+        a_start_offer_copy :
+        assert (u_arb.u_sources.g_queue[LOW_POSITION+core].g_start.u_low_order.u_start_queue.head_sel_r ==
+            (LOW_QUEUE_DEPTH'(1'b1) <<
+             u_arb.u_sources.g_queue[LOW_POSITION+core].g_start.u_low_order.u_start_queue.rd_ptr_r));
       end
     end
   end

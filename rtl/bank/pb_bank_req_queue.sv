@@ -49,6 +49,7 @@ module pb_bank_req_queue
   logic [DEPTH-1:0] live;
   ptr_t wr_ptr_r;
   ptr_t rd_ptr_r;
+  logic [DEPTH-1:0] head_sel_r;
   ptr_t second_ptr;
   logic [COUNT_W-1:0] count_r;
   logic [COUNT_W-1:0] count_nxt;
@@ -93,11 +94,12 @@ module pb_bank_req_queue
   assign o_entries = req_r;
   assign o_live_mask = live;
 
+  // Offer from a one-hot copy of the read pointer, whose next entry is the
+  // second head, so that the offer into the arbiter needs no pointer decode
   always_comb begin
     for (int entry = 0; entry < DEPTH; entry++) begin
       o_write_onehot[entry] = (wr_ptr_r == ptr_t'(entry));
-      o_head_onehot[entry] = second_offer ? (second_ptr == ptr_t'(entry)) :
-          (rd_ptr_r == ptr_t'(entry));
+      o_head_onehot[entry]  = second_offer ? head_sel_r[(entry+DEPTH-1)%DEPTH] : head_sel_r[entry];
     end
   end
 
@@ -151,6 +153,7 @@ module pb_bank_req_queue
     if (!i_rst_n) begin
       wr_ptr_r <= '0;
       rd_ptr_r <= '0;
+      head_sel_r <= DEPTH'(1'b1);
       count_r <= '0;
       promoted_r <= '0;
     end else begin
@@ -158,7 +161,8 @@ module pb_bank_req_queue
         wr_ptr_r <= ptr_next(wr_ptr_r);
       end
       if (first_done) begin
-        rd_ptr_r <= second_decided_r ? ptr_next(second_ptr) : second_ptr;
+        rd_ptr_r   <= second_decided_r ? ptr_next(second_ptr) : second_ptr;
+        head_sel_r <= DEPTH'(1'b1) << (second_decided_r ? ptr_next(second_ptr) : second_ptr);
       end
       count_r <= count_nxt;
       promoted_r <= promoted_nxt;
@@ -318,7 +322,7 @@ module pb_bank_req_queue
     end
 
     // The oldest entry is the one at the read pointer
-    assign o_oldest_aged = !empty && arrived_aged[rd_ptr_r];
+    assign o_oldest_aged = !empty && |(arrived_aged & head_sel_r);
   end else begin : g_no_arrival
     assign o_oldest_aged = 1'b0;
   end
@@ -335,6 +339,11 @@ module pb_bank_req_queue
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) i_issue |-> o_head_valid)
   else $error("pb_bank_req_queue: issue of a head that is not eligible");
+
+  // The offer's copy of the read pointer follows it
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+      head_sel_r == (DEPTH'(1'b1) << rd_ptr_r))
+  else $error("pb_bank_req_queue: offer select differs from the read pointer");
 
   // The line select follows the read pointer
   if (HAS_LINE) begin : g_line_check
