@@ -89,6 +89,8 @@ module pb_bank_sources
   logic [FETCH_QUEUE_DEPTH-1:0] queue_write[CORE_QUEUES];
   logic [FETCH_QUEUE_DEPTH-1:0] queue_offer[CORE_QUEUES];
   logic [FETCH_QUEUE_DEPTH-1:0] same_line_r[NUM_CORES];
+  logic [NUM_CORES-1:0] push_match;
+  logic [FETCH_QUEUE_DEPTH-1:0] entry_match[NUM_CORES];
   pb_bank_req_t head_req[CORE_QUEUES];
   pb_line_t head_line[CORE_QUEUES];
   pb_line_t own_line[CORE_QUEUES];
@@ -443,26 +445,40 @@ module pb_bank_sources
       .o_head_slot         (head_slot)
   );
 
+  // Match a line against the data requests of a core, queued or being pushed
+  function automatic logic data_line_match(int core, pb_line_addr_t addr);
+    logic match;
+    match = i_data_valid[core] && !queue_full[NUM_CORES+core] && (i_data_req[core].addr == addr);
+    for (int data = 0; data < DATA_QUEUE_DEPTH; data++) begin
+      match = match || (queue_live[NUM_CORES+core][data] &&
+                        (queue_entries[NUM_CORES+core][data].addr == addr));
+    end
+    return match;
+  endfunction
+
   // Hold a fetch behind any data request of its own core for the same line.
   // Each fetch entry is compared a cycle ahead with every data entry live or
   // being pushed, which keeps the compare off the pick. A data request that
   // has just left still holds the fetch for that cycle. The pushes are taken
   // without the reset term of the ready, to keep the reset input off the
   // compare. A match made in reset only holds an entry that is not yet live.
+  // The fetch being pushed is compared once for its core, and its valid then
+  // chooses between that compare and the entry's own at the register.
+  always_comb begin
+    for (int core = 0; core < NUM_CORES; core++) begin
+      push_match[core] = data_line_match(core, i_fetch_req[core].addr);
+      for (int entry = 0; entry < FETCH_QUEUE_DEPTH; entry++) begin
+        entry_match[core][entry] = data_line_match(core, queue_entries[core][entry].addr);
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     for (int core = 0; core < NUM_CORES; core++) begin
       for (int entry = 0; entry < FETCH_QUEUE_DEPTH; entry++) begin
-        pb_line_addr_t fetch_addr;
-        logic match;
-        fetch_addr = (i_fetch_valid[core] && !queue_full[core] && queue_write[core][entry]) ?
-            i_fetch_req[core].addr : queue_entries[core][entry].addr;
-        match = i_data_valid[core] && !queue_full[NUM_CORES+core] &&
-            i_data_req[core].addr == fetch_addr;
-        for (int data = 0; data < DATA_QUEUE_DEPTH; data++) begin
-          match = match || (queue_live[NUM_CORES+core][data] &&
-                            queue_entries[NUM_CORES+core][data].addr == fetch_addr);
-        end
-        same_line_r[core][entry] <= match;
+        same_line_r[core][entry] <=
+            (i_fetch_valid[core] && !queue_full[core] && queue_write[core][entry]) ?
+            push_match[core] : entry_match[core][entry];
       end
     end
   end
