@@ -641,14 +641,19 @@ when A picks the operation, and the lanes take the reservation a cycle later.
 The room that the arbiter and the snoop check see already counts a
 reservation on its way.
 
-To keep the pick within the cycle, the arbiter finds the lane room and the
-slot need of every entry of a queue, not only of its head, from the entries,
-the room and the reservation on its way, which are all registers. The queue's
-offer pointer then selects the head's result. Each class also selects the
-operation of its own winner, and the class order only chooses among those five
-operations. The pick is the same in every cycle as with a check of the head
-alone, and assertions compare the two. A queue selects its head's line by a
-one-hot copy of its read pointer.
+To keep the pick within the cycle, the bank keeps a copy of the reservation
+on its way decoded by lane, so that each lane's room is found from registers
+of that lane alone. The arbiter notes for every lane whether it has room for
+one and for two beats, and finds the lane and beats that each entry of a queue
+needs, not only its head, from the entries, which are registers. The queue's
+offer, taken from a one-hot copy of its read pointer, then selects the head's
+need, and the room check is the last step before the class grants. The grants,
+each gated by the classes above it, select the picked operation directly. The
+stall that holds the issued operation gates only the pick, the takes of the
+MSHR and coherence offers and the queue issues, which keeps these apart from
+the wide operation select. The pick is the same in every cycle as with a check
+of the head alone, and assertions compare the two. A queue selects its head's
+line by a second one-hot copy of its read pointer.
 
 Queue heads
 ~~~~~~~~~~~
