@@ -392,7 +392,7 @@ module pb_bank_arb_formal
     always_comb begin
       fetch_free[core] = 1'b1;
       for (int entry = 0; entry < FETCH_QUEUE_DEPTH; entry++) begin
-        if (u_arb.u_sources.g_queue[core].u_queue.live[entry] && u_arb.u_sources.same_line_r[core][entry]) begin
+        if (u_arb.u_sources.g_queue[core].u_queue.live_r[entry] && u_arb.u_sources.same_line_r[core][entry]) begin
           fetch_free[core] = 1'b0;
         end
       end
@@ -401,7 +401,7 @@ module pb_bank_arb_formal
     always_comb begin
       fetch_one_line[core] = 1'b1;
       for (int entry = 0; entry < FETCH_QUEUE_DEPTH; entry++) begin
-        if (u_arb.u_sources.g_queue[core].u_queue.live[entry] &&
+        if (u_arb.u_sources.g_queue[core].u_queue.live_r[entry] &&
             !u_arb.u_sources.g_queue[core].u_queue.g_second.same_line_r[entry] &&
             (int'(u_arb.u_sources.g_queue[core].u_queue.rd_ptr_r) != entry)) begin
           fetch_one_line[core] = 1'b0;
@@ -524,7 +524,7 @@ module pb_bank_arb_formal
           (queue < LOW_POSITION) ? data_req[queue%NUM_CORES] : low_req[queue%NUM_CORES];
       held = 1'b1;
       for (int entry = 0; entry < DEPTH; entry++) begin
-        if (u_arb.u_sources.g_queue[queue].u_queue.live[entry] &&
+        if (u_arb.u_sources.g_queue[queue].u_queue.live_r[entry] &&
             (u_arb.u_sources.g_queue[queue].u_queue.req_r[entry] != expected)) begin
           held = 1'b0;
         end
@@ -538,11 +538,17 @@ module pb_bank_arb_formal
         a_offer_copy :
         assert (u_arb.u_sources.g_queue[queue].u_queue.head_sel_r ==
             (DEPTH'(1'b1) << u_arb.u_sources.g_queue[queue].u_queue.rd_ptr_r));
+        for (int entry = 0; entry < DEPTH; entry++) begin
+          assert (u_arb.u_sources.g_queue[queue].u_queue.live_r[entry] ==
+              (((entry + DEPTH - int'(u_arb.u_sources.g_queue[queue].u_queue.rd_ptr_r)) % DEPTH) <
+               int'(u_arb.u_sources.g_queue[queue].u_queue.count_r)));
+        end
       end
     end
   end
 
-  // The one-hot offer copies of the index and start queues follow their read pointers
+  // The one-hot offer copies of the index and start queues follow their read pointers, and the
+  // start queues hold no live entry
   always_comb begin
     if (i_rst_n && started_r) begin
       a_index_offer_copy :
@@ -554,6 +560,8 @@ module pb_bank_arb_formal
   for (genvar core = 0; core < NUM_CORES; core++) begin : g_start_offer
     always_comb begin
       if (i_rst_n && started_r) begin
+        a_start_live :
+        assert (u_arb.u_sources.g_queue[LOW_POSITION+core].g_start.u_low_order.u_start_queue.live_r == '0);
         a_start_offer_copy :
         assert (u_arb.u_sources.g_queue[LOW_POSITION+core].g_start.u_low_order.u_start_queue.head_sel_r ==
             (LOW_QUEUE_DEPTH'(1'b1) <<

@@ -46,7 +46,8 @@ module pb_bank_req_queue
   pb_bank_req_t req_r[DEPTH];
   logic [DEPTH-1:0] promoted_r;
   logic [DEPTH-1:0] promoted_nxt;
-  logic [DEPTH-1:0] live;
+  logic [DEPTH-1:0] live_nxt;
+  logic [DEPTH-1:0] live_r;
   ptr_t wr_ptr_r;
   ptr_t rd_ptr_r;
   logic [DEPTH-1:0] head_sel_r;
@@ -80,7 +81,7 @@ module pb_bank_req_queue
   assign second_ptr = ptr_next(rd_ptr_r);
   assign o_full = (int'(count_r) == DEPTH);
   assign o_head_aged = (int'(age_r) >= AGE_LIMIT);
-  assign o_promoted = |(promoted_r & live);
+  assign o_promoted = |(promoted_r & live_r);
   assign o_head_promoted = |(promoted_r & o_head_onehot);
   assign o_in_flight = head_flight || second_flight_r;
 
@@ -92,7 +93,7 @@ module pb_bank_req_queue
 
   // Entries and pointers for the arbiter's same-line check
   assign o_entries = req_r;
-  assign o_live_mask = live;
+  assign o_live_mask = live_r;
 
   // Offer from a one-hot copy of the read pointer, whose next entry is the
   // second head, so that the offer into the arbiter needs no pointer decode
@@ -116,14 +117,18 @@ module pb_bank_req_queue
   // entry issued as the head is decided becomes the head in flight.
   assign pops = first_done ? (second_decided_r ? COUNT_W'(2) : COUNT_W'(1)) : '0;
 
-  // Mark the live entries
+  // Mark the live entries in a register, set at the push and cleared as an
+  // entry leaves, which keeps a pointer compare off the arbiter's inputs
   always_comb begin
-    for (int entry = 0; entry < DEPTH; entry++) begin
-      if (entry >= int'(rd_ptr_r)) begin
-        live[entry] = (entry - int'(rd_ptr_r)) < int'(count_r);
-      end else begin
-        live[entry] = (entry + DEPTH - int'(rd_ptr_r)) < int'(count_r);
-      end
+    live_nxt = live_r;
+    if (first_done) begin
+      live_nxt[rd_ptr_r] = 1'b0;
+    end
+    if (first_done && second_decided_r) begin
+      live_nxt[second_ptr] = 1'b0;
+    end
+    if (i_push) begin
+      live_nxt[wr_ptr_r] = 1'b1;
     end
   end
 
@@ -131,7 +136,7 @@ module pb_bank_req_queue
   always_comb begin
     promoted_nxt = promoted_r;
     for (int entry = 0; entry < DEPTH; entry++) begin
-      if (i_promote_valid && live[entry] && req_r[entry].op == RQ_PREFETCH &&
+      if (i_promote_valid && live_r[entry] && req_r[entry].op == RQ_PREFETCH &&
           req_r[entry].addr == i_promote_addr) begin
         promoted_nxt[entry] = 1'b1;
       end
@@ -155,6 +160,7 @@ module pb_bank_req_queue
       rd_ptr_r <= '0;
       head_sel_r <= DEPTH'(1'b1);
       count_r <= '0;
+      live_r <= '0;
       promoted_r <= '0;
     end else begin
       if (i_push) begin
@@ -165,6 +171,7 @@ module pb_bank_req_queue
         head_sel_r <= DEPTH'(1'b1) << (second_decided_r ? ptr_next(second_ptr) : second_ptr);
       end
       count_r <= count_nxt;
+      live_r <= live_nxt;
       promoted_r <= promoted_nxt;
     end
   end
@@ -339,6 +346,18 @@ module pb_bank_req_queue
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) i_issue |-> o_head_valid)
   else $error("pb_bank_req_queue: issue of a head that is not eligible");
+
+  // The live entries are those from the read pointer on, as many as the count
+  logic [DEPTH-1:0] live_ref;
+
+  always_comb begin
+    for (int entry = 0; entry < DEPTH; entry++) begin
+      live_ref[entry] = ((entry + DEPTH - int'(rd_ptr_r)) % DEPTH) < int'(count_r);
+    end
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) live_r == live_ref)
+  else $error("pb_bank_req_queue: live entries %b differ from the pointers", live_r);
 
   // The offer's copy of the read pointer follows it
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
