@@ -65,14 +65,18 @@ module pb_stream_engine
   pb_line_addr_t                                            hold_ptr_addr_r;
   pb_idx_ptr_t                                              hold_ptr_r;
   logic                                                     hold_ptr_load;
+  logic                                                     fetch_ptr_valid;
   pb_line_addr_t                                            fetch_ptr_addr;
   pb_idx_ptr_t                                              fetch_ptr;
+  logic                                                     ptr_valid;
+  pb_log_line_t                                             ptr_line;
 
   // Capacity and stream setup
   pb_share_end_t                                            capacity;
-  logic                                                     fetch_ptr_valid;
   logic                                                     setup_valid;
-  logic                                                     lookup_now_ok;
+  logic                                                     lane_ptr_ok;
+  logic                                                     fetch_ptr_ok;
+  logic                                                     start_free;
   logic                                                     start_read;
   logic                [                       STREAMS-1:0] read_start;
   pb_stream_setup_t                                         setup;
@@ -169,11 +173,17 @@ module pb_stream_engine
   logic                [           $clog2(LOW_SOURCES)-1:0] low_idx;
   logic                                                     low_any;
   logic                                                     low_prefetch;
+  logic                                                     low_free;
+  logic                                                     turn_load;
   logic                                                     low_load;
   logic                                                     low_valid_r;
   pb_bank_req_t                                             low_req_r;
-  pb_bank_req_t                                             low_req_nxt;
+  pb_bank_req_t                                             start_req;
+  pb_bank_req_t                                             turn_req;
+  pb_prefetch_id_t                                          start_id;
   pb_prefetch_id_t                                          read_id;
+  pb_stream_gen_t                                           victim_gen;
+  logic                                                     victim_read_out;
 
   // Events
   logic                [                  RANGE_OWED_W-1:0] range_owed_r;
@@ -200,11 +210,10 @@ module pb_stream_engine
   assign data_ptr_valid = i_stream_en && i_fetch_ptr_valid && i_fetch_ptr.valid;
   assign hold_ptr_load = data_ptr_valid && (lane_ptr_valid || hold_ptr_valid_r);
 
+  // Take the held pointer ahead of the fetch data's. The lane beat's decode
+  // is late, so it picks between this and the lane pointer only at the end.
   always_comb begin
-    if (lane_ptr_valid) begin
-      fetch_ptr_addr = i_pf_beat.addr;
-      fetch_ptr      = i_pf_beat.idx_ptr;
-    end else if (hold_ptr_valid_r) begin
+    if (hold_ptr_valid_r) begin
       fetch_ptr_addr = hold_ptr_addr_r;
       fetch_ptr      = hold_ptr_r;
     end else begin
@@ -213,7 +222,9 @@ module pb_stream_engine
     end
   end
 
-  assign fetch_ptr_valid = lane_ptr_valid || (hold_ptr_valid_r && i_stream_en) || data_ptr_valid;
+  assign fetch_ptr_valid = (hold_ptr_valid_r && i_stream_en) || data_ptr_valid;
+  assign ptr_valid = lane_ptr_valid || fetch_ptr_valid;
+  assign ptr_line = lane_ptr_valid ? i_pf_beat.idx_ptr.line : fetch_ptr.line;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -232,18 +243,22 @@ module pb_stream_engine
 
   // Look up the share of a new stream
   pb_stream_lookup u_lookup (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_fetch_ptr_valid(ptr_take),
-      .i_fetch_ptr_addr (fetch_ptr_addr),
-      .i_fetch_ptr      (fetch_ptr),
-      .i_fetch_stream   (victim_idx),
-      .i_shares         (i_shares),
-      .i_windows        (i_windows),
-      .i_capacity       (capacity),
-      .o_now_ok         (lookup_now_ok),
-      .o_setup_valid    (setup_valid),
-      .o_setup          (setup)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_lane_ptr_valid(lane_ptr_valid),
+      .i_lane_ptr_addr (i_pf_beat.addr),
+      .i_lane_ptr      (i_pf_beat.idx_ptr),
+      .i_fetch_ptr_addr(fetch_ptr_addr),
+      .i_fetch_ptr     (fetch_ptr),
+      .i_take          (ptr_take),
+      .i_fetch_stream  (victim_idx),
+      .i_shares        (i_shares),
+      .i_windows       (i_windows),
+      .i_capacity      (capacity),
+      .o_lane_ok       (lane_ptr_ok),
+      .o_fetch_ptr_ok  (fetch_ptr_ok),
+      .o_setup_valid   (setup_valid),
+      .o_setup         (setup)
   );
 
   // Make the touched streams most recent, in order of number
@@ -279,7 +294,7 @@ module pb_stream_engine
   end
 
   assign pool = ((quiet & settled) != '0) ? (quiet & settled) : settled;
-  assign ptr_take = fetch_ptr_valid && (settled != '0);
+  assign ptr_take = ptr_valid && (settled != '0);
 
   always_comb begin
     victim_idx = '0;
@@ -535,14 +550,24 @@ module pb_stream_engine
   // Share the low channel between log reads and prefetches, taking turns. No
   // read starts in a cycle that replaces a stream, because it could be the
   // replaced stream's.
-  assign low_request = {!prefetch_empty, read_req & ~{STREAMS{ptr_take}}};
+  assign low_request   = {!prefetch_empty, read_req & ~{STREAMS{ptr_take}}};
 
   // Read the pointer's line in the cycle the pointer arrives, ahead of the
   // turns, when the lookup finds it readable, the channel register is free
-  // and no earlier read of that stream number is out
-  assign start_read = ptr_take && lookup_now_ok && !views[victim_idx].read_out &&
-      (!low_valid_r || i_low_ready);
-  assign read_start = start_read ? replace : '0;
+  // and no earlier read of that stream number is out. The victim is one-hot
+  // whenever a stream is settled, and the lane beat's decode picks last.
+  always_comb begin
+    victim_read_out = 1'b0;
+    for (int stream = 0; stream < STREAMS; stream++) begin
+      victim_read_out = victim_read_out || (victim[stream] && views[stream].read_out);
+    end
+  end
+
+  assign low_free = !low_valid_r || i_low_ready;
+  assign start_free = (settled != '0) && !victim_read_out && low_free;
+  assign start_read = start_free && (lane_ptr_valid ? lane_ptr_ok :
+                                     (fetch_ptr_valid && fetch_ptr_ok));
+  assign read_start = start_read ? victim : '0;
 
   pb_rr_arb #(
       .N(LOW_SOURCES)
@@ -550,52 +575,71 @@ module pb_stream_engine
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_req      (low_request),
-      .i_advance  (low_load && !start_read),
+      .i_advance  (turn_load && !start_read),
       .o_grant    (low_grant),
       .o_grant_idx(low_idx),
       .o_any      (low_any)
   );
 
-  assign low_load = (low_any || start_read) && (!low_valid_r || i_low_ready);
-  assign read_grant = (low_load && !start_read) ? low_grant[STREAMS-1:0] : '0;
+  assign turn_load = low_any && low_free;
+  assign low_load = start_read || turn_load;
+  assign read_grant = (turn_load && !start_read) ? low_grant[STREAMS-1:0] : '0;
   assign low_prefetch = low_grant[PREFETCH_SOURCE] && !start_read;
-  assign prefetch_pop = low_load && low_prefetch;
+  assign prefetch_pop = turn_load && low_prefetch;
 
-  // Build the request of the winner
+  // Build the first read of a new stream, with the replaced stream's next generation
+  always_comb begin
+    victim_gen = '0;
+    for (int stream = 0; stream < STREAMS; stream++) begin
+      victim_gen = victim_gen | (victim[stream] ? views[stream].gen : '0);
+    end
+  end
+
+  always_comb begin
+    start_id = '0;
+    start_id.stream = victim_idx;
+    start_id.gen = victim_gen + 1'b1;
+
+    start_req = '0;
+    start_req.core = pb_core_t'(CORE_ID);
+    start_req.op = RQ_LOG_READ;
+    start_req.id = REQ_ID_W'(start_id);
+    start_req.stream_start = 1'b1;
+    start_req.log_line = ptr_line;
+  end
+
+  // Build the request of the winner of the turns
   always_comb begin
     read_id = '0;
     read_id.stream = pb_stream_t'(low_idx);
     read_id.gen = views[pb_stream_t'(low_idx)].gen;
 
-    low_req_nxt = '0;
-    low_req_nxt.core = pb_core_t'(CORE_ID);
-    if (start_read) begin
-      read_id.stream = victim_idx;
-      read_id.gen = views[victim_idx].gen + 1'b1;
-      low_req_nxt.op = RQ_LOG_READ;
-      low_req_nxt.id = REQ_ID_W'(read_id);
-      low_req_nxt.stream_start = 1'b1;
-      low_req_nxt.log_line = fetch_ptr.line;
-    end else if (low_prefetch) begin
-      low_req_nxt.op = RQ_PREFETCH;
-      low_req_nxt.id = REQ_ID_W'(prefetch_head.id);
-      low_req_nxt.addr = prefetch_head.addr;
-      low_req_nxt.stream_start = prefetch_head.start;
+    turn_req = '0;
+    turn_req.core = pb_core_t'(CORE_ID);
+    if (low_grant[PREFETCH_SOURCE]) begin
+      turn_req.op = RQ_PREFETCH;
+      turn_req.id = REQ_ID_W'(prefetch_head.id);
+      turn_req.addr = prefetch_head.addr;
+      turn_req.stream_start = prefetch_head.start;
     end else begin
-      low_req_nxt.op = RQ_LOG_READ;
-      low_req_nxt.id = REQ_ID_W'(read_id);
-      low_req_nxt.stream_start = views[pb_stream_t'(low_idx)].first;
-      low_req_nxt.log_line = read_line[pb_stream_t'(low_idx)];
+      turn_req.op = RQ_LOG_READ;
+      turn_req.id = REQ_ID_W'(read_id);
+      turn_req.stream_start = views[pb_stream_t'(low_idx)].first;
+      turn_req.log_line = read_line[pb_stream_t'(low_idx)];
     end
   end
 
+  // Load the first read last, because it waits for the share lookup
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       low_valid_r <= 1'b0;
       low_req_r   <= '0;
-    end else if (low_load) begin
+    end else if (start_read) begin
       low_valid_r <= 1'b1;
-      low_req_r   <= low_req_nxt;
+      low_req_r   <= start_req;
+    end else if (turn_load) begin
+      low_valid_r <= 1'b1;
+      low_req_r   <= turn_req;
     end else if (i_low_ready) begin
       low_valid_r <= 1'b0;
     end
@@ -616,7 +660,7 @@ module pb_stream_engine
   // Count a held pointer that a fetch pointer overwrites, and a pointer that
   // finds every stream in its share lookup
   assign ptr_replaced = data_ptr_valid && hold_ptr_valid_r && lane_ptr_valid;
-  assign ptr_dropped  = fetch_ptr_valid && (settled == '0);
+  assign ptr_dropped  = ptr_valid && (settled == '0);
 
   always_comb begin
     lost_sum = lost_owed_r + RANGE_OWED_W'(ptr_replaced) + RANGE_OWED_W'(ptr_dropped);
@@ -687,8 +731,8 @@ module pb_stream_engine
   a_start_read_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
     low_load && !start_read && !low_prefetch |->
-      low_req_nxt.stream_start == views[pb_stream_t'(low_idx)].first)
-  else $error("pb_stream_engine %0d: log read start mark %0b", CORE_ID, low_req_nxt.stream_start);
+      turn_req.stream_start == views[pb_stream_t'(low_idx)].first)
+  else $error("pb_stream_engine %0d: log read start mark %0b", CORE_ID, turn_req.stream_start);
 
   a_start_prefetch_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
@@ -704,7 +748,7 @@ module pb_stream_engine
   // The two pointer sources never name one fetch, and the hold register keeps one
   a_pointer_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
-    hold_ptr_valid_r && i_stream_en |-> fetch_ptr_valid)
+    hold_ptr_valid_r && i_stream_en |-> ptr_valid)
   else $error("pb_stream_engine %0d: held pointer lost", CORE_ID);
 
   // A stream still in its share lookup is never replaced
@@ -746,9 +790,10 @@ module pb_stream_engine
   // The first log read sent with its pointer goes to a readable line
   a_start_read_readable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
-    start_read |-> ptr_take && lookup_now_ok && low_load && $onehot(
+    start_read |-> ptr_take && (lane_ptr_valid ? lane_ptr_ok : fetch_ptr_ok) && low_load &&
+      $onehot(
       read_start
-  ))
+  ) && (read_start == replace) && !views[victim_idx].read_out)
   else $error("pb_stream_engine %0d: first log read sent without a readable pointer", CORE_ID);
 
   a_range_owed_bound :

@@ -15,6 +15,8 @@ package pb_stream_pkg;
   localparam int RECENT_FETCHES = 16;
   localparam int START_PREFETCHES = 4;
   localparam int START_COUNT_W = $clog2(START_PREFETCHES + 1);
+  localparam int CARRY_TREE_LEVELS = $clog2(SHARE_END_W);
+  localparam int CARRY_TREE_W = 2 ** CARRY_TREE_LEVELS;
 
   typedef logic [STREAM_PTR_W-1:0] pb_stream_ptr_t;
   typedef logic [STREAM_COUNT_W-1:0] pb_stream_count_t;
@@ -94,18 +96,73 @@ package pb_stream_pkg;
     endcase
   endfunction
 
+  // Tell whether first + second + third + carry_in reaches 2**SHARE_END_W,
+  // for a total below 2**(SHARE_END_W + 1). The three values are added in
+  // carry-save form and the carry is found by a tree, to avoid a ripple
+  // carry through each bound compare of the share lookup.
+  function automatic logic pb_sum_carry(pb_share_end_t first, pb_share_end_t second,
+                                        pb_share_end_t third, logic carry_in);
+    pb_share_end_t                    sum;
+    logic          [   SHARE_END_W:0] carry;
+    logic          [CARRY_TREE_W-1:0] generate_bits;
+    logic          [CARRY_TREE_W-1:0] propagate_bits;
+    sum = first ^ second ^ third;
+    carry = {(first & second) | (first & third) | (second & third), carry_in};
+    generate_bits = '0;
+    propagate_bits = '1;
+    generate_bits[SHARE_END_W-1:0] = sum & carry[SHARE_END_W-1:0];
+    propagate_bits[SHARE_END_W-1:0] = sum | carry[SHARE_END_W-1:0];
+
+    // Merge neighbouring groups, the upper one last
+    for (int level = 1; level <= CARRY_TREE_LEVELS; level++) begin
+      for (int group = 0; group < (CARRY_TREE_W >> level); group++) begin
+        generate_bits[group] = generate_bits[2*group+1] |
+            (propagate_bits[2*group+1] & generate_bits[2*group]);
+        propagate_bits[group] = propagate_bits[2*group+1] & propagate_bits[2*group];
+      end
+    end
+    return carry[SHARE_END_W] | generate_bits[0];
+  endfunction
+
+  // Tell whether first + second + third + carry_in is a multiple of
+  // 2**SHARE_END_W. Without a carry chain, each bit of the carry-save form
+  // must show the carry that the bit below would pass on into a zero sum.
+  function automatic logic pb_sum_zero(pb_share_end_t first, pb_share_end_t second,
+                                       pb_share_end_t third, logic carry_in);
+    pb_share_end_t sum;
+    pb_share_end_t carry;
+    sum = first ^ second ^ third;
+    carry = {
+      (first[SHARE_END_W-2:0] & second[SHARE_END_W-2:0]) |
+             (first[SHARE_END_W-2:0] & third[SHARE_END_W-2:0]) |
+             (second[SHARE_END_W-2:0] & third[SHARE_END_W-2:0]),
+      carry_in
+    };
+    return (sum ^ carry) == {(sum[SHARE_END_W-2:0] | carry[SHARE_END_W-2:0]), 1'b0};
+  endfunction
+
+  // Compare log offsets through the carry tree
+  function automatic logic pb_offset_below(pb_log_offset_t offset, pb_log_offset_t bound,
+                                           logic inclusive);
+    return pb_sum_carry(~pb_share_end_t'(offset), pb_share_end_t'(bound), '0, inclusive);
+  endfunction
+
   // A line is readable outside the lines being packed or written, and below
   // the write position until the writer first wraps
   function automatic logic pb_log_readable(pb_log_offset_t offset, pb_log_window_t window);
     logic in_flight;
+    logic below_ack;
+    logic to_pack;
     logic unused_lap;
     unused_lap = window.lap;
-    if (window.ack_ptr <= window.pack_ptr) begin
-      in_flight = (offset >= window.ack_ptr) && (offset <= window.pack_ptr);
+    below_ack = pb_offset_below(offset, window.ack_ptr, 1'b0);
+    to_pack = pb_offset_below(offset, window.pack_ptr, 1'b1);
+    if (!pb_offset_below(window.pack_ptr, window.ack_ptr, 1'b0)) begin
+      in_flight = !below_ack && to_pack;
     end else begin
-      in_flight = (offset >= window.ack_ptr) || (offset <= window.pack_ptr);
+      in_flight = !below_ack || to_pack;
     end
-    return window.active && !in_flight && (window.wrapped || (offset < window.ack_ptr));
+    return window.active && !in_flight && (window.wrapped || below_ack);
   endfunction
 
 endpackage
