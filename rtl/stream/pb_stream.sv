@@ -149,7 +149,8 @@ module pb_stream
   logic                                 need;
   pb_stream_count_t                     left;
   logic                                 next_readable;
-  logic                                 same_share;
+  logic             [    NUM_CORES-1:0] share_core;
+  logic             [    NUM_CORES-1:0] share_readable;
   pb_log_offset_t                       offset_inc;
   logic                                 offset_wrap;
 
@@ -230,10 +231,18 @@ module pb_stream
       !read_wait_r && !drain_r && (left <= REFILL_COUNT);
   // A window counts only while its share is the one the stream follows. A
   // writer moved to a new share publishes offsets from the new base, and an
-  // active window always belongs to the share now programmed.
-  assign same_share = (i_shares[core_r].base == base_r) && (i_shares[core_r].lines == lines_r);
-  assign next_readable = same_share && (share_end_r <= i_capacity) && pb_log_readable(
-      next_offset_r, i_windows[core_r]
+  // active window always belongs to the share now programmed. Every core's
+  // share is checked, and the stream's core picks the answer last.
+  always_comb begin
+    for (int core = 0; core < NUM_CORES; core++) begin
+      share_core[core] = (core_r == pb_core_t'(core));
+      share_readable[core] = (i_shares[core].base == base_r) &&
+          (i_shares[core].lines == lines_r) && pb_log_readable(next_offset_r, i_windows[core]);
+    end
+  end
+
+  assign next_readable = ((share_core & share_readable) != '0) && !pb_sum_carry(
+      ~i_capacity, share_end_r, '0, 1'b0
   );
   assign offset_inc = next_offset_r + 1'b1;
   assign offset_wrap = (offset_inc >= lines_r);

@@ -58,6 +58,12 @@ module pb_stream_engine
 
   localparam int PREFETCH_W = $bits(pb_stream_prefetch_t);
 
+  if (STREAMS % 2 != 0) begin : g_streams_check
+    $error(
+        "pb_stream_engine: range endings are counted in pairs of streams, STREAMS is %0d", STREAMS
+    );
+  end
+
   // Pointers from the fetch data and from the prefetch lane
   logic                                                     data_ptr_valid;
   logic                                                     lane_ptr_valid;
@@ -189,6 +195,7 @@ module pb_stream_engine
   logic                [                  RANGE_OWED_W-1:0] range_owed_r;
   logic                [                  RANGE_OWED_W-1:0] range_owed_nxt;
   logic                [                  RANGE_OWED_W-1:0] range_sum;
+  logic                [                  RANGE_OWED_W-1:0] range_new;
   logic                [                  RANGE_OWED_W-1:0] skip_owed_r;
   logic                [                  RANGE_OWED_W-1:0] skip_owed_nxt;
   logic                [                  RANGE_OWED_W-1:0] skip_sum;
@@ -648,12 +655,14 @@ module pb_stream_engine
   assign o_low_valid = low_valid_r;
   assign o_low_req   = low_req_r;
 
-  // Owe one range ending per stream that ended this way, and pulse one a cycle
+  // Owe one range ending per stream that ended this way, and pulse one a
+  // cycle. The streams' endings are counted in pairs, because they come late.
   always_comb begin
-    range_sum = range_owed_r + RANGE_OWED_W'(setup_valid && !setup.ok);
-    for (int stream = 0; stream < STREAMS; stream++) begin
-      range_sum = range_sum + RANGE_OWED_W'(end_range[stream]);
+    range_new = RANGE_OWED_W'(setup_valid && !setup.ok);
+    for (int stream = 0; stream < STREAMS; stream += 2) begin
+      range_new = range_new + (RANGE_OWED_W'(end_range[stream]) + RANGE_OWED_W'(end_range[stream+1]));
     end
+    range_sum = range_owed_r + range_new;
     range_owed_nxt = range_sum - RANGE_OWED_W'(range_sum != '0);
   end
 
