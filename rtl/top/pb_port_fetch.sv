@@ -117,6 +117,8 @@ module pb_port_fetch
   pb_promote_t                         promote_new;
   logic                                promote_tail_valid_r;
   pb_line_addr_t                       promote_tail_victim_r;
+  logic                                promote_prev_valid_r;
+  pb_line_addr_t                       promote_prev_victim_r;
   logic                                lookup_guard;
   logic                                retry_guard;
 
@@ -219,19 +221,21 @@ module pb_port_fetch
   // cycle after taking it, in no order with the fetch channel, so the fetch
   // could reach the bank first, and the victim's notice would then clear the
   // L1-I bit of a line the core holds again. With two entries, the buffer
-  // holds just the head and the last promotion pushed.
+  // holds the last promotion pushed, and the one pushed before it when full.
+  // The guard keeps both victims in registers of its own, so that it does not
+  // wait for the buffer's read select.
   if (PROMOTE_DEPTH != 2) begin : g_promote_depth_check
     $error(
         "pb_port_fetch: the victim guard covers two promotions, the buffer holds %0d", PROMOTE_DEPTH
     );
   end
 
-  assign lookup_guard = !promote_empty && ((o_promote.victim_valid &&
-                                             o_promote.victim == cand.addr) ||
+  assign lookup_guard = !promote_empty && ((promote_full && promote_prev_valid_r &&
+                                             promote_prev_victim_r == cand.addr) ||
                                             (promote_tail_valid_r &&
                                              promote_tail_victim_r == cand.addr));
-  assign retry_guard = !promote_empty && ((o_promote.victim_valid &&
-                                           o_promote.victim == i_svb_retry.addr) ||
+  assign retry_guard = !promote_empty && ((promote_full && promote_prev_valid_r &&
+                                           promote_prev_victim_r == i_svb_retry.addr) ||
                                           (promote_tail_valid_r &&
                                            promote_tail_victim_r == i_svb_retry.addr));
 
@@ -305,17 +309,21 @@ module pb_port_fetch
       .o_count(promote_count)
   );
 
+  // Keep the victims of the last two promotions pushed
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       promote_tail_valid_r <= 1'b0;
+      promote_prev_valid_r <= 1'b0;
     end else if (claim) begin
       promote_tail_valid_r <= cand.victim_valid;
+      promote_prev_valid_r <= promote_tail_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (claim) begin
       promote_tail_victim_r <= cand.victim;
+      promote_prev_victim_r <= promote_tail_victim_r;
     end
   end
 
@@ -455,6 +463,18 @@ module pb_port_fetch
     o_xbar_valid |-> o_xbar_req.op == RQ_FETCH || (o_xbar_req.op == RQ_NOTICE &&
       !o_xbar_req.victim_valid && !o_xbar_req.demand))
   else $error("pb_port_fetch: crossbar transfer of op %0d", o_xbar_req.op);
+
+  // The guard's copy of the head's victim equals the buffer's
+  a_guard_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+    o_promote_valid |-> (promote_full ? {promote_prev_valid_r, promote_prev_victim_r} :
+      {promote_tail_valid_r, promote_tail_victim_r}) == {o_promote.victim_valid, o_promote.victim})
+  else
+    $error(
+        "pb_port_fetch: guard holds victim %h for the promotion of %h",
+        promote_full ? promote_prev_victim_r : promote_tail_victim_r,
+        o_promote.addr
+    );
 
   // Promotions are never pushed into a full buffer, and wait unchanged
   a_promote_room :
