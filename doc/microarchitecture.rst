@@ -1041,9 +1041,13 @@ keeps everything the lookup starts from in registers:
 * A lane beat that finds the queue empty, or the second beat of an open line,
   bypasses to the pins without the room check, because such a beat is always
   taken.
+* The victim guard keeps its own copies of the victims of the last two
+  promotions pushed, and uses the older one only while the promotion buffer is
+  full, when it is the buffer's head. The guard then does not wait for the
+  buffer's read select.
 
-Assertions compare the candidate, the one-hot head and the head state with
-the values they stand for.
+Assertions compare the candidate, the one-hot head, the head state and the
+guard's copies with the values they stand for.
 
 
 Streamed value buffer
@@ -1235,12 +1239,18 @@ its setup one cycle later. The line must be readable before it is read,
 because an index pointer can name a line that the log writer is still packing
 or has never written. A read sent to such a line, unchecked, reached it in
 nine top-level tests, and the bank reported its random check bits as
-``ERR_LOG_DOUBLE``. The lookup is a compare of the pointer's line against the
-four share bounds, a pick of the lowest-numbered share and the window
-compares of that share. The path from the pointer beat through the lookup to
-the setup register is the engine's worst, with 26.0 ps of slack at the slow
-corner and 450 MHz with the unit's port budgets (``make synth-small
-PNR_UNIT=pb_stream_engine``, commit ``a827e1d``).
+``ERR_LOG_DOUBLE``. The lookup runs for the lane pointer and for the held or
+fetch pointer at the same time, and for every core's share in parallel. The
+line is compared with each bound directly: the share's base and end, and the
+base plus the window's acknowledge and pack offsets. For a line that the share
+holds, these compares equal the offset compares, so no subtract of the base
+comes first. Each compare is a carry-save sum with a carry tree rather than a
+ripple carry. The lowest-numbered share that holds the line is picked one-hot,
+and the lane beat's decode picks between the two results last. With the unit's
+port budgets, the path from the windows through the lookup and the first log
+read into the low channel register has 47.8 ps of slack at the slow corner and
+450 MHz, and the path into the setup register 36.1 ps (``make synth-small
+PNR_UNIT=pb_stream_engine``, commit ``955fb6b``).
 
 A readable line is read in the pointer's own cycle. The engine loads the read
 into the low channel register ahead of the streams' turns, so it leaves the
@@ -1255,10 +1265,10 @@ crossbar's lane register, and the stream takes it in that cycle. A stream
 replaced in that cycle takes nothing from the line. The path from the log
 data to the first prefetch is then the stream's FIFO register, the issue and
 probe stage, the allocation stage, the prefetch queue and the low channel
-register. The FIFO register stays. The check's path into the stream state has
-83.3 ps of slack in the same synthesis run, and a bypass would add the issue
-arbiter and the head multiplexer to that path. The bypass was not
-synthesized. The probe and the allocation
+register. The FIFO register stays. The check's path into the stream state had
+83.3 ps of slack in the unit synthesis of commit ``a827e1d``, and a bypass
+would add the issue arbiter and the head multiplexer to that path. The bypass
+was not synthesized. The probe and the allocation
 stay in separate cycles, so the SVB's compare of all 32 entries and its
 replacement choice are not chained through the engine in one cycle.
 
