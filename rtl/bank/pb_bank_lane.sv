@@ -53,6 +53,14 @@ module pb_bank_lane
   pb_lane_room_t room_r;
   pb_lane_room_t room_nxt;
 
+  // Next count and room with and without a pop
+  count_t count_keep;
+  count_t count_pop;
+  count_t count_ready;
+  pb_lane_room_t room_keep;
+  pb_lane_room_t room_pop;
+  pb_lane_room_t room_ready;
+
   // Entries still waiting for data: start entry of each line, in order
   ptr_t line_start_r[LINES];
   logic [LINE_PTR_W-1:0] line_wr_r;
@@ -89,14 +97,28 @@ module pb_bank_lane
   assign o_beat = entry_r[rd_ptr_r];
   assign o_room = room_r;
 
-  // Advance pointers and counts
+  // Work out the count and room of both outcomes from registers and this cycle's writes
+  always_comb begin
+    resv_nxt = resv_r + (i_resv ? count_t'(i_resv_beats) : '0) -
+        (i_push ? count_t'(i_release_beats) : '0);
+    count_keep = count_r + writes;
+    count_pop = count_r + writes - count_t'(1);
+    room_keep = pb_lane_room_t'(DEPTH) - pb_lane_room_t'(count_keep) - pb_lane_room_t'(resv_nxt);
+    room_pop = pb_lane_room_t'(DEPTH) - pb_lane_room_t'(count_pop) - pb_lane_room_t'(resv_nxt);
+    count_ready = o_valid ? count_pop : count_keep;
+    room_ready = o_valid ? room_pop : room_keep;
+  end
+
+  // Select by the ready last, because it comes late from the crossbar's lane arbiter. The select
+  // is written as AND-OR so that synthesis does not share the two subtractions and put the ready
+  // back into their carry chain.
+  assign count_nxt = ({COUNT_W{i_ready}} & count_ready) | ({COUNT_W{!i_ready}} & count_keep);
+  assign room_nxt  = ({LANE_ROOM_W{i_ready}} & room_ready) | ({LANE_ROOM_W{!i_ready}} & room_keep);
+
+  // Advance pointers and line tracking
   always_comb begin
     wr_ptr_nxt = ptr_add(wr_ptr_r, int'(writes));
     rd_ptr_nxt = pop ? ptr_add(rd_ptr_r, 1) : rd_ptr_r;
-    count_nxt = count_r + writes - (pop ? count_t'(1) : '0);
-    resv_nxt = resv_r + (i_resv ? count_t'(i_resv_beats) : '0) -
-        (i_push ? count_t'(i_release_beats) : '0);
-    room_nxt = pb_lane_room_t'(DEPTH) - pb_lane_room_t'(count_nxt) - pb_lane_room_t'(resv_nxt);
     line_wr_nxt = line_wr_r;
     line_rd_nxt = line_rd_r;
     line_count_nxt = line_count_r;
