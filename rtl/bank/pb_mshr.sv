@@ -170,7 +170,10 @@ module pb_mshr
   logic send_any;
   logic fab_load;
   logic fab_valid_r;
-  pb_fab_req_t fab_req_r;
+  pb_fab_req_t fab_req_nxt;
+  logic fab_loaded_r;
+  pb_fab_req_t fab_picked_r;
+  pb_fab_req_t fab_kept_r;
 
   // Incoming fabric IDs
   pb_txn_id_t data_txn;
@@ -510,17 +513,27 @@ module pb_mshr
     end
   end
 
+  // Pick the next request whatever the ready
+  always_comb begin
+    fab_req_nxt.id = read_id(send_idx);
+    fab_req_nxt.op = entry_fab_op[send_idx];
+    fab_req_nxt.addr = entry_addr[send_idx];
+    fab_req_nxt.prefetch = entry_fab_prefetch[send_idx];
+  end
+
+  // Register both the picked and the shown request every cycle, and the load that chooses between
+  // them a cycle later. The ready arrives late through the fabric interface's arbiter, and this
+  // way it reaches one register instead of the enables of the whole request. The choice steers
+  // data only and takes no reset, like the single request register that it replaces, so the pins
+  // show exactly what that register would hold.
   always_ff @(posedge i_clk) begin
-    if (fab_load) begin
-      fab_req_r.id <= read_id(send_idx);
-      fab_req_r.op <= entry_fab_op[send_idx];
-      fab_req_r.addr <= entry_addr[send_idx];
-      fab_req_r.prefetch <= entry_fab_prefetch[send_idx];
-    end
+    fab_loaded_r <= fab_load;
+    fab_picked_r <= fab_req_nxt;
+    fab_kept_r   <= o_fab_req;
   end
 
   assign o_fab_req_valid = fab_valid_r;
-  assign o_fab_req = fab_req_r;
+  assign o_fab_req = fab_loaded_r ? fab_picked_r : fab_kept_r;
 
   // Check incoming IDs against the live transactions
   assign data_txn = pb_txn_id_t'(i_fab_data.id[TXN_ID_W-1:0]);
