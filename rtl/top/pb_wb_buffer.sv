@@ -92,11 +92,19 @@ module pb_wb_buffer
   logic              [QUEUE_COUNT_W-1:0] req_queue_count;
   logic                                  cancel_hold;
   logic                                  cand_fill;
+  logic                                  cand_fill_held;
+  logic                                  cand_fill_taken;
   logic                                  cand_load;
+  logic                                  cand_load_held;
+  logic                                  cand_load_taken;
   logic                                  cand_kill;
   logic                                  cand_valid_r;
   entry_t                                cand_idx_r;
   pb_fab_req_t                           cand_r;
+  pb_fab_req_t                           cand_new;
+  pb_fab_req_t                           cand_kept;
+  pb_fab_req_t                           cand_held;
+  pb_fab_req_t                           cand_taken;
   entry_t                                pin_idx_r;
   logic                                  pin_data_r;
 
@@ -206,9 +214,15 @@ module pb_wb_buffer
   // A SnoopUnique that may cancel a writeback holds the candidate, so no
   // request is taken between its lookup and its commit.
   assign cancel_hold = i_snp_valid && (i_snp_src == SNRSP_WB_BUF) && i_snp_cancel;
-  assign cand_fill   = !req_queue_empty && !cancel_hold && (!cand_valid_r || i_req_take);
-  assign cand_load   = cand_fill && valid_r[req_head];
-  assign cand_kill   = cand_valid_r && comp_free[cand_idx_r];
+  assign cand_kill = cand_valid_r && comp_free[cand_idx_r];
+
+  // Decide the fill for both outcomes of the take, which comes late from the pins' ready
+  assign cand_fill_taken = !req_queue_empty && !cancel_hold;
+  assign cand_fill_held = cand_fill_taken && !cand_valid_r;
+  assign cand_load_taken = cand_fill_taken && valid_r[req_head];
+  assign cand_load_held = cand_fill_held && valid_r[req_head];
+  assign cand_fill = i_req_take ? cand_fill_taken : cand_fill_held;
+  assign cand_load = i_req_take ? cand_load_taken : cand_load_held;
 
   // Hold the next request in a register
   always_ff @(posedge i_clk) begin
@@ -218,7 +232,8 @@ module pb_wb_buffer
       pin_idx_r    <= '0;
       pin_data_r   <= 1'b0;
     end else begin
-      cand_valid_r <= cand_load || (cand_valid_r && !i_req_take && !cand_kill);
+      cand_valid_r <= i_req_take ? cand_load_taken :
+          (cand_load_held || (cand_valid_r && !cand_kill));
       if (cand_load) begin
         cand_idx_r <= req_head;
       end
@@ -229,15 +244,22 @@ module pb_wb_buffer
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (cand_load) begin
-      cand_r.id       <= pb_fab_id_t'(txn_r[req_head]);
-      cand_r.op       <= op_r[req_head];
-      cand_r.addr     <= addr_r[req_head];
-      cand_r.prefetch <= 1'b0;
-    end else if (cancel_apply && cand_valid_r && (cand_idx_r == look_idx_r)) begin
-      cand_r.op <= FREQ_EVICT;
+  // Build the candidate of both outcomes, then select by the take
+  always_comb begin
+    cand_new.id = pb_fab_id_t'(txn_r[req_head]);
+    cand_new.op = op_r[req_head];
+    cand_new.addr = addr_r[req_head];
+    cand_new.prefetch = 1'b0;
+    cand_kept = cand_r;
+    if (cancel_apply && cand_valid_r && (cand_idx_r == look_idx_r)) begin
+      cand_kept.op = FREQ_EVICT;
     end
+    cand_taken = cand_load_taken ? cand_new : cand_kept;
+    cand_held  = cand_load_held ? cand_new : cand_kept;
+  end
+
+  always_ff @(posedge i_clk) begin
+    cand_r <= i_req_take ? cand_taken : cand_held;
   end
 
   assign o_req_waiting = cand_valid_r;
