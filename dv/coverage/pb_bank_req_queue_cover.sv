@@ -7,10 +7,10 @@ module pb_bank_req_queue_cover
 #(
     parameter int DEPTH = 4
 ) (
-    input logic                     i_promote_valid,
-    input pb_line_addr_t            i_promote_addr,
-    input logic         [DEPTH-1:0] live,
-    input pb_bank_req_t             req_r          [DEPTH]
+    input logic                      i_promote_valid,
+    input pb_line_addr_t             i_promote_addr,
+    input logic          [DEPTH-1:0] live_r,
+    input pb_bank_req_t              req_r          [DEPTH]
 );
 
   logic promote_found;
@@ -19,7 +19,7 @@ module pb_bank_req_queue_cover
   always_comb begin
     promote_found = 1'b0;
     for (int entry = 0; entry < DEPTH; entry++) begin
-      if (i_promote_valid && live[entry] && req_r[entry].op == RQ_PREFETCH &&
+      if (i_promote_valid && live_r[entry] && req_r[entry].op == RQ_PREFETCH &&
           req_r[entry].addr == i_promote_addr) begin
         promote_found = 1'b1;
       end
