@@ -280,7 +280,8 @@ of a log way are kept invalid, so no lookup hits them.
 Replacement
 ~~~~~~~~~~~
 
-A miss chooses its victim in the decision stage by RRIP. The eligible ways are
+A miss chooses its victim by RRIP in T1, a stage ahead of the decision, and
+again on the corrected row after a tag error. The eligible ways are
 those allowed by the requesting core's way mask, minus the log ways, the
 pending-log way, ways reserved by another MSHR in the set and ways whose line
 has an active tracker. If the mask leaves no way, all non-log ways except the

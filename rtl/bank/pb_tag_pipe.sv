@@ -355,6 +355,7 @@ module pb_tag_pipe
       t1_kind[kind] = (t1_op_r.op == pb_bk_op_e'(kind));
     end
   end
+
   assign t1_from_ram = !(t1_on_t3_r || t1_on_last_r);
 
   // Compare the set of next cycle's T1 op with the rows that T3 and the
