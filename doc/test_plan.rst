@@ -1109,6 +1109,28 @@ under measured targets, and DR-14 by that test and ``tc_index_drop``.
        misses under it report nothing and raise no interrupt after a clear,
        and their data is correct and kept in the L2
      - Passes
+   * - ``tc_way_rules_meet_misses``
+     - top
+     - Streams of fetch, load and store misses of cores 1 and 2 to one set
+       meet a configuration change, in 51 cases on fresh sets with the
+       stream started 20 cycles after to 32 cycles before the change. The
+       changes are way mask writes that swap the two cores' halves of the
+       ways, and ``GROW_LOG`` and ``SHRINK_LOG`` of way 15 while core 1's
+       mask names way 15 alone. After each case every way of the set is
+       flushed in turn with ``FLUSH_SET_WAY``, and the line that leaves on
+       the fabric pins gives the way of its miss. In a resize case a line
+       that leaves earlier was in way 15, which is the only way a stream line
+       can be replaced from. A miss whose fabric read is taken by the cycle
+       in which the register write completes must be in a way of the old
+       configuration. A miss that reaches the core pins ``SETTLE_CYCLES`` or
+       more after the new configuration shows, in ``o_cfg`` for a mask (the
+       cycle after the write) and in ``LOG_STATUS`` for a resize, must be in
+       a way of the new one. Any other miss may be in a way of either,
+       because *Microarchitecture* does not give the cycle in which a
+       decision first uses a new mask or log way. No line may be left in way
+       15 after a grow, every read matches the reference model, memory holds
+       every line after the flushes, and each grow reports ``WAY_MASK`` once
+     - Passes
    * - ``tc_poison_fill_once``
      - top
      - Fills poisoned in both beats (back to back and apart), in beat 0 or
