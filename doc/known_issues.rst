@@ -31,7 +31,10 @@ Layout and netlist checks
        adds the stray CompAck hold, the bank's error reports and the
        write-back collect, under the constraints of ``50908c6``, and both
        netlists of each are proved equal (``make pnr PNR_UNIT=<unit>`` and
-       ``make equiv PNR_UNIT=<unit>`` on ``50908c6``). The crossbar misses
+       ``make equiv PNR_UNIT=<unit>`` on ``50908c6``). The SVB, the stream
+       engine, the core port and the fabric interface meet every figure
+       again on the RTL of ``ebc3b63``, and both netlists of each are proved
+       equal (the same targets on ``ebc3b63``). The crossbar misses
        setup, as the next row gives. The bank has no sign-off figures. Its
        third layout keeps the pins between the macro columns on a core of
        1,046.52 um. Global routing
@@ -70,11 +73,13 @@ Layout and netlist checks
        net as it stands
    * - Synthesis of the two-bank top misses the clock (``make synth-small``,
        see Timing)
-     - The assembled top maps the prefetch beat chain with weaker nets than
-       the units alone, whose layouts meet their budgets
+     - The failing paths end at the stream engines' lookup setup register,
+       which the stream engine alone meets in synthesis and layout
    * - The routed bank has not been proved equal to its RTL
-     - The layout has no routed netlist. The synthesized bank is proved equal
-       (``make equiv PNR_UNIT=pb_bank EQUIV_ONLY=synthesized``, 261 s)
+     - The layout has no routed netlist. The synthesized bank was proved equal
+       on ``b85ae1d`` (``make equiv PNR_UNIT=pb_bank EQUIV_ONLY=synthesized``,
+       261 s), and the proof has not been run on the bank's RTL of
+       ``ebc3b63``
    * - The ports of the bank and the crossbar are timed against one of the
        unit's own registers (``-reference_pin``), without removal of the
        clock path common to the port and that register, and the register
@@ -101,89 +106,50 @@ Timing
 
    * - Issue
      - Reason
-   * - The full-size top misses 450 MHz by 332.4 ps, with a total negative
-       slack of -60,201.6 ps on 635 of the 1,000 reported endpoints (``make
-       synth`` on commit ``50908c6``, RTL of ``921d529``, peak memory 2.9
-       GB). The layout estimate misses by 165 ps. On ``3391eb7``, merged RTL
-       of ``cce0ebf``, it missed by 164.3 ps on 489 endpoints, and a rerun
-       of ``make synth`` on ``2681aaa``, the commit before these changes,
-       gave the same -164.3 ps. The worst path of ``50908c6`` lies on the
-       prefetch beat chain, whose RTL these changes leave as it was
-     - 311 failing endpoints lie in the streaming units, 248 of them on the
-       prefetch beat chain from a crossbar lane register through the core
-       port into the stream engine, which the stream engine alone meets in
-       layout, and 60 from the SVB's claimed entries. 322 lie inside bank
-       blocks, from the reservation into the issue register and the
-       coherence engine's request (-177.7 ps) and from the T2 operation into
-       the T3 row (-31.6 ps), paths that the bank built alone does not have
-       among its 1,000 worst. Two run from the chip's ``i_fab_req_ready``
-       into the fabric interface's write-back buffer. No failing endpoint
-       starts or ends at a port that the stray hold, the error reports or
-       the write-back collect add or widen, and no path from the reset
-       register is among the 1,000 worst
-   * - Synthesis of the two-bank top misses 450 MHz by 242.4 ps, with a total
-       negative slack of -61,448.4 ps on 477 of the 1,000 reported endpoints
-       (``make synth-small`` on commit ``50908c6``, RTL of ``921d529``, peak
-       memory 5.2 GB), and the layout estimate misses by 161 ps. On
-       ``55c48ea``, merged RTL of ``cce0ebf``, it missed by 195.6 ps
-     - Every failing endpoint lies in the streaming units of the cores. 432
-       lie on the prefetch beat chain from a crossbar lane register through
-       the core port's lane decode and fetch pointer into the stream
-       engine's lookup setup and low channel request. The worst path passes
-       a ripple of full adders and nets of up to 45 loads on small drivers.
-       The RTL of
-       these units has not changed since ``cce0ebf``. No failing endpoint
-       starts or ends at a changed port, and no path from the reset register
-       is among the 1,000 worst
-   * - One full-size bank misses its budgets by 100.8 ps, with a total
-       negative slack of -2,354.7 ps on 50 endpoints (``make synth-bank`` on
-       commit ``50908c6``, RTL of ``921d529``). On ``55c48ea`` it missed by
-       91.9 ps on 397 endpoints, on ``f62fc70`` by 100.4 ps and on
-       ``f5c4947`` by 81.3 ps
-     - Every failing endpoint starts at a crossing port: 24 at the lane
-       readies into the lanes' room registers, 22 at the fabric interface's
-       request ready into the MSHR request register and four at the log ways
-       of ``i_cfg`` into the T2 victim choice. These three chains need more
-       than the period by the units' own times (below). The low queue valids,
-       which failed on 336 endpoints on ``55c48ea``, are met in this run, and
-       the bank's figure has moved by up to 300 ps between runs of nearly the
-       same RTL. No failing endpoint starts or ends at the collect input or
-       the widened error report
-   * - The lane ready chain needs about 2,234 ps: a crossbar lane register
-       (322 ps into its load), the core port's lane ready from the beat,
-       the crossbar's lane arbiter and the bank's lane room, with three
-       wires of 130 ps
-     - Its budgets give each of its units 93 % of its own time, and the bank
-       misses on it in synthesis. Registering the core port's lane ready
-       or the crossbar's lane ready would meet it and costs a cycle of the
-       lane handshake, a change of the RTL that has not been made
-   * - The log ways chain needs about 2,280 ps: the maintenance engine's
-       state register (407 ps into its load), the register block's wires,
-       two wires of 130 ps and the bank's T2 victim choice (about 1,470 ps
-       from ``i_cfg``)
-     - The log ways change only with GROW_LOG and SHRINK_LOG, which the
-       maintenance engine completes over many cycles, but no exception is
-       made for them. Registering the log ways in the register block or the
-       bank would meet the chain
-   * - The fabric request ready chain needs about 2,246 ps: the chip's
-       ``i_fab_req_ready`` at its 889 ps budget, the fabric interface's
-       request arbiter (372 ps), one wire and the bank's MSHR request
-       register (about 855 ps)
-     - The chip budget of the input is fixed. A register on the fabric
-       interface's ready toward the banks would meet it
-   * - The synthesis of four units misses their budgets: the core port by
-       122.4 ps, the log writer by 61.9 ps, the fabric interface by 5.1 ps
-       and the low channel arbiter by 1.9 ps (``make synth-small
-       PNR_UNIT=<unit>`` as run by ``make pnr`` on ``54d8666``)
-     - Every miss lies on a crossing port. The layouts of all four meet
-       every sign-off figure after repair. On the merged RTL of ``cce0ebf``
-       the core port missed by 83.0 ps and the fabric interface by 8.1 ps,
-       and their layouts met again. On commit ``50908c6``, RTL of
-       ``921d529``, the fabric interface missed by 83.8 ps on 19 endpoints
-       from the bank's write-back valid into the write-back buffer's
-       operation registers, through an inverter with 23 loads, and its
-       layout met again. The registers and the maintenance engine met their
-       budgets in the same runs
+   * - The full-size top misses 450 MHz by 110.3 ps, with a total negative
+       slack of -942.3 ps on 29 of the 1,000 reported endpoints (``make
+       synth`` on commit ``ebc3b63``, peak memory 2.9 GB). The layout
+       estimate meets the clock with 36 ps to spare
+     - Nine failing endpoints end at a stream engine's lookup setup
+       register and start at the register block's log share registers,
+       through the bound compares of each share into the choice of the
+       share's base, size and end. 20 lie inside bank blocks and start at a
+       fetch queue's second-entry offer, through the lane room check and
+       the arbiter's grants into the issue register (15) and the lanes'
+       copies of the reservation (5). No failing endpoint lies on the lane
+       ready, log ways or fabric request ready chains, and none starts at
+       the reset register
+   * - Synthesis of the two-bank top misses 450 MHz by 120.1 ps, with a total
+       negative slack of -736.0 ps on 11 of the 1,000 reported endpoints
+       (``make synth-small`` on commit ``ebc3b63``, peak memory 5.4 GB). The
+       layout estimate meets the clock with 29 ps to spare
+     - Every failing endpoint ends at a stream engine's lookup setup
+       register: eight start at the register block's log share registers
+       and three at the stream engine's held pointer valid. The stream
+       engine alone meets its budgets in synthesis (+9.2 ps) and in layout
+   * - One full-size bank misses its budgets by 50.5 ps, with a total
+       negative slack of -10,418.2 ps on 581 endpoints (``make synth-bank``
+       on commit ``ebc3b63``)
+     - Every failing endpoint runs from the low queue valids
+       (``i_low_valid``, at their 1,589 ps budget) into a start queue's
+       request register in the bank's sources, where the valid gates the
+       load enable of the whole request through an OR and an inverter with
+       high fanout. The same ports failed on 336 endpoints on ``55c48ea``
+       and were met on ``50908c6``. All 1,000 reported endpoints start at
+       these ports, so the lane readies, ``i_fab_req_ready`` and the log
+       ways of ``i_cfg``, where the bank failed before, have more than
+       +30.3 ps
+   * - The synthesis of the fabric interface misses its budgets by 7.3 ps on
+       one endpoint, from the bank request valid (``i_bank_req_valid``) to
+       its ready (``o_bank_req_ready``), on logic that has not changed since
+       ``921d529`` (``make synth-small PNR_UNIT=pb_fabric_if`` as run by
+       ``make pnr`` on ``ebc3b63``). The log writer missed by 61.9 ps and the low
+       channel arbiter by 1.9 ps on ``54d8666``
+     - Every miss lies on a crossing port, and the layouts of all three meet
+       every sign-off figure after repair. On ``ebc3b63`` the core port
+       (+34.1 ps), the stream engine (+9.2 ps) and the SVB (+19.3 ps) meet
+       their budgets in synthesis. The log writer and the low channel
+       arbiter were not synthesized again, as their RTL has not changed
 
 Missed targets
 --------------

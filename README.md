@@ -71,14 +71,15 @@ found.
 This is not a release. A release passes `make pnr`, which lays out the two-bank build unit by unit.
 Under the constraints of commits `f5c4947` to `55c48ea`, whose budgets make every crossing between
 units without a register fit the period, eight of the nine units laid out meet every sign-off
-figure, and the crossbar misses setup at the slow corner by 51.4 ps. The fabric interface, the
-registers and the maintenance engine meet them again on the RTL of `921d529` under the constraints
-of `50908c6`. The bank's third layout, made under the earlier constraints, fails detailed routing
-at the pins of its tag RAM columns. In synthesis on commit `50908c6` the full-size top misses
-450 MHz by 332.4 ps and the two-bank top by 242.4 ps, on paths from a crossbar lane register through
-the core port into the stream engine, which the stream engine alone meets in layout. The full-size
-top also misses inside its bank blocks, on paths that the bank built alone meets, and three chains
-between units need more than the period (see [doc/known_issues.rst](doc/known_issues.rst)). The
+figure, and the crossbar misses setup at the slow corner by 51.4 ps. The registers and the
+maintenance engine meet them again on the RTL of `921d529` under the constraints of `50908c6`, and
+the SVB, the stream engine, the core port and the fabric interface on the RTL of `ebc3b63`. The
+bank's third layout, made under the earlier constraints, fails detailed routing at the pins of its
+tag RAM columns. In synthesis on commit `ebc3b63` the full-size top misses 450 MHz by 110.3 ps and
+the two-bank top by 120.1 ps, on paths from the register block's log shares into the stream
+engines' lookup setup and, in the full top, inside the bank blocks from a fetch queue's offer into
+the arbiter's issue register. One bank alone misses its budgets by 50.5 ps at its low queue valids
+(see [doc/known_issues.rst](doc/known_issues.rst)). The
 RISC-V traces miss their coverage target (78.5 % in Verilator and 78.0 % in the second simulator,
 against 80 %). `.ci/run` passes on eight cores in 20 minutes (commit `f3e6612`).
 
@@ -103,11 +104,11 @@ with the cores it ran on.
 | Opportunity misses served by the SVBs, RISC-V traces | 78.5 % in Verilator and 78.0 % in the second simulator (`e06ad79`) (missed) | at least 80 % | `make test` (`tc_stream_coverage_riscv`) |
 | Discards, RISC-V traces | 26.4 % of fetch misses in Verilator and 27.3 % in the second simulator (`e06ad79`) | under 30 % | `make test` (`tc_stream_coverage_riscv`) |
 | Log reads and writes against fetch traffic | 3.4 % (call graph), 10.4 % (RISC-V), 5.5 % (mixed), second simulator on `e06ad79` | under 25 % | `make test` (`tc_stream_coverage_callgraph`, `tc_stream_coverage_riscv`, `tc_log_traffic`) |
-| One full-size bank, worst setup slack at the slow corner, 450 MHz | -100.8 ps, total -2,354.7 ps, commit `50908c6` (missed) | 0 ps or more | `make synth-bank` |
-| Full-size top, worst setup slack at the slow corner, 450 MHz | -332.4 ps, total -60,201.6 ps, commit `50908c6`, each bank built as a block of its own, peak memory 2.9 GB (missed) | 0 ps or more | `make synth` |
-| Two-bank top, worst setup slack at the slow corner, 450 MHz | -242.4 ps, total -61,448.4 ps, commit `50908c6`, peak memory 5.2 GB (missed) | 0 ps or more | `make synth-small` |
-| Units of the two-bank build, routed, setup and hold slack at both corners | Constraints of `f5c4947` to `55c48ea`: core port, SVB, stream engine, log writer, low channel arbiter, fabric interface, maintenance engine and registers meet every figure, the core port, fabric interface, maintenance engine and registers also on the merged RTL of `cce0ebf`, and the fabric interface, maintenance engine and registers on the RTL of `921d529` under the constraints of `50908c6`; the crossbar misses setup at the slow corner by 51.4 ps (missed); the bank was not laid out again, and its third layout (`b85ae1d`) failed detailed routing with 12,554 violations at its tag RAM pins (missed); see *Constraints and layout*, section Results | 0 ps or more, all nets routed, no DRC | `make pnr` (`PNR_UNIT=<module>`) |
-| Netlists equal to the RTL | synthesized and routed netlists of all nine units laid out equal under the constraints of `f5c4947` to `55c48ea`, and those of the fabric interface, maintenance engine and registers again on `50908c6`; the synthesized bank equal (261 s, `b85ae1d`), the routed bank not run | equal | `make equiv` |
+| One full-size bank, worst setup slack at the slow corner, 450 MHz | -50.5 ps, total -10,418.2 ps, commit `ebc3b63` (missed) | 0 ps or more | `make synth-bank` |
+| Full-size top, worst setup slack at the slow corner, 450 MHz | -110.3 ps, total -942.3 ps, commit `ebc3b63`, each bank built as a block of its own, peak memory 2.9 GB (missed) | 0 ps or more | `make synth` |
+| Two-bank top, worst setup slack at the slow corner, 450 MHz | -120.1 ps, total -736.0 ps, commit `ebc3b63`, peak memory 5.4 GB (missed) | 0 ps or more | `make synth-small` |
+| Units of the two-bank build, routed, setup and hold slack at both corners | Constraints of `f5c4947` to `55c48ea`: core port, SVB, stream engine, log writer, low channel arbiter, fabric interface, maintenance engine and registers meet every figure, the core port, fabric interface, maintenance engine and registers also on the merged RTL of `cce0ebf`, the fabric interface, maintenance engine and registers on the RTL of `921d529` under the constraints of `50908c6`, and the SVB, stream engine, core port and fabric interface on the RTL of `ebc3b63`; the crossbar misses setup at the slow corner by 51.4 ps (missed); the bank was not laid out again, and its third layout (`b85ae1d`) failed detailed routing with 12,554 violations at its tag RAM pins (missed); see *Constraints and layout*, section Results | 0 ps or more, all nets routed, no DRC | `make pnr` (`PNR_UNIT=<module>`) |
+| Netlists equal to the RTL | synthesized and routed netlists of all nine units laid out equal under the constraints of `f5c4947` to `55c48ea`, those of the fabric interface, maintenance engine and registers again on `50908c6`, and those of the SVB, stream engine, core port and fabric interface on `ebc3b63`; the synthesized bank equal (261 s, `b85ae1d`), not run on the bank's RTL of `ebc3b63`, the routed bank not run | equal | `make equiv` |
 | Gate-level netlist leaves reset with every control output known | `tc_reset_alone` and `tc_unloaded_latency` pass on the two-bank netlist of commit `410f3b4`, before the registered reset, every control output known after reset | every listed test | `make gatesim` |
 | Line and branch coverage of the RTL, every model, the full top included | 99.5 % of lines, 98.9 % of branches (`f3e6612`) | 90 % | `make coverage` |
 | Cover points of the test plan | 153 of 156 hit, the other 3 listed with their reasons (`f3e6612`) | every point | `make coverage` |
