@@ -65,6 +65,7 @@ module pb_coh_formal
   // Decision of this cycle
   logic                              decide;
   pb_bk_op_t                         op;
+  logic              [BOP_COH_DONE:0] op_kind;
   logic                              fb_valid;
   pb_bk_fb_t                         fb;
   logic                              mshr_alloc_valid;
@@ -282,9 +283,20 @@ module pb_coh_formal
     end
   end
 
+  // Decode the op as the tag pipeline registers it for T2
+  always_comb begin
+    for (int kind = 0; kind <= int'(BOP_COH_DONE); kind++) begin
+      op_kind[kind] = (op.op == pb_bk_op_e'(kind));
+    end
+  end
+
   pb_tag_decide u_decide (
       .i_valid           (decide),
       .i_op              (op),
+      .i_kind            (op_kind),
+      .i_tagless         (pb_bk_tagless(op.op)),
+      .i_core_request    (pb_bk_is_core_op(op.op)),
+      .i_read            (pb_bk_is_read(op.op)),
       .i_row             (row),
       .i_hit             (hit),
       .i_victim_valid    (victim_valid),
