@@ -305,9 +305,9 @@ CI
 
    * - Issue
      - Reason
-   * - The two-core time of ``.ci/run`` has not been measured on the RTL
-       of this round. On eight cores the run of commit ``f3e6612`` took
-       1,175 s with 7,489 s of processor time. The last complete two-core
+   * - The two-core time of ``.ci/run`` has not been measured on the
+       current RTL. On eight cores the run of commit ``388e1bd`` took
+       1,091 s with 6,869 s of processor time. The last complete two-core
        run, on commit ``7cf1eba``, took 4,433 s with 8,116 s of processor
        time
      - A two-core run (``taskset -c 0,1``) of ``f3e6612`` was stopped after

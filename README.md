@@ -81,7 +81,7 @@ engines' lookup setup and, in the full top, inside the bank blocks from a fetch 
 the arbiter's issue register. One bank alone misses its budgets by 50.5 ps at its low queue valids
 (see [doc/known_issues.rst](doc/known_issues.rst)). The
 RISC-V traces miss their coverage target (78.5 % in Verilator and 78.0 % in the second simulator,
-against 80 %). `.ci/run` passes on eight cores in 20 minutes (commit `f3e6612`).
+against 80 %). `.ci/run` passes on eight cores in 18 minutes (commit `388e1bd`).
 
 ## Measured results
 
@@ -110,11 +110,11 @@ with the cores it ran on.
 | Units of the two-bank build, routed, setup and hold slack at both corners | Constraints of `f5c4947` to `55c48ea`: core port, SVB, stream engine, log writer, low channel arbiter, fabric interface, maintenance engine and registers meet every figure, the core port, fabric interface, maintenance engine and registers also on the merged RTL of `cce0ebf`, the fabric interface, maintenance engine and registers on the RTL of `921d529` under the constraints of `50908c6`, and the SVB, stream engine, core port and fabric interface on the RTL of `ebc3b63`; the crossbar misses setup at the slow corner by 51.4 ps (missed); the bank was not laid out again, and its third layout (`b85ae1d`) failed detailed routing with 12,554 violations at its tag RAM pins (missed); see *Constraints and layout*, section Results | 0 ps or more, all nets routed, no DRC | `make pnr` (`PNR_UNIT=<module>`) |
 | Netlists equal to the RTL | synthesized and routed netlists of all nine units laid out equal under the constraints of `f5c4947` to `55c48ea`, those of the fabric interface, maintenance engine and registers again on `50908c6`, and those of the SVB, stream engine, core port and fabric interface on `ebc3b63`; the synthesized bank equal (261 s, `b85ae1d`), not run on the bank's RTL of `ebc3b63`, the routed bank not run | equal | `make equiv` |
 | Gate-level netlist leaves reset with every control output known | `tc_reset_alone` and `tc_unloaded_latency` pass on the two-bank netlist of commit `410f3b4`, before the registered reset, every control output known after reset | every listed test | `make gatesim` |
-| Line and branch coverage of the RTL, every model, the full top included | 99.5 % of lines, 98.9 % of branches (`f3e6612`) | 90 % | `make coverage` |
-| Cover points of the test plan | 153 of 156 hit, the other 3 listed with their reasons (`f3e6612`) | every point | `make coverage` |
-| Mutants killed | 85 of 87 killed, M11 proved equivalent, M91 waived (`f3e6612`) | every row, at most two waived | `make mutants` |
-| `.ci/run` on two cores (`taskset -c 0,1`) | 4,433 s wall, 8,116 s processor time, commit `7cf1eba`; not measured on `f3e6612`, whose eight-core run took 7,489 s of processor time (see the known issues) | within 100 minutes | `.ci/run` |
-| `.ci/run` on eight cores | 1,175 s wall, 7,489 s processor time, commit `f3e6612`, 218 passed, 0 failed | within 30 minutes on eight | `.ci/run` |
+| Line and branch coverage of the RTL, every model, the full top included | 99.5 % of lines, 98.9 % of branches (`388e1bd`) | 90 % | `make coverage` |
+| Cover points of the test plan | 153 of 156 hit, the other 3 listed with their reasons (`388e1bd`) | every point | `make coverage` |
+| Mutants killed | 85 of 87 killed, M11 proved equivalent, M91 waived (`388e1bd`) | every row, at most two waived | `make mutants` |
+| `.ci/run` on two cores (`taskset -c 0,1`) | 4,433 s wall, 8,116 s processor time, commit `7cf1eba`; not measured on `388e1bd`, whose eight-core run took 6,869 s of processor time (see the known issues) | within 100 minutes | `.ci/run` |
+| `.ci/run` on eight cores | 1,091 s wall, 6,869 s processor time, commit `388e1bd`, 219 passed, 0 failed | within 30 minutes on eight | `.ci/run` |
 
 The traces come from two sources kept in `dv/cases`: a call-graph generator with hammocks, traps
 and detours, and three C programs (a query loop, a request dispatcher and an interpreter) built
