@@ -50,6 +50,7 @@ module pb_bank_req_queue
   logic [DEPTH-1:0] live_r;
   ptr_t wr_ptr_r;
   ptr_t rd_ptr_r;
+  ptr_t rd_ptr_nxt;
   logic [DEPTH-1:0] head_sel_r;
   ptr_t second_ptr;
   logic [COUNT_W-1:0] count_r;
@@ -79,6 +80,7 @@ module pb_bank_req_queue
 
   assign empty = (count_r == '0);
   assign second_ptr = ptr_next(rd_ptr_r);
+  assign rd_ptr_nxt = second_decided_r ? ptr_next(second_ptr) : second_ptr;
   assign o_full = (int'(count_r) == DEPTH);
   assign o_head_aged = (int'(age_r) >= AGE_LIMIT);
   assign o_promoted = |(promoted_r & live_r);
@@ -167,8 +169,8 @@ module pb_bank_req_queue
         wr_ptr_r <= ptr_next(wr_ptr_r);
       end
       if (first_done) begin
-        rd_ptr_r   <= second_decided_r ? ptr_next(second_ptr) : second_ptr;
-        head_sel_r <= DEPTH'(1'b1) << (second_decided_r ? ptr_next(second_ptr) : second_ptr);
+        rd_ptr_r   <= rd_ptr_nxt;
+        head_sel_r <= DEPTH'(1'b1) << rd_ptr_nxt;
       end
       count_r <= count_nxt;
       live_r <= live_nxt;
@@ -287,7 +289,7 @@ module pb_bank_req_queue
       if (!i_rst_n) begin
         line_sel_r <= DEPTH'(1'b1);
       end else if (first_done) begin
-        line_sel_r <= DEPTH'(1'b1) << (second_decided_r ? ptr_next(second_ptr) : second_ptr);
+        line_sel_r <= DEPTH'(1'b1) << rd_ptr_nxt;
       end
     end
 
