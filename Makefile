@@ -294,7 +294,7 @@ synth synth-bank synth-small:
 	fi
 	echo "synth: timing met"
 
-# Layout of the small build by the stock flow, unit by unit, with four cores for the router.
+# Layout of the small build by the stock flow, unit by unit, with four cores for the router of each.
 # PNR_UNIT lays out one unit. The core port and the streaming units are separate instances of the
 # top, so each is a unit of its own.
 PNR_UNITS := pb_bank pb_core_port pb_svb pb_stream_engine pb_log_writer pb_low_arb pb_xbar \
@@ -302,6 +302,9 @@ PNR_UNITS := pb_bank pb_core_port pb_svb pb_stream_engine pb_log_writer pb_low_a
 PNR_DIR = $(BUILD_DIR)/pnr$(if $(PNR_UNIT),-$(PNR_UNIT))
 PNR_CONFIG = syn/config.mk
 PNR_CORES ?= 4
+# Units laid out at a time by make pnr without PNR_UNIT. The bank, which comes first, peaks near
+# 10 GB and the other units below 6 GB.
+PNR_JOBS ?= 2
 PNR_CORNERS = WC BC
 PNR_NICKNAME = pb_l2_small$(if $(PNR_UNIT),_$(PNR_UNIT))
 PNR_UNIT_SETTINGS = $(if $(PNR_UNIT),DESIGN_NAME=$(PNR_UNIT) DESIGN_NICKNAME=$(PNR_NICKNAME) \
@@ -326,13 +329,21 @@ pnr:
 	@if [ -n "$(DRY_RUN)" ]; then echo "pnr: refused in a dry run, which would run the layout"; exit 1; fi
 	test -n "$(FLOW_HOME)" -a -f "$(FLOW_HOME)/Makefile" || { echo "pnr: FLOW_HOME does not hold the flow"; exit 1; }
 
-	# Lay out every unit in turn and judge them together
+	# Lay out every unit, PNR_JOBS at a time in the order of PNR_UNITS, and judge them together
 	if [ -z "$(PNR_UNIT)" ]; then
+	  logs=$(BUILD_DIR)/pnr-logs
+	  rm -rf $$logs
+	  mkdir -p $$logs
 	  status=0
-	  for unit in $(PNR_UNITS); do
-	    echo "pnr: unit $$unit"
-	    $(MAKE) pnr PNR_UNIT=$$unit || status=1
-	  done
+	  printf '%s\n' $(PNR_UNITS) | xargs -P $(PNR_JOBS) -I {} bash -c '
+	    echo "pnr: unit {} started at $$(date -u +%H:%M:%S), log in $$0/{}.log"
+	    if $(MAKE) pnr PNR_UNIT={} > $$0/{}.log 2>&1; then
+	      echo "pnr: unit {} finished at $$(date -u +%H:%M:%S)"
+	    else
+	      tail -n 20 $$0/{}.log | sed "s/^/  {}: /"
+	      echo "pnr: unit {} FAILED at $$(date -u +%H:%M:%S), see $$0/{}.log"
+	      exit 1
+	    fi' $$logs || status=1
 	  $(PYTHON) syn/pnr_report.py $(PNR_UNIT_REPORTS) --corners $(PNR_CORNERS) || status=1
 	  exit $$status
 	fi
