@@ -6,6 +6,8 @@ class pb_top_core;
   localparam int IDS = 32;
   localparam int NEXT_LINES = 2;
   localparam int FETCH_QUEUE_MAX = 8;
+  // Random bits for the payload of an idle channel, enough for the widest of them
+  localparam int NOISE_W = 320;
   // Lines the stream engine's filter keeps, from Interface rather than the RTL package
   localparam int RECENT_FETCHES = 16;
 
@@ -167,6 +169,12 @@ class pb_top_core;
   // WriteBacks held in the core, for a random delay or until a test lets them go
   int writeback_delay_max = 0;
   bit writeback_hold;
+
+  // Random payload on every request and answer channel in the cycles its valid is low
+  bit scramble_idle;
+
+  // Lines from one next-line fetch to the next, more than one for code laid out in one bank
+  int next_line_step = 1;
 
   // Directed operations
   op_t op_q[$];
@@ -851,7 +859,7 @@ class pb_top_core;
     // Next-line prefetch two lines ahead
     for (int step = 1; step <= NEXT_LINES; step++) begin
       pb_line_addr_t next;
-      next = pb_top_addr(addr, step);
+      next = pb_top_addr(addr, step * next_line_step);
       if (l1i_value.exists(next) || fetch_by_addr.exists(next) || fetch_q.size() >= FETCH_QUEUE_MAX)
         continue;
       ask_fetch(next, 1, 0, 0);
@@ -1108,6 +1116,18 @@ class pb_top_core;
     step_data();
     drive_requests();
     drive_answers();
+    scramble_payloads();
     if (cycle % 256 == 0) watchdog();
+  endfunction
+
+  // Fill the payload of each idle channel with random bits, which the block must ignore
+  function void scramble_payloads();
+    logic [NOISE_W-1:0] noise;
+    if (!scramble_idle) return;
+    for (int word = 0; word < NOISE_W / 32; word++) noise[word*32+:32] = $urandom();
+    if (!fetch_valid) fetch_req = pb_fetch_req_t'(noise[$bits(pb_fetch_req_t)-1:0]);
+    if (!data_valid) data_req = pb_data_req_t'(noise[NOISE_W-1-:$bits(pb_data_req_t)]);
+    if (!snoop_rsp_valid) snoop_rsp = pb_snoop_rsp_t'(noise[NOISE_W-1-:$bits(pb_snoop_rsp_t)]);
+    if (!retire_valid) retire = pb_retire_t'(noise[$bits(pb_retire_t)-1:0]);
   endfunction
 endclass
