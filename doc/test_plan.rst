@@ -1057,6 +1057,33 @@ under measured targets, and DR-14 by that test and ``tc_index_drop``.
        0's L1-I bits cleared as in ``tc_skip_rule``, and the lines read from
        memory stay out of the L2
      - Passes, without showing that a prefetch offer waited for lane room
+   * - ``tc_bank_queue_storm``
+     - top
+     - Four cores send fetches, loads, stores, evictions and Cbo operations
+       to lines of one bank of the reduced build. They log and stream code
+       laid out in that bank, with next-line fetches kept in it, so its low
+       queues hold their prefetches, log reads and log writes. Every 20 to
+       120 cycles each core adds a burst: back-to-back fetches of different
+       lines, back-to-back loads and stores, fetches behind data requests of
+       their lines, or one operation on a line that the other cores meet in
+       the same cycle. The fabric alternates open periods with holds of 60 to
+       500 cycles, in which some of its readies stay low, the rest are ready
+       30 % of the time, and reads and the cores' snoop answers are slow.
+       The cores drive random payloads while their valids are low. Every
+       response is checked against the reference model and every line's
+       memory after a CboFlush sweep. A request unanswered for 10,000 cycles
+       fails, and so does a run in which no fetch queue of the bank was ever
+       full
+     - Passes in both simulators at seed 1, run on its own branch. In each
+       simulator every core's fetch queue in the bank was full for more than
+       3,000 of the 16,000 cycles
+   * - ``tc_bank_queue_storm_hot``
+     - top
+     - The traffic of ``tc_bank_queue_storm`` on ten lines in two sets of
+       the bank, the fetch bursts of all cores on the same eight lines, and
+       more external snoops
+     - Passes in both simulators at seed 2, run on its own branch, with
+       the fetch queues as full as in ``tc_bank_queue_storm``
    * - ``tc_tag_errors``
      - bank
      - Single and double-bit tag errors, records and interrupt
