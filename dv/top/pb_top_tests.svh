@@ -167,6 +167,7 @@ class pb_top_tests;
   `include "pb_top_retire_tests.svh"
   `include "pb_top_report_tests.svh"
   `include "pb_top_way_tests.svh"
+  `include "pb_top_share_tests.svh"
 
   // Dispatch on the test name
   task run();
@@ -220,6 +221,7 @@ class pb_top_tests;
         else if (retire_test(name)) run_retire_test();
         else if (report_test(name)) run_report_test();
         else if (way_test(name)) run_way_test();
+        else if (share_test(name)) run_share_test();
         else fail($sformatf("no test named %s", name));
       end
     endcase
