@@ -737,6 +737,40 @@ under measured targets, and DR-14 by that test and ``tc_index_drop``.
        streams follow the old share, whose lines past the writer were never
        written and must not be streamed. No error may be reported
      - Passes
+   * - ``tc_stream_share_bounds``
+     - top
+     - Streams started from pointers at the bounds of log shares and of the
+       writers' windows, on the two-bank build. Each core logs lines that it
+       holds in its L1-I, so the banks skip every prefetch and a stream walks
+       its log to the first line it cannot read. In 34 starts the pointer
+       lies in the first or last line of a share, in the last slot of a line
+       or of the share, in the line being packed before and after the writer
+       wraps, in the first line while the writer stands there with nothing
+       packed, in lines the stream leaves through the wrap, on a stale entry
+       of an earlier lap, in old lines after the share is lengthened and
+       after it is moved up by one line, and in the shares of three cores
+       that meet or overlap, where the lowest-numbered core's window decides.
+       For each start the counters must show one stream, the ending, the log
+       reads and the entries issued or skipped that the rules of the share
+       lookup give, with every issued prefetch skipped by a bank. Once, the
+       four lines after a wrap leave the core's L1-I and must be served from
+       the SVB. In three rounds the other cores keep the bank of a log line
+       that was never written since reset busy, and a stream starts a few
+       cycles after the line fills. It may end at once, without a log read,
+       or walk the line if the write is already acknowledged, and at least
+       one round must meet the line unacknowledged. A second start on the
+       line must then walk it, and no ``LOG_DOUBLE`` may be reported
+     - Passes in both simulators
+   * - ``tc_stream_share_capacity``
+     - top
+     - The same starts on the full build for shares that end at the capacity
+       of two log ways (log line 8,191) and of one (4,095), both wrapped.
+       After ``SHRINK_LOG`` the first share no longer fits, is reported once
+       as ``LOG_SHARE`` and its pointers end at once, while streams in the
+       second still walk through its wrap. After ``GROW_LOG`` the first
+       share's writer starts afresh, and its old lines are not readable
+       until it writes them again
+     - Passes in both simulators
    * - ``tc_walk_flush_bank``
      - bank
      - Set flushes under traffic, every line of the set leaves the cluster

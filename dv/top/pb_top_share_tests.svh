@@ -10,6 +10,12 @@
   localparam int SHARE_WALK_SETTLE = 300;
   // Cycles for the prefetches of a stream to fill the SVB before the core asks for their lines
   localparam int SHARE_FILL_WAIT = 600;
+  // Log lines never written before the rounds that meet a busy bank, loads of the other cores in
+  // each round, cycles for their traffic to build up, and cycles from the last report to the fetch
+  localparam int SHARE_FLIGHT_BASE = 601;
+  localparam int SHARE_BUSY_LOADS = 150;
+  localparam int SHARE_BUSY_RAMP = 200;
+  localparam int SHARE_FLIGHT_DELAY = 6;
   // Ways the cores' own misses fill, so that a grow flushes none of the lines the test logs
   localparam pb_way_mask_t SHARE_DATA_WAYS = pb_way_mask_t'((1 << (NUM_WAYS - 2)) - 1);
 
@@ -45,6 +51,9 @@
   share_ptr_t share_ptr[pb_line_addr_t];
   int share_next_line;
   int share_probes;
+  int share_unacked;
+  share_counts_t share_start_counts;
+  longint share_start_skips;
 
   // Tests of this group
   function bit share_test(string test_name);
@@ -110,23 +119,24 @@
   endfunction
 
   // Fresh lines, each fetched once by the core, so that it sits in the L2 and in the core's L1-I
-  // and the banks skip every prefetch of it for that core
-  task share_fresh_lines(int core, int count, ref pb_line_addr_t lines[$]);
+  // and the banks skip every prefetch of it for that core. A step of NUM_BANKS keeps them in one bank
+  task share_fresh_lines(int core, int count, ref pb_line_addr_t lines[$], input int step = 1);
     lines.delete();
+    share_next_line += (step - share_next_line % step) % step;
     for (int i = 0; i < count; i++) begin
       lines.push_back(pb_top_addr(code_base, share_next_line));
-      share_next_line++;
+      share_next_line += step;
       env.cores[core].push_op(OP_FETCH, lines[$]);
     end
     env.wait_quiet(100000);
   endtask
 
-  // Retire reports of fresh lines with the hit bit set, spaced so that every index update is
-  // written, and the log line and slot of each
-  task share_log(int core, int count, ref pb_line_addr_t lines[$]);
+  // Retire reports of lines with the hit bit set, spaced so that every index update is written,
+  // the log line and slot of each, and the cycle of the last report
+  task share_report(int core, pb_line_addr_t lines[$], output longint last);
     longint ready;
-    share_fresh_lines(core, count, lines);
     ready = env.cycle + 2;
+    last = ready;
     foreach (lines[i]) begin
       pb_top_core::retire_job_t job;
       share_ptr_t ptr;
@@ -135,6 +145,7 @@
       job.hit   = 1;
       job.ready = ready;
       env.cores[core].retire_q.push_back(job);
+      last = ready;
       ready += longint'(SHARE_REPORT_GAP);
       seq = share_entries[core];
       share_entries[core]++;
@@ -143,6 +154,13 @@
       ptr.slot = seq % LOG_ENTRIES_PER_LINE;
       share_ptr[lines[i]] = ptr;
     end
+  endtask
+
+  // Log fresh lines and wait until their log lines are acknowledged
+  task share_log(int core, int count, ref pb_line_addr_t lines[$]);
+    longint last;
+    share_fresh_lines(core, count, lines);
+    share_report(core, lines, last);
     env.wait_quiet(100000);
     env.wait_cycles(SHARE_SETTLE);
     $display("[test] cycle %0d: core %0d logged %0d entries, %0d since its writer started at line %0d",
@@ -234,6 +252,20 @@
   // holds. Lines in served are the exception: the core asks for them once the stream has had time to
   // fill them, and each must come from the SVB
   task share_probe(int core, pb_line_addr_t addr, bit match, string what, pb_line_addr_t served[$] = {});
+    share_snapshot(core);
+    share_start(core, addr, match, what, served, 0);
+  endtask
+
+  // Counters before a start
+  task share_snapshot(int core);
+    share_read_counts(core, share_start_counts);
+    apb.read_bank_total(pb_regs_map_pkg::BANK_COUNT_PREFETCH_SKIP, share_start_skips);
+  endtask
+
+  // Start a stream and check it against the counters of the last snapshot. A line in flight may
+  // still wait for its acknowledgment when the lookup judges it, and the stream then ends at once
+  task share_start(int core, pb_line_addr_t addr, bit match, string what, pb_line_addr_t served[$],
+                   bit in_flight);
     share_expect_t exp;
     share_counts_t start_counts;
     share_counts_t end_counts;
@@ -243,6 +275,8 @@
     longint walked;
     string label;
     int mark;
+    start_counts = share_start_counts;
+    skips_before = share_start_skips;
     share_probes++;
     label = $sformatf("core %0d probe %0d (%s)", core, share_probes, what);
     if (!share_ptr.exists(addr)) begin
@@ -255,8 +289,6 @@
              exp.pack, exp.wrapped ? " wrapped" : "", !exp.readable ? "not readable"
              : exp.check ? "another entry there" : $sformatf("%0d lines to read, %0d entries to walk",
                                                              exp.reads, exp.entries));
-    share_read_counts(core, start_counts);
-    apb.read_bank_total(pb_regs_map_pkg::BANK_COUNT_PREFETCH_SKIP, skips_before);
 
     // Start the stream, then ask for the lines it must serve
     mark = env.cores[core].latencies.size();
@@ -271,7 +303,7 @@
     share_read_counts(core, end_counts);
     apb.read_bank_total(pb_regs_map_pkg::BANK_COUNT_PREFETCH_SKIP, skips_after);
 
-    // The fetch itself hit the L2 and was not streamed, the lines after it were
+    // Check that the fetch hit the L2 unstreamed and that the served lines came from the SVB
     if (env.cores[core].latencies.size() != mark + 1 + served.size()) begin
       fail($sformatf("%s: %0d fetches answered, %0d sent", label, env.cores[core].latencies.size() - mark,
                      1 + served.size()));
@@ -282,7 +314,18 @@
                      env.cores[core].latencies[mark].streamed ? "streamed" : "read from the fabric"));
     expect_streamed(core, served, 1, label);
 
-    // Counters of the stream
+    // Take a stream that read nothing on a line in flight as one that met the line unacknowledged
+    if (in_flight && exp.readable
+        && end_counts[pb_regs_map_pkg::CORE_COUNT_LOG_READ] == start_counts[pb_regs_map_pkg::CORE_COUNT_LOG_READ]) begin
+      exp.readable = 0;
+      exp.reads = 0;
+      exp.entries = 0;
+      exp.range = 1;
+      share_unacked++;
+      $display("[test] cycle %0d: %s: the lookup met the line before its acknowledgment", env.cycle, label);
+    end
+
+    // Compare the stream's counters with the rules
     issued = end_counts[pb_regs_map_pkg::CORE_COUNT_PREFETCH_ISSUED] - start_counts[pb_regs_map_pkg::CORE_COUNT_PREFETCH_ISSUED];
     walked = issued + end_counts[pb_regs_map_pkg::CORE_COUNT_PREFETCH_SKIPPED]
         - start_counts[pb_regs_map_pkg::CORE_COUNT_PREFETCH_SKIPPED];
@@ -387,7 +430,7 @@
     stream_on = '{1, 1, 1, 0};
     share_bring_up(bases, lines, log_on, stream_on);
 
-    // Three lines written, the fourth packed: the first line, the last readable one, the packed one
+    // Write three lines and pack a fourth, then start in the first, the last written and the packed one
     share_log(0, 36, first);
     share_probe(0, first[0], 1, "first line of the share");
     share_probe(0, first[35], 1, "last slot of the last written line");
@@ -396,14 +439,14 @@
     share_probe(0, seq[38], 1, "line being packed");
     share_probe(0, seq[17], 1, "middle line");
 
-    // The writer fills the share and stands at its first line with nothing packed yet
+    // Fill the share, so that the writer stands at its first line with nothing packed
     share_log(0, 19, more);
     seq = {seq, more};
     share_probe(0, seq[54], 1, "last line, writer back at the first");
     share_probe(0, seq[40], 1, "line before the last");
     share_probe(0, seq[2], 1, "first line, writer packing it again");
 
-    // The second lap has filled the first line and packs the second
+    // Fill the first line on the second lap, so that the writer packs the second
     share_log(0, 19, lap);
     seq = {seq, lap};
     share_probe(0, seq[56], 1, "last line across the wrap");
@@ -413,7 +456,7 @@
     share_probe(0, seq[14], 1, "second line, packed again");
     share_probe(0, seq[26], 1, "third line, through the wrap");
 
-    // The lines after the wrap leave core 0's L1-I, so the stream fills them into the SVB
+    // Take the lines after the wrap out of core 0's L1-I, so that the stream fills them into the SVB
     for (int i = 60; i < 64; i++) served.push_back(seq[i]);
     foreach (served[i]) env.cores[1].push_op(OP_STORE, served[i]);
     env.wait_quiet(100000);
@@ -421,7 +464,7 @@
     env.wait_quiet(100000);
     share_probe(0, seq[57], 1, "last line, the second lap served from the SVB", served);
 
-    // A longer share at the same base restarts the writer, so the old lines are not readable
+    // Lengthen the share at the same base, which restarts the writer and leaves the old lines unreadable
     share_move(0, 37, 6);
     share_probe(0, seq[26], 1, "old line past the new writer");
     share_log(0, 15, again);
@@ -429,14 +472,14 @@
     share_probe(0, seq[66], 0, "old entry in the rewritten first line");
     share_probe(0, again[3], 1, "first line of the new writer");
 
-    // The share moves up by one line, out of the first old line
+    // Move the share up by one line, off the first old line
     share_move(0, 38, 6);
     share_probe(0, again[5], 1, "line below the moved share");
     share_log(0, 30, moved);
     share_probe(0, moved[20], 1, "second line of the moved share");
     share_probe(0, seq[14], 0, "old entry in the moved share's first line");
 
-    // Core 2 ends where core 0 begins, and core 1 overlaps the top half of core 0's share
+    // Place core 2's share just below core 0's, and core 1's over the top half of core 0's
     share_move(2, 147, 3);
     share_move(0, 150, 6);
     share_move(1, 153, 8);
@@ -450,7 +493,28 @@
     share_probe(1, log_1[29], 1, "overlap, past the lower core's writer");
     share_probe(1, log_1[38], 1, "first line above the lower core's share");
     share_probe(0, log_0[47], 1, "overlap, the lower core's last written line");
-    $display("[test] cycle %0d: %0d pointers probed", env.cycle, share_probes);
+
+    // Move core 0 to lines never written since reset, and start a stream on each line it fills
+    // while the other cores keep the bank of the line busy, so that its write waits unacknowledged
+    share_move(0, SHARE_FLIGHT_BASE, 4);
+    for (int round = 0; round < 3; round++) begin
+      pb_line_addr_t filled[$];
+      longint last;
+      int bank;
+      bank = int'(pb_log_bank(pb_log_line_t'(SHARE_FLIGHT_BASE + round)));
+      share_fresh_lines(0, LOG_ENTRIES_PER_LINE, filled, NUM_BANKS);
+      review_busy_bank(pb_top_line_at(0, 0, bank), 0, SHARE_BUSY_LOADS);
+      env.wait_cycles(SHARE_BUSY_RAMP);
+      share_snapshot(0);
+      share_report(0, filled, last);
+      while (env.cycle < last + SHARE_FLIGHT_DELAY) env.wait_cycles(1);
+      share_start(0, filled[LOG_ENTRIES_PER_LINE / 2], 1, $sformatf("line just filled in busy bank %0d", bank), {},
+                  1);
+      share_probe(0, filled[LOG_ENTRIES_PER_LINE / 2 + 1], 1, "the same line once acknowledged");
+    end
+    $display("[test] cycle %0d: %0d pointers probed, %0d lines met before their acknowledgment", env.cycle,
+             share_probes, share_unacked);
+    if (share_unacked == 0) fail("no stream met a log line before its acknowledgment");
     finish_streaming();
     check_no_errors();
   endtask
@@ -472,7 +536,7 @@
     stream_on = '{0, 1, 1, 0};
     share_bring_up(bases, lines, log_on, stream_on);
 
-    // Both shares wrapped, each writer packing its second line
+    // Wrap both shares, so that each writer packs its second line
     share_log(2, 65, top);
     share_log(1, 65, middle);
     share_probe(2, top[40], 1, "last line of the capacity, through the wrap");
@@ -480,7 +544,7 @@
     share_probe(2, top[13], 1, "packed line of a share at the capacity");
     share_probe(1, middle[45], 1, "last line of the first log way, through the wrap");
 
-    // One log way: core 1's share still fits exactly, core 2's no longer does and is reported
+    // Shrink to one log way, which core 1's share fits exactly and core 2's no longer fits
     share_resize(0);
     log_check_fit();
     apb.read(pb_regs_map_pkg::REG_ERR_IRQ_STATUS, status);
@@ -489,7 +553,7 @@
     share_probe(2, top[26], 1, "share past the capacity");
     share_probe(1, middle[27], 1, "share ending at the capacity");
 
-    // Two log ways again: core 2 fits and its writer starts afresh
+    // Grow to two log ways again, so that core 2's writer starts afresh
     share_resize(1);
     log_check_fit();
     share_probe(2, top[15], 1, "old line after the grow");
@@ -499,7 +563,7 @@
     share_probe(1, middle[50], 1, "first line of the second lap");
     $display("[test] cycle %0d: %0d pointers probed", env.cycle, share_probes);
 
-    // Every prefetch was of a line its core held, so each ended as a skip, and no block was made
+    // Check that every prefetch ended as a skip, since each was of a line its core held
     drain();
     share_check_skips();
     judge_predictions();
