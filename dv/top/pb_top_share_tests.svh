@@ -251,9 +251,16 @@
   // every entry on the way issued or skipped. The banks skip every prefetch of a line that the core
   // holds. Lines in served are the exception: the core asks for them once the stream has had time to
   // fill them, and each must come from the SVB
-  task share_probe(int core, pb_line_addr_t addr, bit match, string what, pb_line_addr_t served[$] = {});
+  task share_probe(int core, pb_line_addr_t addr, bit match, string what);
+    pb_line_addr_t served[$];
     share_snapshot(core);
     share_start(core, addr, match, what, served, 0);
+  endtask
+
+  // The same, with lines that the core asks for once the stream has had time to fill them
+  task share_probe_served(int core, pb_line_addr_t addr, string what, pb_line_addr_t served[$]);
+    share_snapshot(core);
+    share_start(core, addr, 1, what, served, 0);
   endtask
 
   // Counters before a start
@@ -287,7 +294,7 @@
     $display("[test] cycle %0d: %s: line %0h, pointer to log line %0d slot %0d, owner core %0d at offset %0d, pack %0d%s, %s",
              env.cycle, label, addr, share_ptr[addr].log_line, share_ptr[addr].slot, exp.owner, exp.offset,
              exp.pack, exp.wrapped ? " wrapped" : "", !exp.readable ? "not readable"
-             : exp.check ? "another entry there" : $sformatf("%0d lines to read, %0d entries to walk",
+             : exp.check != 0 ? "another entry there" : $sformatf("%0d lines to read, %0d entries to walk",
                                                              exp.reads, exp.entries));
 
     // Start the stream, then ask for the lines it must serve
@@ -340,23 +347,23 @@
                   end_counts[pb_regs_map_pkg::CORE_COUNT_STREAM_ALLOC] - start_counts[pb_regs_map_pkg::CORE_COUNT_STREAM_ALLOC], 1);
     share_compare(label, "streams ended by range",
                   end_counts[pb_regs_map_pkg::CORE_COUNT_STREAM_END_RANGE] - start_counts[pb_regs_map_pkg::CORE_COUNT_STREAM_END_RANGE],
-                  exp.range);
+                  longint'(exp.range));
     share_compare(label, "streams ended by the entry check",
                   end_counts[pb_regs_map_pkg::CORE_COUNT_STREAM_END_CHECK] - start_counts[pb_regs_map_pkg::CORE_COUNT_STREAM_END_CHECK],
-                  exp.check);
+                  longint'(exp.check));
     share_compare(label, "streams ended by order",
                   end_counts[pb_regs_map_pkg::CORE_COUNT_STREAM_END_ORDER] - start_counts[pb_regs_map_pkg::CORE_COUNT_STREAM_END_ORDER], 0);
     share_compare(label, "streams ended by a bad line",
                   end_counts[pb_regs_map_pkg::CORE_COUNT_STREAM_END_BAD] - start_counts[pb_regs_map_pkg::CORE_COUNT_STREAM_END_BAD], 0);
     share_compare(label, "log reads",
-                  end_counts[pb_regs_map_pkg::CORE_COUNT_LOG_READ] - start_counts[pb_regs_map_pkg::CORE_COUNT_LOG_READ], exp.reads);
+                  end_counts[pb_regs_map_pkg::CORE_COUNT_LOG_READ] - start_counts[pb_regs_map_pkg::CORE_COUNT_LOG_READ], longint'(exp.reads));
     share_compare(label, "bad log lines",
                   end_counts[pb_regs_map_pkg::CORE_COUNT_LOG_BAD] - start_counts[pb_regs_map_pkg::CORE_COUNT_LOG_BAD], 0);
-    share_compare(label, "entries walked", walked, exp.entries);
+    share_compare(label, "entries walked", walked, longint'(exp.entries));
     share_compare(label, "blocks consumed",
                   end_counts[pb_regs_map_pkg::CORE_COUNT_BLOCK_CONSUMED] - start_counts[pb_regs_map_pkg::CORE_COUNT_BLOCK_CONSUMED],
-                  served.size());
-    share_compare(label, "prefetches skipped by the banks", skips_after - skips_before, issued - served.size());
+                  longint'(served.size()));
+    share_compare(label, "prefetches skipped by the banks", skips_after - skips_before, issued - longint'(served.size()));
   endtask
 
   // Every prefetch issued since reset was skipped by a bank, and no streamed block ended
@@ -423,6 +430,7 @@
     pb_line_addr_t log_2[$];
     pb_line_addr_t seq[$];
     pb_line_addr_t served[$];
+    pb_line_addr_t none[$];
     boot();
     bases = '{37, 300, 310, 320};
     lines = '{5, 4, 4, 4};
@@ -462,7 +470,7 @@
     env.wait_quiet(100000);
     foreach (served[i]) env.cores[1].push_op(OP_EVICT, served[i]);
     env.wait_quiet(100000);
-    share_probe(0, seq[57], 1, "last line, the second lap served from the SVB", served);
+    share_probe_served(0, seq[57], "last line, the second lap served from the SVB", served);
 
     // Lengthen the share at the same base, which restarts the writer and leaves the old lines unreadable
     share_move(0, 37, 6);
@@ -507,8 +515,8 @@
       env.wait_cycles(SHARE_BUSY_RAMP);
       share_snapshot(0);
       share_report(0, filled, last);
-      while (env.cycle < last + SHARE_FLIGHT_DELAY) env.wait_cycles(1);
-      share_start(0, filled[LOG_ENTRIES_PER_LINE / 2], 1, $sformatf("line just filled in busy bank %0d", bank), {},
+      while (env.cycle < last + longint'(SHARE_FLIGHT_DELAY)) env.wait_cycles(1);
+      share_start(0, filled[LOG_ENTRIES_PER_LINE / 2], 1, $sformatf("line just filled in busy bank %0d", bank), none,
                   1);
       share_probe(0, filled[LOG_ENTRIES_PER_LINE / 2 + 1], 1, "the same line once acknowledged");
     end
