@@ -110,7 +110,10 @@
     bit fitted[NUM_CORES];
     foreach (fitted[core]) fitted[core] = share_fits(core);
     resize_logs(grow);
-    share_ways = env.ref_model.streams.log_ways;
+    share_ways += grow ? 1 : -1;
+    if (env.ref_model.streams.log_ways != share_ways)
+      fail($sformatf("LOG_STATUS.WAYS reads %0d after the resize, %0d expected", env.ref_model.streams.log_ways,
+                     share_ways));
     foreach (fitted[core]) if (share_fits(core) && !fitted[core]) share_entries[core] = 0;
   endtask
 
@@ -249,15 +252,15 @@
   // range rule without a log read when the line is not readable, ended by the entry check after one
   // read when the entry there is another line, or else walked to the first line it cannot read,
   // every entry on the way issued or skipped. The banks skip every prefetch of a line that the core
-  // holds. Lines in served are the exception: the core asks for them once the stream has had time to
-  // fill them, and each must come from the SVB
+  // holds
   task share_probe(int core, pb_line_addr_t addr, bit match, string what);
     pb_line_addr_t served[$];
     share_snapshot(core);
     share_start(core, addr, match, what, served, 0);
   endtask
 
-  // The same, with lines that the core asks for once the stream has had time to fill them
+  // The same, with lines that the core no longer holds. It asks for them once the stream has had
+  // time to fill them, and each must come from the SVB
   task share_probe_served(int core, pb_line_addr_t addr, string what, pb_line_addr_t served[$]);
     share_snapshot(core);
     share_start(core, addr, 1, what, served, 0);
