@@ -3,11 +3,11 @@
   // Cycles between retire reports, so that every index update is written
   localparam int SHARE_REPORT_GAP = 8;
   // Cycles after the last report for the log writes to be acknowledged
-  localparam int SHARE_SETTLE = 400;
+  localparam int SHARE_SETTLE = 250;
   // Cycles a stream may take to walk its log after the block has gone quiet, polled in steps
   localparam int SHARE_WALK_MAX = 8000;
-  localparam int SHARE_WALK_POLL = 100;
-  localparam int SHARE_WALK_SETTLE = 300;
+  localparam int SHARE_WALK_POLL = 50;
+  localparam int SHARE_WALK_SETTLE = 120;
   // Cycles for the prefetches of a stream to fill the SVB before the core asks for their lines
   localparam int SHARE_FILL_WAIT = 600;
   // Log lines never written before the rounds that meet a busy bank, loads of the other cores in
