@@ -35,25 +35,26 @@ module pb_stream_lookup
   localparam int FETCH_SOURCE = 1;
 
   // Share bounds from the registers
-  pb_share_end_t                    share_end     [NUM_CORES];
-  logic             [NUM_CORES-1:0] fits;
-  logic             [NUM_CORES-1:0] ack_first;
+  logic            [NUM_CORES-1:0] fits;
+  logic            [NUM_CORES-1:0] ack_first;
 
   // Lookup of each pointer
-  pb_log_line_t                     lines_in      [  SOURCES];
-  pb_stream_setup_t                 setups        [  SOURCES];
-  logic             [  SOURCES-1:0] readable;
+  pb_log_line_t                    lines_in      [SOURCES];
+  pb_stream_pick_t                 picks         [SOURCES];
+  logic            [  SOURCES-1:0] readable;
 
-  pb_stream_setup_t                 setup_nxt;
-  logic                             setup_valid_r;
-  pb_stream_setup_t                 setup_r;
+  pb_stream_pick_t                 pick_nxt;
+  logic                            setup_valid_r;
+  pb_stream_pick_t                 pick_r;
+
+  // Step of the picked share
+  pb_log_offset_t                  offset_inc;
+  logic                            wrap;
 
   // Check each share against the capacity, and order each window, with the
   // shares and windows of the cycle the pointer arrives
   always_comb begin
     for (int core = 0; core < NUM_CORES; core++) begin
-      share_end[core] = pb_share_end_t'(i_shares[core].base) +
-          pb_share_end_t'(i_shares[core].lines);
       fits[core] = !pb_sum_carry(
         ~i_capacity,
         pb_share_end_t'(i_shares[core].base),
@@ -71,17 +72,13 @@ module pb_stream_lookup
   // Every bound is compared with the line rather than with its offset in the
   // share, which equals the offset check for a line the share holds.
   for (genvar source = 0; source < SOURCES; source++) begin : g_source
-    pb_log_line_t                   line;
-    pb_share_end_t                  line_flip;
-    logic           [NUM_CORES-1:0] holds;
-    logic           [NUM_CORES-1:0] first;
-    logic           [NUM_CORES-1:0] pick;
-    logic           [NUM_CORES-1:0] window_ok;
-    logic           [NUM_CORES-1:0] at_end;
-    pb_log_offset_t                 offset_inc      [NUM_CORES];
-    logic                           found;
-    logic                           wrap;
-    pb_log_offset_t                 pick_offset_inc;
+    pb_log_line_t                  line;
+    pb_share_end_t                 line_flip;
+    logic          [NUM_CORES-1:0] holds;
+    logic          [NUM_CORES-1:0] first;
+    logic          [NUM_CORES-1:0] pick;
+    logic          [NUM_CORES-1:0] window_ok;
+    logic                          found;
 
     assign line = lines_in[source];
     assign line_flip = ~pb_share_end_t'(line);
@@ -110,8 +107,6 @@ module pb_stream_lookup
         holds[core] = !below_base && below_end;
         window_ok[core] = fits[core] && i_windows[core].active && !in_flight &&
             (i_windows[core].wrapped || below_ack);
-        at_end[core] = pb_sum_zero(line_flip, base, lines, 1'b0);
-        offset_inc[core] = pb_log_offset_t'(line) - pb_log_offset_t'(i_shares[core].base) + 1'b1;
       end
     end
 
@@ -129,45 +124,31 @@ module pb_stream_lookup
     assign pick = {first[NUM_CORES-1:1], first[0] || !found};
     assign readable[source] = ((first & window_ok) != '0);
 
-    // Step to the line after the pointer's, wrapping at the end of the share.
-    // Without a share the step follows core 0's bounds.
     always_comb begin
-      pick_offset_inc = '0;
-      for (int core = 0; core < NUM_CORES; core++) begin
-        pick_offset_inc = pick_offset_inc | (pick[core] ? offset_inc[core] : '0);
-      end
-    end
-
-    assign wrap = found ? ((first & at_end) != '0) : (offset_inc[0] >= i_shares[0].lines);
-
-    always_comb begin
-      setups[source]             = '0;
-      setups[source].stream      = i_fetch_stream;
-      setups[source].ok          = readable[source];
-      setups[source].line        = line;
-      setups[source].next_offset = wrap ? '0 : pick_offset_inc;
+      picks[source]        = '0;
+      picks[source].stream = i_fetch_stream;
+      picks[source].ok     = readable[source];
+      picks[source].line   = line;
       for (int core = 0; core < NUM_CORES; core++) begin
         if (pick[core]) begin
-          setups[source].core = pb_core_t'(core);
+          picks[source].core = pb_core_t'(core);
         end
-        setups[source].base = setups[source].base | (pick[core] ? i_shares[core].base : '0);
-        setups[source].lines = setups[source].lines | (pick[core] ? i_shares[core].lines : '0);
-        setups[source].share_end = setups[source].share_end | (pick[core] ? share_end[core] : '0);
+        picks[source].base  = picks[source].base | (pick[core] ? i_shares[core].base : '0);
+        picks[source].lines = picks[source].lines | (pick[core] ? i_shares[core].lines : '0);
       end
-      setups[source].next_line = wrap ? setups[source].base : line + 1'b1;
     end
   end
 
   // Let the lane beat pick the result last
   always_comb begin
     if (i_lane_ptr_valid) begin
-      setup_nxt           = setups[LANE_SOURCE];
-      setup_nxt.miss_addr = i_lane_ptr_addr;
-      setup_nxt.slot      = i_lane_ptr.slot;
+      pick_nxt           = picks[LANE_SOURCE];
+      pick_nxt.miss_addr = i_lane_ptr_addr;
+      pick_nxt.slot      = i_lane_ptr.slot;
     end else begin
-      setup_nxt           = setups[FETCH_SOURCE];
-      setup_nxt.miss_addr = i_fetch_ptr_addr;
-      setup_nxt.slot      = i_fetch_ptr.slot;
+      pick_nxt           = picks[FETCH_SOURCE];
+      pick_nxt.miss_addr = i_fetch_ptr_addr;
+      pick_nxt.slot      = i_fetch_ptr.slot;
     end
   end
 
@@ -184,12 +165,32 @@ module pb_stream_lookup
 
   always_ff @(posedge i_clk) begin
     if (i_take) begin
-      setup_r <= setup_nxt;
+      pick_r <= pick_nxt;
     end
   end
 
+  // Step to the line after the pointer's, wrapping at the end of the share.
+  // The step and the share end come from the registered pick, to keep every
+  // adder off the path from the shares, which fan out to all engines. Without
+  // a share the step follows core 0's bounds.
+  assign offset_inc = pb_log_offset_t'(pick_r.line) - pb_log_offset_t'(pick_r.base) + 1'b1;
+  assign wrap = (offset_inc >= pick_r.lines);
+
+  always_comb begin
+    o_setup.stream      = pick_r.stream;
+    o_setup.ok          = pick_r.ok;
+    o_setup.miss_addr   = pick_r.miss_addr;
+    o_setup.slot        = pick_r.slot;
+    o_setup.line        = pick_r.line;
+    o_setup.core        = pick_r.core;
+    o_setup.base        = pick_r.base;
+    o_setup.lines       = pick_r.lines;
+    o_setup.share_end   = pb_share_end_t'(pick_r.base) + pb_share_end_t'(pick_r.lines);
+    o_setup.next_offset = wrap ? '0 : offset_inc;
+    o_setup.next_line   = wrap ? pick_r.base : pick_r.line + 1'b1;
+  end
+
   assign o_setup_valid = setup_valid_r;
-  assign o_setup = setup_r;
 
   logic unused_ptr;
   assign unused_ptr = ^{i_lane_ptr.valid, i_fetch_ptr.valid};

@@ -34,6 +34,18 @@ package pb_stream_pkg;
     STREAM_ENDED     = 3'd5
   } pb_stream_state_e;
 
+  // New stream as the share lookup picks it, ahead of the step to the next line
+  typedef struct packed {
+    pb_stream_t stream;
+    logic ok;
+    pb_line_addr_t miss_addr;
+    pb_log_slot_t slot;
+    pb_log_line_t line;
+    pb_core_t core;
+    pb_log_line_t base;
+    pb_log_offset_t lines;
+  } pb_stream_pick_t;
+
   // New stream as the share lookup leaves it
   typedef struct packed {
     pb_stream_t stream;
@@ -122,23 +134,6 @@ package pb_stream_pkg;
       end
     end
     return carry[SHARE_END_W] | generate_bits[0];
-  endfunction
-
-  // Tell whether first + second + third + carry_in is a multiple of
-  // 2**SHARE_END_W. Without a carry chain, each bit of the carry-save form
-  // must show the carry that the bit below would pass on into a zero sum.
-  function automatic logic pb_sum_zero(pb_share_end_t first, pb_share_end_t second,
-                                       pb_share_end_t third, logic carry_in);
-    pb_share_end_t sum;
-    pb_share_end_t carry;
-    sum = first ^ second ^ third;
-    carry = {
-      (first[SHARE_END_W-2:0] & second[SHARE_END_W-2:0]) |
-             (first[SHARE_END_W-2:0] & third[SHARE_END_W-2:0]) |
-             (second[SHARE_END_W-2:0] & third[SHARE_END_W-2:0]),
-      carry_in
-    };
-    return (sum ^ carry) == {(sum[SHARE_END_W-2:0] | carry[SHARE_END_W-2:0]), 1'b0};
   endfunction
 
   // Compare log offsets through the carry tree
