@@ -1274,11 +1274,15 @@ base plus the window's acknowledge and pack offsets. For a line that the share
 holds, these compares equal the offset compares, so no subtract of the base
 comes first. Each compare is a carry-save sum with a carry tree rather than a
 ripple carry. The lowest-numbered share that holds the line is picked one-hot,
-and the lane beat's decode picks between the two results last. With the unit's
-port budgets, the path from the windows through the lookup and the first log
-read into the low channel register has 47.8 ps of slack at the slow corner and
-450 MHz, and the path into the setup register 36.1 ps (``make synth-small
-PNR_UNIT=pb_stream_engine``, commit ``955fb6b``).
+and the lane beat's decode picks between the two results last. The lookup
+register holds the pointer's line with the picked core, base and size, and the
+stream's next offset, next line and share end are formed from it in the next
+cycle. No adder then lies between the log share registers, which fan out to
+the stream engines and log writers of every core, and the lookup register.
+With the unit's port budgets, the path from the pointer through the lookup and
+the first log read into the low channel register has 36.9 ps of slack at the
+slow corner and 450 MHz, and the path into the lookup register 172.6 ps
+(``make synth-small PNR_UNIT=pb_stream_engine``, commit ``56adf9b``).
 
 A readable line is read in the pointer's own cycle. The engine loads the read
 into the low channel register ahead of the streams' turns, so it leaves the
