@@ -37,6 +37,11 @@ $(error PNR_PLACEMENT must name the folder of the generated floorplan)
 endif
 include $(PNR_PLACEMENT)/floorplan.mk
 
+# Pins
+# The pins take two layers in each direction, so that a unit sized by its pins needs a shorter edge.
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
+
 # Placement
 # Global placement is timing-driven and routability-driven. It reruns timing repair and global
 # routing of every instance at several steps, which the units of the two-bank build can afford.
@@ -45,10 +50,14 @@ export GPL_TIMING_DRIVEN = 1
 export GPL_ROUTABILITY_DRIVEN = 1
 
 # Timing repair
-# Repair after clock tree synthesis works on the worst path and on the worst 5 % of the failing
-# endpoints and skips the last gasp pass, to bound its run time on the bank's 300,000 cells.
+# Setup repair aims 30 ps past zero, so that the parasitics of the routes keep setup met. In the
+# bank it works on the worst path and on the worst 5 % of the failing endpoints and skips the last
+# gasp pass, to bound its run time on 300,000 cells.
+export SETUP_SLACK_MARGIN = 30
+ifeq ($(DESIGN_NAME),pb_bank)
 export TNS_END_PERCENT = 5
 export SKIP_LAST_GASP = 1
+endif
 
 # Hold repair aims past zero, so that routing detours keep the fast corner met, and may add more
 # buffers after clock tree synthesis than the flow's own repair

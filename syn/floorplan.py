@@ -20,9 +20,35 @@ KEYWORDS = {"module", "endmodule", "input", "output", "inout", "wire", "reg", "a
 SITE_WIDTH = 0.054
 ROW_HEIGHT = 0.27
 
-# Edge length that one pin takes: two tracks of the pin layers (M4 and M5, 48 nm), with a quarter
-# more for the corners and the pins that the placer spreads
-PIN_LENGTH = 2 * 0.048 * 1.25
+# Buffer that the flow puts on every port (buffer_ports)
+PORT_BUFFER = "BUFx2_ASAP7_75t_R"
+
+# Pitches of the two pin layers of each edge, as IO_PLACER_H and IO_PLACER_V in config.mk name them
+# (M4 and M6 on the left and right edges, M5 and M7 on the bottom and top)
+PIN_PITCHES = (0.048, 0.064)
+
+# Pins stand one track apart (PLACE_PINS_ARGS), so one pin takes a track of one of the pin layers
+PIN_TRACKS = 1
+PIN_SLOT = 1 / sum(1 / (PIN_TRACKS * pitch) for pitch in PIN_PITCHES)
+
+# Share of the places on the pin edges that the pins may fill. The rest is left for the corners,
+# the power straps and the pins that the placer spreads, and with macro columns half is left, so
+# that each pin can stand near its logic. Pins packed closer left the router unable to close its
+# route at the die edge.
+PIN_FILL = 0.7
+PIN_FILL_MACROS = 0.4
+
+# M5 tracks, which reach the M4 pins on the macros' side edges from above, and the 36 nm grid of
+# M1 to M4 across their own direction
+M5_OFFSET = 0.012
+M5_PITCH = 0.048
+FINE_OFFSET = 0.009
+FINE_PITCH = 0.036
+
+# Where an M5 track runs over a macro pin, and the nearest line of the 36 nm grid inside the pin's
+# outer edge, measured from that edge
+PIN_TRACK_DEPTH = 0.018
+PIN_GRID_DEPTH = 0.015
 
 
 class FloorplanError(Exception):
@@ -122,6 +148,25 @@ def snap(value, grid, origin=0.0):
     return origin + math.floor((value - origin) / grid + 1e-6) * grid
 
 
+def align_pins(x, width, orient):
+    """Move a macro left by less than two M5 pitches, so that an M5 track runs over the inner
+    quarter of its side pins and no line of the 36 nm grid lies just inside their outer edge.
+    The M4 pins are 24 nm wide, and the macro's supply rails end 24 nm inside them. Other phases
+    lead the router to patches at the pins that reach the rails, which it cannot mend."""
+    right = orient in ("MY", "R180")
+    inward = -1 if right else 1
+    outer = x + width if right else x
+    shift = (outer + inward * PIN_TRACK_DEPTH - M5_OFFSET) % M5_PITCH
+    if shift > M5_PITCH - 1e-6:
+        shift = 0.0
+    while True:
+        edge = outer - shift
+        depth = (inward * (FINE_OFFSET - edge)) % FINE_PITCH
+        if depth > PIN_GRID_DEPTH - 1e-6:
+            return round(x - shift, 3)
+        shift += M5_PITCH
+
+
 def group_of(path):
     return re.split(r"[/.]", path, maxsplit=1)[0]
 
@@ -154,6 +199,7 @@ class Packer:
                 else:
                     x = snap(edge - macro_width, SITE_WIDTH, lx)
                     orient = "R0"
+                x = align_pins(x, macro_width, orient)
                 self.places.append((path, master, x, snap(y, ROW_HEIGHT, ly), orient, macro_width, macro_height))
                 y = snap(y, ROW_HEIGHT, ly) + macro_height + self.gap
             return edge + width + self.channel if side == "left" else edge - width - self.channel
@@ -194,7 +240,8 @@ class Packer:
             else:
                 y = snap(base - height, ROW_HEIGHT, ly)
                 orient = "MX"
-            self.places.append((path, master, snap(x, SITE_WIDTH, lx), y, orient, width, height))
+            place = align_pins(snap(x, SITE_WIDTH, lx), width, orient)
+            self.places.append((path, master, place, y, orient, width, height))
             x += width + self.channel
             row_height = max(row_height, height)
         if row_height == 0.0:
@@ -253,6 +300,7 @@ def write_plain(args, cell_area, cells, pin_side):
         make.write(f"export DIE_AREA = 0 0 {die:.3f} {die:.3f}\n")
         make.write(f"export CORE_AREA = {args.margin:.3f} {args.margin:.3f} {args.margin + side:.3f} "
                    f"{args.margin + side:.3f}\n")
+        make.write(f"export PLACE_PINS_ARGS = -min_distance {PIN_TRACKS} -min_distance_in_tracks\n")
     print(f"floorplan: {cells} standard cells, {cell_area:.1f} um2, no macros")
     print(f"floorplan: die {die:.2f} um square, core {side:.2f} um, standard cells fill "
           f"{100 * cell_area / (side * side):.1f} % of it")
@@ -284,8 +332,13 @@ def main():
         print(f"floorplan: reading {args.netlist}")
         modules, ports = read_netlist(args.netlist)
         cell_area, cells, macros = expand(modules, args.top, sizes)
+
+        # Count the port buffers as standard cells, since a unit with many pins can have more of them
+        # than of its own cells
+        cell_area += ports[args.top] * sizes[PORT_BUFFER][0] * sizes[PORT_BUFFER][1]
+        cells += ports[args.top]
         if not macros:
-            pin_side = ports[args.top] * PIN_LENGTH / 4
+            pin_side = ports[args.top] * PIN_SLOT / PIN_FILL / 4
             print(f"floorplan: {ports[args.top]} port bits, which need a core of {pin_side:.1f} um or more")
             return write_plain(args, cell_area, cells, pin_side)
         groups = defaultdict(list)
@@ -295,7 +348,7 @@ def main():
         # Keep the pins off the edges that macro columns stand on, so that no pin's wire has to
         # cross the columns above the macros
         closed = ["left", "right"][:min(len(groups), 2)]
-        pin_length = ports[args.top] * PIN_LENGTH
+        pin_length = ports[args.top] * PIN_SLOT / PIN_FILL_MACROS
         pin_side = pin_length / (4 - len(closed))
         print(f"floorplan: {ports[args.top]} port bits on the {4 - len(closed)} edges without macro "
               f"columns, which need a core of {pin_side:.1f} um or more")
@@ -353,7 +406,8 @@ def main():
         if between:
             for edge in ("bottom", "top"):
                 excluded += [f"-exclude {edge}:0-{left:.3f}", f"-exclude {edge}:{right:.3f}-{die:.3f}"]
-        make.write("export PLACE_PINS_ARGS = " + " ".join(excluded) + "\n")
+        spacing = f"-min_distance {PIN_TRACKS} -min_distance_in_tracks"
+        make.write(f"export PLACE_PINS_ARGS = {spacing} " + " ".join(excluded) + "\n")
     with open(script, "w") as tcl:
         tcl.write(f"# Macro placement of {args.top}, generated by syn/floorplan.py from {args.netlist.name}\n\n")
         tcl.write("# Place of each macro by its name without escapes: x y orientation\n")
