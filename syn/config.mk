@@ -50,12 +50,11 @@ export GPL_TIMING_DRIVEN = 1
 export GPL_ROUTABILITY_DRIVEN = 1
 
 # Timing repair
-# Setup repair aims 30 ps past zero, so that the parasitics of the routes keep setup met. In the
-# bank it works on the worst path and on the worst 5 % of the failing endpoints and skips the last
-# gasp pass, to bound its run time on 300,000 cells.
+# Setup repair aims 30 ps past zero, so that the parasitics of the routes keep setup met, and works
+# on every failing endpoint. The bank skips the last gasp pass, to bound its run time on 300,000
+# cells.
 export SETUP_SLACK_MARGIN = 30
 ifeq ($(DESIGN_NAME),pb_bank)
-export TNS_END_PERCENT = 5
 export SKIP_LAST_GASP = 1
 endif
 
