@@ -531,6 +531,12 @@ from a register, demand MSHRs first. While an offer waits, the next one is
 picked among the other MSHRs, so a take loads it at once, and the taken MSHR
 marks its request in flight in the next cycle.
 
+The fetch, data, low, stream start and index queues load their input into the
+entry at the write pointer in every cycle in which that entry is free, with or
+without a push. A push then only moves the write pointer and marks the entry
+live, so the input valid, which arrives late in the cycle, enables no request
+or line register. The contents of a free entry are never used.
+
 Priority
 ~~~~~~~~
 

@@ -265,9 +265,14 @@ module pb_bank_req_queue
     end
   end
 
+  // Load the free slot at the write pointer in every cycle, so that the push
+  // only moves the pointers and marks the entry live. The input valid comes
+  // late, and as the load enable it fanned out to every bit of the request.
   always_ff @(posedge i_clk) begin
-    if (i_push) begin
-      req_r[wr_ptr_r] <= i_req;
+    for (int entry = 0; entry < DEPTH; entry++) begin
+      if (o_write_onehot[entry] && !live_r[entry]) begin
+        req_r[entry] <= i_req;
+      end
     end
   end
 
@@ -280,8 +285,10 @@ module pb_bank_req_queue
     logic     [DEPTH-1:0] line_sel_r;
 
     always_ff @(posedge i_clk) begin
-      if (i_push) begin
-        line_r[wr_ptr_r] <= i_line;
+      for (int entry = 0; entry < DEPTH; entry++) begin
+        if (o_write_onehot[entry] && !live_r[entry]) begin
+          line_r[entry] <= i_line;
+        end
       end
     end
 
