@@ -662,8 +662,8 @@ on its way decoded by lane, so that each lane's room is found from registers
 of that lane alone. The arbiter notes for every lane whether it has room for
 one and for two beats, and finds the lane and beats that each entry of a queue
 needs, not only its head, from the entries, which are registers. The queue's
-offer, taken from a one-hot copy of its read pointer, then selects the head's
-need, and the room check is the last step before the class grants. The grants,
+offer, a one-hot register of the offered entry, then selects the head's need,
+and the room check is the last step before the class grants. The grants,
 each gated by the classes above it, select the picked operation directly. The
 stall that holds the issued operation gates only the pick, the takes of the
 MSHR and coherence offers and the queue issues, which keeps these apart from
@@ -688,8 +688,10 @@ queues fill the cycles between.
 A fetch queue offers two heads. While its first entry is in the pipeline, the
 second entry is offered too, unless it is for the same line. The offer comes
 from a register and is made only after a cycle in which the queue saw no issue
-and no decision. After the first entry issues this costs nothing, because the
-first entry holds the data slot in the next cycle. The pipeline
+and no decision. The one-hot register of the offered entry is loaded together
+with it, so the offer reaches the room check without a select. After the
+first entry issues this costs nothing, because the first entry holds the data
+slot in the next cycle. The pipeline
 decides in issue order, so a queue's decisions still come back oldest first,
 and the first decision to return belongs to the first entry. When the first
 entry is sent back to wait and the second is then decided, the second is

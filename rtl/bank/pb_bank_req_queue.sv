@@ -52,6 +52,8 @@ module pb_bank_req_queue
   ptr_t rd_ptr_r;
   ptr_t rd_ptr_nxt;
   logic [DEPTH-1:0] head_sel_r;
+  logic [DEPTH-1:0] head_sel_nxt;
+  logic [DEPTH-1:0] offer_sel;
   ptr_t second_ptr;
   logic [COUNT_W-1:0] count_r;
   logic [COUNT_W-1:0] count_nxt;
@@ -97,14 +99,17 @@ module pb_bank_req_queue
   assign o_entries = req_r;
   assign o_live_mask = live_r;
 
-  // Offer from a one-hot copy of the read pointer, whose next entry is the
-  // second head, so that the offer into the arbiter needs no pointer decode
+  // Offer from a one-hot register of the offered entry, so that the offer
+  // into the arbiter needs no pointer decode and no select on the offer
+  assign head_sel_nxt = first_done ? (DEPTH'(1'b1) << rd_ptr_nxt) : head_sel_r;
+
   always_comb begin
     for (int entry = 0; entry < DEPTH; entry++) begin
       o_write_onehot[entry] = (wr_ptr_r == ptr_t'(entry));
-      o_head_onehot[entry]  = second_offer ? head_sel_r[(entry+DEPTH-1)%DEPTH] : head_sel_r[entry];
     end
   end
+
+  assign o_head_onehot = offer_sel;
 
   // Send each outcome to the older op in flight. The head is never issued
   // while the second entry is in flight, so an in-flight head is the older.
@@ -169,9 +174,9 @@ module pb_bank_req_queue
         wr_ptr_r <= ptr_next(wr_ptr_r);
       end
       if (first_done) begin
-        rd_ptr_r   <= rd_ptr_nxt;
-        head_sel_r <= DEPTH'(1'b1) << rd_ptr_nxt;
+        rd_ptr_r <= rd_ptr_nxt;
       end
+      head_sel_r <= head_sel_nxt;
       count_r <= count_nxt;
       live_r <= live_nxt;
       promoted_r <= promoted_nxt;
@@ -199,23 +204,42 @@ module pb_bank_req_queue
   if (HEADS > 1) begin : g_second
     logic [DEPTH-1:0] same_line_r;
     ptr_t             last_ptr;
+    logic             second_offer_nxt;
     logic             second_offer_r;
+    logic [DEPTH-1:0] offer_sel_r;
+
+    assign second_offer_nxt = (int'(count_r) > 1) && head_flight && !second_flight_r &&
+        !second_decided_r && !second_hold_r && !same_line_r[second_ptr] && !i_issue &&
+        !i_done && !i_retry;
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         second_offer_r <= 1'b0;
       end else begin
-        second_offer_r <= (int'(count_r) > 1) && head_flight && !second_flight_r &&
-            !second_decided_r && !second_hold_r && !same_line_r[second_ptr] &&
-            !i_issue && !i_done && !i_retry;
+        second_offer_r <= second_offer_nxt;
       end
     end
 
     assign second_offer = second_offer_r;
 
+    // Register the offered entry beside the offer, the entry after the head
+    // while the second head is offered. A select on the offer register led
+    // the room check of the offered head.
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        offer_sel_r <= DEPTH'(1'b1);
+      end else if (second_offer_nxt) begin
+        offer_sel_r <= {head_sel_nxt[DEPTH-2:0], head_sel_nxt[DEPTH-1]};
+      end else begin
+        offer_sel_r <= head_sel_nxt;
+      end
+    end
+
+    assign offer_sel = offer_sel_r;
+
     // Compare each entry with the one pushed before it, which is the head
     // whenever this entry is offered second
-    assign last_ptr = (wr_ptr_r == '0) ? ptr_t'(DEPTH - 1) : wr_ptr_r - 1'b1;
+    assign last_ptr  = (wr_ptr_r == '0) ? ptr_t'(DEPTH - 1) : wr_ptr_r - 1'b1;
 
     always_ff @(posedge i_clk) begin
       if (i_push) begin
@@ -249,6 +273,7 @@ module pb_bank_req_queue
     logic unused_second;
     assign unused_second = ^{second_issue, second_done, second_retry, second_hold_r};
     assign second_offer = 1'b0;
+    assign offer_sel = head_sel_r;
     assign second_flight_r = 1'b0;
     assign second_decided_r = 1'b0;
     assign second_hold_r = 1'b0;
@@ -372,6 +397,18 @@ module pb_bank_req_queue
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
       head_sel_r == (DEPTH'(1'b1) << rd_ptr_r))
   else $error("pb_bank_req_queue: offer select differs from the read pointer");
+
+  // The offer select is the head, or the entry after it while the second head is offered
+  logic [DEPTH-1:0] offer_ref;
+
+  always_comb begin
+    for (int entry = 0; entry < DEPTH; entry++) begin
+      offer_ref[entry] = second_offer ? head_sel_r[(entry+DEPTH-1)%DEPTH] : head_sel_r[entry];
+    end
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) o_head_onehot == offer_ref)
+  else $error("pb_bank_req_queue: offer select %b differs from the offered entry", o_head_onehot);
 
   // The line select follows the read pointer
   if (HAS_LINE) begin : g_line_check
