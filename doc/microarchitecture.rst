@@ -1168,6 +1168,14 @@ port's ready passes a single gate into each entry. Assertions compare the
 offer, the pointer and the registered bit with the round robin that they
 stand for.
 
+Whether any entry is invalid is kept in a register, which chooses between the
+invalid and the free entries as the LRU's eligible mask. The replacement choice
+therefore starts from registers, without a reduction of all 32 entry states in
+front of it. The register is written from the next entry states without the
+allocation, which always leaves its entry pending, and the allocation selects
+last between the reductions with and without the victim. An assertion compares
+the register with the entry states.
+
 Stream engine
 -------------
 

@@ -123,6 +123,9 @@ module pb_svb
   // Allocation
   entry_mask_t                        free;
   entry_mask_t                        free_invalid;
+  logic                               invalid_any_r;
+  logic                               invalid_any_nxt;
+  entry_mask_t                        invalid_kept;
   entry_mask_t                        eligible;
   entry_mask_t                        victim;
   entry_t                             victim_idx;
@@ -224,10 +227,12 @@ module pb_svb
   // Offer an invalid entry first, else the least recently allocated valid
   // one. A consumed entry is free at once, although its line is read in the
   // next two cycles. A new prefetch into it cannot return that fast, and an
-  // assertion in the data store checks it.
+  // assertion in the data store checks it. Whether any entry is invalid is
+  // registered, so the choice between the two masks does not wait for a
+  // reduction of the entry states.
   assign free = ~(pending_r | claimed_r | killed_r);
   assign free_invalid = free & ~valid_r;
-  assign eligible = (free_invalid != '0) ? free_invalid : free;
+  assign eligible = invalid_any_r ? free_invalid : free;
 
   pb_lru #(
       .N(SVB_BLOCKS)
@@ -369,7 +374,7 @@ module pb_svb
   );
 
   // Move every entry through its states. A kill goes first, then the lookup,
-  // then the lane and the allocation, and the delivery last.
+  // the lane and the delivery, and the allocation of a free entry last.
   always_comb begin
     pending_nxt = pending_r;
     claimed_nxt = claimed_r;
@@ -414,35 +419,43 @@ module pb_svb
       if (killed_r[e] && (fill_vec[e] || drop_vec[e])) begin
         killed_nxt[e] = 1'b0;
       end
-
-      // Allocation starts a new block
-      if (alloc_vec[e]) begin
-        valid_nxt[e]   = 1'b0;
-        pending_nxt[e] = 1'b1;
-      end
     end
 
-    // Apply the delivery last, where neither a drop nor data takes the entry
+    // Apply the delivery, where neither a drop nor data takes the entry
     claimed_kept = claimed_nxt;
     filled_kept = filled_nxt & claimed_kept;
     deliver_taken = deliver_vec & ~drop_vec & ~fill_vec;
     claimed_nxt = claimed_kept & ~deliver_taken;
     filled_nxt = filled_kept & ~deliver_taken;
+
+    // Keep the invalid entries without the allocation
+    invalid_kept = ~(pending_nxt | claimed_nxt | valid_nxt | killed_nxt);
+
+    // Start a new block in the allocated entry, which was free
+    pending_nxt = pending_nxt | alloc_vec;
+    valid_nxt = valid_nxt & ~alloc_vec;
   end
+
+  // Register whether an entry will be invalid. The allocation always leaves
+  // its entry pending, so the late allocation valid selects between two
+  // reductions of the states without it.
+  assign invalid_any_nxt = alloc_fire ? ((invalid_kept & ~victim) != '0) : (invalid_kept != '0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pending_r <= '0;
-      claimed_r <= '0;
-      valid_r   <= '0;
-      killed_r  <= '0;
-      filled_r  <= '0;
+      pending_r     <= '0;
+      claimed_r     <= '0;
+      valid_r       <= '0;
+      killed_r      <= '0;
+      filled_r      <= '0;
+      invalid_any_r <= 1'b1;
     end else begin
-      pending_r <= pending_nxt;
-      claimed_r <= claimed_nxt;
-      valid_r   <= valid_nxt;
-      killed_r  <= killed_nxt;
-      filled_r  <= filled_nxt;
+      pending_r     <= pending_nxt;
+      claimed_r     <= claimed_nxt;
+      valid_r       <= valid_nxt;
+      killed_r      <= killed_nxt;
+      filled_r      <= filled_nxt;
+      invalid_any_r <= invalid_any_nxt;
     end
   end
 
@@ -729,6 +742,11 @@ module pb_svb
     ((pending_r & (claimed_r | valid_r | killed_r)) | (claimed_r & (valid_r | killed_r)) |
       (valid_r & killed_r)) == '0)
   else $error("pb_svb %0d: an entry is in two states", CORE_ID);
+
+  a_invalid_any :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r)
+    invalid_any_r == (free_invalid != '0))
+  else $error("pb_svb %0d: registered invalid entry flag differs from the entry states", CORE_ID);
 
   a_filled_claimed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_en_r) (filled_r & ~claimed_r) == '0)
