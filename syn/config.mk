@@ -37,6 +37,13 @@ $(error PNR_PLACEMENT must name the folder of the generated floorplan)
 endif
 include $(PNR_PLACEMENT)/floorplan.mk
 
+# The bank's reset input gates its queue readies on the way to the outputs, within the reset's
+# and the readies' budgets, so its pin stands beside theirs
+ifeq ($(DESIGN_NAME),pb_bank)
+BANK_READY_PINS = i_rst_n $(foreach ready,fetch data low,$(foreach core,0 1 2 3,o_$(ready)_ready[$(core)]))
+export PLACE_PINS_ARGS += -group_pins {$(BANK_READY_PINS)}
+endif
+
 # Pins
 # The pins take two layers in each direction, so that a unit sized by its pins needs a shorter edge.
 export IO_PLACER_H = M4 M6
