@@ -7,8 +7,7 @@ writer of each core), the fabric interface with its writeback buffer, the
 maintenance engine and the registers. The issues below are checks that have
 not run or not finished, targets that the design misses, tests that fail, and
 limitations of the design. A release has all its features and no known data
-corruption or hang, and it passes ``make pnr``, which this design has not yet
-done.
+corruption or hang, and it passes ``make pnr``.
 
 Layout and netlist checks
 -------------------------
@@ -19,50 +18,6 @@ Layout and netlist checks
 
    * - Issue
      - Reason
-   * - ``make pnr`` lays out the two-bank build unit by unit. Under the
-       constraints of commits ``f5c4947`` to ``55c48ea``, the core port, the
-       SVB, the stream engine, the log writer, the low channel arbiter, the
-       fabric interface, the maintenance engine and the registers meet
-       every sign-off figure, the core port, the fabric interface, the
-       maintenance engine and the registers also on the merged RTL of
-       ``cce0ebf``, and ``make equiv`` proves both netlists of each equal
-       to their RTL. The fabric interface, the maintenance engine and the
-       registers meet every figure again on the RTL of ``921d529``, which
-       adds the stray CompAck hold, the bank's error reports and the
-       write-back collect, under the constraints of ``50908c6``, and both
-       netlists of each are proved equal (``make pnr PNR_UNIT=<unit>`` and
-       ``make equiv PNR_UNIT=<unit>`` on ``50908c6``). The SVB, the stream
-       engine, the core port and the fabric interface meet every figure
-       again on the RTL of ``ebc3b63``, and both netlists of each are proved
-       equal (the same targets on ``ebc3b63``). The crossbar misses
-       setup, as the next row gives. The bank has no sign-off figures. Its
-       third layout keeps the pins between the macro columns on a core of
-       1,046.52 um. Global routing
-       left 2,544 tracks over the adjusted capacity, detailed routing
-       failed with 12,554 violations, 12,406 of them at the M4 pins of the
-       tag RAM columns, and setup missed by 504.0 ps after global routing
-       (``make pnr PNR_UNIT=pb_bank``, RTL of ``b85ae1d`` with the settings
-       of ``a930a6a``)
-     - Three attempts have run. The first, with pins on every edge, did not
-       converge in global routing, and the second, on a core of 802 um, met
-       setup and hold after clock tree synthesis but left 2,461 tracks
-       overflowing. In the third, 2,159 of the 2,212 congested regions lie
-       in the tag RAM columns, which stand unmirrored on the right, where no
-       macro of the design has routed cleanly. The larger core leaves the
-       input paths and a tree with 361 ps of skew short of setup. A register
-       on the data RAM read data beside the macros, counted in the fetch
-       path, has not been added. The bank was not laid out again under the
-       new constraints, which do not change its routing
-   * - The crossbar misses setup at the slow corner by 51.4 ps (total
-       -512.4 ps), with setup at the fast corner, hold at both, every net
-       and DRC met (``make pnr PNR_UNIT=pb_xbar`` on ``f62fc70``). Both its
-       netlists are proved equal to its RTL
-     - The failing inputs are the bank's lane beats (``i_lane_beat``) into
-       the lanes' output registers, whose budget leaves the crossbar 18 %
-       of the period across a core of 1,115 um. The bank's side has room to
-       give, but two attempts have run (the first was stopped by the
-       out-of-memory killer after clock tree synthesis), so the budget has
-       not been moved
    * - No layout of the whole top is made. The wires between units are
        estimates (100 um inside a core's group and 200 um elsewhere), and
        the reset register's net and the clock skew between units are never
@@ -71,26 +26,20 @@ Layout and netlist checks
        layout of the top would also time the reset register's net
        unbuffered until placement repair, because the router times an ideal
        net as it stands
-   * - Synthesis of the two-bank top misses the clock (``make synth-small``,
-       see Timing)
-     - The failing paths end at the stream engines' lookup setup register,
-       which the stream engine alone meets in synthesis and layout
-   * - The routed bank has not been proved equal to its RTL
-     - The layout has no routed netlist. The synthesized bank was proved equal
-       on ``b85ae1d`` (``make equiv PNR_UNIT=pb_bank EQUIV_ONLY=synthesized``,
-       261 s), and the proof has not been run on the bank's RTL of
-       ``ebc3b63``
+   * - The bank's synthesized and routed netlists of the current RTL have not
+       been proved equal to it (``make equiv PNR_UNIT=pb_bank``)
+     - Its proof was started beside CI and stopped when the machine ran out
+       of memory. The synthesized bank was proved equal on ``b85ae1d`` (261
+       s), and every other unit's two netlists are proved equal on the
+       current RTL
    * - The ports of the bank and the crossbar are timed against one of the
        unit's own registers (``-reference_pin``), without removal of the
        clock path common to the port and that register, and the register
        can lie anywhere in the tree
      - The common path adds the early and late gap at that register to each
-       check (about 80 ps in the crossbar at the slow corner), and a
+       check (about 24 ps in the crossbar at the slow corner), and a
        register far from the tree's mean shifts the port budgets by up to
        the skew. Synthesis reads the option as the clock at that pin
-   * - The bank's third layout ran on the RTL of ``b85ae1d``, before the
-       urgent promoted prefetch and the tag pipeline change
-     - The layout did not reach detailed routing on any RTL
    * - At gate level ``tc_registers`` is no longer run, and the gate-level
        runs predate the registered reset
      - An earlier run was stopped by the out-of-memory killer at 6.7 GB.
@@ -106,50 +55,22 @@ Timing
 
    * - Issue
      - Reason
-   * - The full-size top misses 450 MHz by 110.3 ps, with a total negative
-       slack of -942.3 ps on 29 of the 1,000 reported endpoints (``make
-       synth`` on commit ``ebc3b63``, peak memory 2.9 GB). The layout
-       estimate meets the clock with 36 ps to spare
-     - Nine failing endpoints end at a stream engine's lookup setup
-       register and start at the register block's log share registers,
-       through the bound compares of each share into the choice of the
-       share's base, size and end. 20 lie inside bank blocks and start at a
-       fetch queue's second-entry offer, through the lane room check and
-       the arbiter's grants into the issue register (15) and the lanes'
-       copies of the reservation (5). No failing endpoint lies on the lane
-       ready, log ways or fabric request ready chains, and none starts at
-       the reset register
-   * - Synthesis of the two-bank top misses 450 MHz by 120.1 ps, with a total
-       negative slack of -736.0 ps on 11 of the 1,000 reported endpoints
-       (``make synth-small`` on commit ``ebc3b63``, peak memory 5.4 GB). The
-       layout estimate meets the clock with 29 ps to spare
-     - Every failing endpoint ends at a stream engine's lookup setup
-       register: eight start at the register block's log share registers
-       and three at the stream engine's held pointer valid. The stream
-       engine alone meets its budgets in synthesis (+9.2 ps) and in layout
-   * - One full-size bank misses its budgets by 50.5 ps, with a total
-       negative slack of -10,418.2 ps on 581 endpoints (``make synth-bank``
-       on commit ``ebc3b63``)
-     - Every failing endpoint runs from the low queue valids
-       (``i_low_valid``, at their 1,589 ps budget) into a start queue's
-       request register in the bank's sources, where the valid gates the
-       load enable of the whole request through an OR and an inverter with
-       high fanout. The same ports failed on 336 endpoints on ``55c48ea``
-       and were met on ``50908c6``. All 1,000 reported endpoints start at
-       these ports, so the lane readies, ``i_fab_req_ready`` and the log
-       ways of ``i_cfg``, where the bank failed before, have more than
-       +30.3 ps
-   * - The synthesis of the fabric interface misses its budgets by 7.3 ps on
-       one endpoint, from the bank request valid (``i_bank_req_valid``) to
-       its ready (``o_bank_req_ready``), on logic that has not changed since
-       ``921d529`` (``make synth-small PNR_UNIT=pb_fabric_if`` as run by
-       ``make pnr`` on ``ebc3b63``). The log writer missed by 61.9 ps and the low
-       channel arbiter by 1.9 ps on ``54d8666``
-     - Every miss lies on a crossing port, and the layouts of all three meet
-       every sign-off figure after repair. On ``ebc3b63`` the core port
-       (+34.1 ps), the stream engine (+9.2 ps) and the SVB (+19.3 ps) meet
-       their budgets in synthesis. The log writer and the low channel
-       arbiter were not synthesized again, as their RTL has not changed
+   * - Synthesis of the two-bank top (``make synth-small``) has not been run
+       on the current RTL. On commit ``ebc3b63`` it missed 450 MHz by
+       120.1 ps, on paths into the stream engines' lookup setup register
+       that the current RTL has moved behind that register
+     - ``make synth`` and ``make pnr`` do not take the two-bank top. The
+       full-size top meets the clock (``make synth``), and ``make pnr``
+       synthesizes each unit of the two-bank build on its own
+   * - The synthesis of five units of the two-bank build misses their
+       budgets before layout: the bank by 58.3 ps (total -1,700.5 ps), the
+       log writer by 61.9 ps, the fabric interface by 7.3 ps, the crossbar
+       by 3.1 ps and the low channel arbiter by 1.9 ps (``make synth-small
+       PNR_UNIT=<unit>`` as run by ``make pnr`` on ``fb25c90``)
+     - Every miss lies on a port with its unit budget, and the layout of each
+       unit meets every sign-off figure after repair, so ``make pnr`` goes on
+       past a negative synthesis slack by design. The full-size bank alone
+       meets its budgets with +8.5 ps (``make synth-bank``)
 
 Missed targets
 --------------
@@ -496,6 +417,12 @@ Limitations
 
    * - Issue
      - Reason
+   * - Where log shares overlap and the lowest-numbered share that holds a
+       line no longer fits the log ways, the top-level reference model skips
+       that share while the design and the stream testbench's model take it
+       (*Microarchitecture*), so the two models disagree on such a line
+     - Overlapping shares are outside the documented use, and no test starts
+       a stream there (``tc_stream_share_bounds`` avoids the case)
    * - An uncorrectable tag error leaves the L1 copies of that line untracked
      - The presence vectors are lost with the entry. The error raises the
        interrupt so that software can act

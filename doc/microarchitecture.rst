@@ -1226,7 +1226,9 @@ streaming or waiting) only when none is quiet, again the least recently
 active. The new
 stream finds the share that holds the pointer's line, and ends at once if
 there is none or if the line is not yet readable. Shares must not overlap. If
-they do, the share of the lowest-numbered core is used. Each log line after the
+they do, the share of the lowest-numbered core that holds the line is used,
+also when that share no longer fits the log ways, and the line is then not
+readable. Each log line after the
 first must have ``log_bad`` clear, the share's core number and the expected
 lap bit, or the stream ends. An entry whose line is already in the SVB in any
 state but killed, or among the core's recent fetch lines, is skipped without

@@ -68,20 +68,14 @@ every check that has not run, failing test and missed target. The protocol model
 pass: the message model in two scopes and the tag pipeline model, each with its planted faults
 found.
 
-This is not a release. A release passes `make pnr`, which lays out the two-bank build unit by unit.
-Under the constraints of commits `f5c4947` to `55c48ea`, whose budgets make every crossing between
-units without a register fit the period, eight of the nine units laid out meet every sign-off
-figure, and the crossbar misses setup at the slow corner by 51.4 ps. The registers and the
-maintenance engine meet them again on the RTL of `921d529` under the constraints of `50908c6`, and
-the SVB, the stream engine, the core port and the fabric interface on the RTL of `ebc3b63`. The
-bank's third layout, made under the earlier constraints, fails detailed routing at the pins of its
-tag RAM columns. In synthesis on commit `ebc3b63` the full-size top misses 450 MHz by 110.3 ps and
-the two-bank top by 120.1 ps, on paths from the register block's log shares into the stream
-engines' lookup setup and, in the full top, inside the bank blocks from a fetch queue's offer into
-the arbiter's issue register. One bank alone misses its budgets by 50.5 ps at its low queue valids
-(see [doc/known_issues.rst](doc/known_issues.rst)). The
-RISC-V traces miss their coverage target (78.5 % in Verilator and 78.0 % in the second simulator,
-against 80 %). `.ci/run` passes on eight cores in 18 minutes (commit `388e1bd`).
+`make synth` meets 450 MHz on the full-size top with 35.5 ps to spare (commit `fb25c90`), and
+`make pnr` lays out every unit of the two-bank build, two at a time, to every net routed, no router
+DRC violation and no negative setup or hold slack at the slow and fast corners, the bank included
+(nine units laid out by `make pnr` on commit `fb25c90` and the bank by `make pnr PNR_UNIT=pb_bank`
+on `28e708f`, which adds only the bank's pin group; see *Constraints and layout*, section Results). `make equiv` proves the synthesized and routed netlists of the nine other
+units equal to their RTL, and the bank's proof has not been run on this RTL. This is not yet a release: `make regress` and `make
+gatesim` have not been run on this RTL, and the RISC-V traces miss their coverage target (78.5 % in
+Verilator and 78.0 % in the second simulator, against 80 %). `.ci/run` passes on eight cores in 18 minutes (commit `388e1bd`).
 
 ## Measured results
 
@@ -104,11 +98,11 @@ with the cores it ran on.
 | Opportunity misses served by the SVBs, RISC-V traces | 78.5 % in Verilator and 78.0 % in the second simulator (`e06ad79`) (missed) | at least 80 % | `make test` (`tc_stream_coverage_riscv`) |
 | Discards, RISC-V traces | 26.4 % of fetch misses in Verilator and 27.3 % in the second simulator (`e06ad79`) | under 30 % | `make test` (`tc_stream_coverage_riscv`) |
 | Log reads and writes against fetch traffic | 3.4 % (call graph), 10.4 % (RISC-V), 5.5 % (mixed), second simulator on `e06ad79` | under 25 % | `make test` (`tc_stream_coverage_callgraph`, `tc_stream_coverage_riscv`, `tc_log_traffic`) |
-| One full-size bank, worst setup slack at the slow corner, 450 MHz | -50.5 ps, total -10,418.2 ps, commit `ebc3b63` (missed) | 0 ps or more | `make synth-bank` |
-| Full-size top, worst setup slack at the slow corner, 450 MHz | -110.3 ps, total -942.3 ps, commit `ebc3b63`, each bank built as a block of its own, peak memory 2.9 GB (missed) | 0 ps or more | `make synth` |
-| Two-bank top, worst setup slack at the slow corner, 450 MHz | -120.1 ps, total -736.0 ps, commit `ebc3b63`, peak memory 5.4 GB (missed) | 0 ps or more | `make synth-small` |
-| Units of the two-bank build, routed, setup and hold slack at both corners | Constraints of `f5c4947` to `55c48ea`: core port, SVB, stream engine, log writer, low channel arbiter, fabric interface, maintenance engine and registers meet every figure, the core port, fabric interface, maintenance engine and registers also on the merged RTL of `cce0ebf`, the fabric interface, maintenance engine and registers on the RTL of `921d529` under the constraints of `50908c6`, and the SVB, stream engine, core port and fabric interface on the RTL of `ebc3b63`; the crossbar misses setup at the slow corner by 51.4 ps (missed); the bank was not laid out again, and its third layout (`b85ae1d`) failed detailed routing with 12,554 violations at its tag RAM pins (missed); see *Constraints and layout*, section Results | 0 ps or more, all nets routed, no DRC | `make pnr` (`PNR_UNIT=<module>`) |
-| Netlists equal to the RTL | synthesized and routed netlists of all nine units laid out equal under the constraints of `f5c4947` to `55c48ea`, those of the fabric interface, maintenance engine and registers again on `50908c6`, and those of the SVB, stream engine, core port and fabric interface on `ebc3b63`; the synthesized bank equal (261 s, `b85ae1d`), not run on the bank's RTL of `ebc3b63`, the routed bank not run | equal | `make equiv` |
+| One full-size bank, worst setup slack at the slow corner, 450 MHz | +8.5 ps, total 0 ps, commit `fb25c90`, peak memory 1.8 GB | 0 ps or more | `make synth-bank` |
+| Full-size top, worst setup slack at the slow corner, 450 MHz | +35.5 ps, total 0 ps, commit `fb25c90`, each bank built as a block of its own, peak memory 3.0 GB | 0 ps or more | `make synth` |
+| Two-bank top, worst setup slack at the slow corner, 450 MHz | -120.1 ps, total -736.0 ps, commit `ebc3b63`, peak memory 5.4 GB (missed); not run on the current RTL | 0 ps or more | `make synth-small` |
+| Units of the two-bank build, routed, setup and hold slack at both corners | Every unit meets every figure, the bank with +87.1 ps of setup slack at the slow corner and the low channel arbiter, the tightest, with +3.4 ps; every net routed and no DRC violation in each (`fb25c90`, the bank `28e708f`); see *Constraints and layout*, section Results | 0 ps or more, all nets routed, no DRC | `make pnr` |
+| Netlists equal to the RTL | synthesized and routed netlists of the core port, SVB, stream engine, log writer, low channel arbiter, crossbar, fabric interface, maintenance engine and registers equal (`fb25c90`, the layouts of `make pnr`); the bank's netlists not run on this RTL (the synthesized bank equal on `b85ae1d`) | equal | `make equiv` |
 | Gate-level netlist leaves reset with every control output known | `tc_reset_alone` and `tc_unloaded_latency` pass on the two-bank netlist of commit `410f3b4`, before the registered reset, every control output known after reset | every listed test | `make gatesim` |
 | Line and branch coverage of the RTL, every model, the full top included | 99.5 % of lines, 98.9 % of branches (`388e1bd`) | 90 % | `make coverage` |
 | Cover points of the test plan | 153 of 156 hit, the other 3 listed with their reasons (`388e1bd`) | every point | `make coverage` |
@@ -200,8 +194,8 @@ also checked as a concurrent assertion in its unit's testbench (see *Test plan*,
 proofs). `make mutants` runs each mutant's test in the second simulator, which builds a testbench
 in seconds. `make model` runs the protocol models and `make synth` synthesizes and times the full
 build at the slow corner, both outside CI. Also outside CI, `make pnr` lays out the two-bank build
-unit by unit under the stock OpenROAD flow, from one configuration and one constraints file (`PNR_UNIT=<module>`
-lays out one unit), `make equiv` proves each unit's synthesized and routed netlists equal to its
+unit by unit, two units at a time, under the stock OpenROAD flow, from one configuration and one
+constraints file (`PNR_UNIT=<module>` lays out one unit), `make equiv` proves each unit's synthesized and routed netlists equal to its
 RTL, and `make gatesim` runs the synthesized two-bank netlist from unknown values through reset and
 two top-level tests. [syn/README.rst](syn/README.rst) describes them.
 
