@@ -75,7 +75,7 @@ DRC violation and no negative setup or hold slack at the slow and fast corners, 
 on `28e708f`, which adds only the bank's pin group; see *Constraints and layout*, section Results). `make equiv` proves the synthesized and routed netlists of the nine other
 units equal to their RTL, and the bank's proof has not been run on this RTL. This is not yet a release: `make regress` and `make
 gatesim` have not been run on this RTL, and the RISC-V traces miss their coverage target (78.5 % in
-Verilator and 78.0 % in the second simulator, against 80 %). `.ci/run` passes on eight cores in 18 minutes (commit `388e1bd`).
+Verilator and 78.0 % in the second simulator, against 80 %). `.ci/run` passes on eight cores in 2,245 s, 223 passed and 0 failed (commit `28e708f`).
 
 ## Measured results
 
